@@ -1,0 +1,91 @@
+# ============================================================================
+# Makefile : lint, test and elaboration of Grommet-RSW
+# ============================================================================
+
+SHELL     := /bin/bash
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+VERILATOR ?= verilator
+SEED      ?= 1
+
+export TMPDIR := /tmp
+
+RTL_F := rtl/grm.f
+CHK_F := rtl/grm_chk.f
+TB_F  := dv/tb/tb.f
+
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique -O2 --build-jobs $(JOBS)
+
+.PHONY: all lint test elab unit top latency clean
+
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module grm_top
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -f $(RTL_F) -f $(CHK_F) --top-module grm_top
+	slang -q -f $(RTL_F) --top grm_top
+	slang -q -f $(RTL_F) -f $(CHK_F) --top grm_top
+
+# ============================================================================
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ============================================================================
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+
+# ============================================================================
+# Simulation
+# ============================================================================
+$(BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/*)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) \
+	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp) \
+	  $(if $(wildcard dv/unit/$*/extra.f),-f dv/unit/$*/extra.f) \
+	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+$(BUILD)/top/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/tb/* dv/tests/* dv/model/*)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) dv/model/grm_model.c \
+	  -CFLAGS -O2 --top-module grm_tb_top -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+UNITS     := $(patsubst dv/unit/%/,%,$(sort $(dir $(wildcard dv/unit/*/tb_*.sv))))
+TOP_TESTS := $(shell grep -v '^\s*\#' dv/tests/top_tests.txt 2>/dev/null)
+
+unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb)
+
+top: $(BUILD)/top/Vtb
+
+test: unit top
+	scripts/run_tests.sh $(BUILD) $(SEED) "$(UNITS)" "$(TOP_TESTS)"
+
+latency: top
+	$(BUILD)/top/Vtb +test=latency +seed=$(SEED) | grep -E '^LATENCY|TEST PASSED'
+
+clean:
+	rm -rf $(BUILD)
+
+# ============================================================================
+# Synthesis and corner timing (outside CI)
+# ============================================================================
+SYN_WORK ?= $(TMPDIR)/grm_syn
+SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+STD_LIB  := $(FLOW_HOME)/platforms/ihp-sg13g2/lib
+SRAMS    := RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist
+
+.PHONY: synth
+synth:
+	mkdir -p $(SYN_WORK)
+	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
+	NETLIST=$$(ls $(SYN_WORK)/results/ihp-sg13g2/grm_top/base/1_synth.v) SDC=syn/constraint.sdc CORNER=slow \
+	  LIBS="$(STD_LIB)/sg13g2_stdcell_slow_1p08V_125C.lib $(foreach m,$(SRAMS),$(SRAM_LIB)/$(m)_slow_1p08V_125C.lib)" \
+	  REPORT=$(SYN_WORK)/sta_slow.txt openroad -exit -no_init scripts/sta.tcl
+	NETLIST=$$(ls $(SYN_WORK)/results/ihp-sg13g2/grm_top/base/1_synth.v) SDC=syn/constraint.sdc CORNER=fast \
+	  LIBS="$(STD_LIB)/sg13g2_stdcell_fast_1p32V_m40C.lib $(foreach m,$(SRAMS),$(SRAM_LIB)/$(m)_fast_1p32V_m55C.lib)" \
+	  REPORT=$(SYN_WORK)/sta_fast.txt openroad -exit -no_init scripts/sta.tcl
+	scripts/synth_report.sh $(SYN_WORK)

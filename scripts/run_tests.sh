@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_tests.sh : run unit and top-level tests, print the tally
+# ============================================================================
+set -u
+build=$1 seed=$2 units=$3 tops=$4
+logs=$build/logs
+mkdir -p "$logs"
+known=$(sed -n 's/^.*``known-fail:\([a-z0-9_]*\)``.*$/\1/p' doc/known_issues.rst 2>/dev/null)
+
+# Each test is one simulator run; a run passes only on exit 0 with TEST PASSED
+jobs=()
+for u in $units; do jobs+=("unit_$u|$build/unit/$u/Vtb +seed=$seed"); done
+for t in $tops; do jobs+=("$t|$build/top/Vtb +test=$t +seed=$seed"); done
+
+run_one() {
+  local name=${1%%|*} cmd=${1#*|}
+  if timeout 1200 $cmd > "$logs/$name.log" 2>&1 && grep -q '^TEST PASSED' "$logs/$name.log"; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name"
+  fi
+}
+export -f run_one
+export logs
+printf '%s\n' "${jobs[@]}" | xargs -P "$(nproc)" -I{} bash -c 'run_one "$@"' _ {} > "$logs/summary.txt"
+
+passed=0 failed=0 expected=0
+while read -r verdict name; do
+  if grep -qx "$name" <<< "$known"; then
+    if [ "$verdict" = FAIL ]; then
+      expected=$((expected + 1)); echo "known failure: $name"
+    else
+      failed=$((failed + 1)); echo "FAIL $name (listed as a known failure but passed: update the list)"
+    fi
+  elif [ "$verdict" = PASS ]; then
+    passed=$((passed + 1)); echo "PASS $name"
+  else
+    failed=$((failed + 1)); echo "FAIL $name (log: $logs/$name.log)"; tail -5 "$logs/$name.log"
+  fi
+done < <(sort -k2 "$logs/summary.txt")
+
+[ $((passed + failed + expected)) -gt 0 ] || { echo "no test ran"; exit 1; }
+echo "known failures: $expected"
+echo "tests: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,35 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for grm_top on IHP SG13G2
+# ============================================================================
+
+export DESIGN_NAME     = grm_top
+export DESIGN_NICKNAME = grm_top
+export PLATFORM        = ihp-sg13g2
+
+SYN_DIR  := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/grm.f))
+export VERILOG_DEFINES = -DGRM_SRAM_MACROS $(GRM_SIZE_DEFINES)
+export SDC_FILE        = $(SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL ?= 0
+export CORNERS            = slow fast
+export HOLD_SLACK_MARGIN  = 0.2
+
+# SRAM macros
+SRAMS := RM_IHPSG13_1P_256x64_c2_bm_bist \
+         RM_IHPSG13_1P_256x16_c2_bm_bist \
+         RM_IHPSG13_2P_512x32_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach m,$(SRAMS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS       = $(foreach m,$(SRAMS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAMS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAMS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAMS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.6
