@@ -1,0 +1,20 @@
+// ============================================================================
+// grm_rxp_bind.sv : attaches grm_rxp_chk to every grm_rxp
+// ============================================================================
+
+bind grm_rxp grm_rxp_chk #(
+    .PORT    (PORT),
+    .CREDIT_W(CREDIT_W)
+) u_rxp_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rxp_codec_credit    (rxp_codec_credit),
+    .rxp_codec_port_ready(rxp_codec_port_ready),
+    .rxp_port_up         (rxp_port_up),
+    .rxp_ibuf_write      (rxp_ibuf_write),
+    .outstanding_q       (outstanding_q),
+    .pending_q           (pending_q),
+    .write_word          (write_word),
+    .close_on_error      (close_on_error),
+    .close_on_down       (close_on_down)
+);
