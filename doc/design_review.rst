@@ -1,0 +1,234 @@
+.. ============================================================================
+.. design_review.rst : plan review findings and their fixes
+.. ============================================================================
+
+=========================
+Grommet-RSW Design Review
+=========================
+
+.. sectnum::
+
+Plan Review
+===========
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it step by step,
+and each fault they could show is kept here with its failing case and the fix
+made to the plan. Every fix is part of the interface specification.
+
+The findings of the review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - DR-1
+     - With the buffer nearly full, or a backlog sitting in one bank, a
+       credited word arrives while the only bank with a free word is being
+       read. The word is lost or overwrites a live word. Writes that
+       alternate between a flowing and a stalled VC fill one bank with the
+       stalled VC's words.
+     - High
+     - Writes pass through a four-word FIFO to the emptier bank. Reads from
+       a bank are held off while received words wait and the other bank is
+       full. Quota plus share is capped at 128 words per VC.
+     - ibuf unit test with the alternating stalled and flowing pattern on a
+       near-full buffer, top-level isolation run with one stalled VN
+     - Test planned
+   * - DR-2
+     - A VC sends packet A to a port with slow credits and packet B to
+       another port. B is connected while A is open, and A's middle words
+       leave on B's port.
+     - High
+     - An input VC holds one connection. The next one is prepared while the
+       tail waits and takes effect when the tail is granted on its last
+       branch.
+     - Top-level test of back-to-back packets on one VC to two outputs, one
+       starved of credit, with the order and interleave checks
+     - Test planned
+   * - DR-3
+     - A deleted packet ends past byte 0 of its last word. Its last output
+       word has no slot, and it collides with the next owner of the released
+       output VC.
+     - High
+     - Slots are charged per output word, and such a tail takes two
+       consecutive slots of its port. The descriptor marks the end-marker
+       position.
+     - Top-level test of deleted packets at every end-marker position on a
+       busy port, with the output VC handed at once to a non-deleted packet
+     - Test planned
+   * - DR-4
+     - A codec with a one-word VC buffer. The deleted head takes the only
+       credit and sends nothing, the next word has no credit, and the sink
+       timer spills a healthy packet.
+     - Medium
+     - Credits are charged per output word. A deleted head takes none and a
+       tail past byte 0 takes two.
+     - Top-level test with a one-credit codec model and deleted packets of
+       one, two and three words
+     - Test planned
+   * - DR-5
+     - Iteration 2 of one match sends word k to a multicast branch while
+       iteration 1 of the next match, reading stale residue, sends it there
+       again.
+     - High
+     - A final stage rebases the later match on what the earlier one took
+       and is the only place a grant is cancelled.
+     - xsch unit test with random multicast residues under contention,
+       checking one delivery per word and branch, and the top-level
+       multicast scoreboard
+     - Test planned
+   * - DR-6
+     - After a sink timeout, the first returned credit of the released
+       output VC is spent both by the new owner's head and by the owed EEP.
+       The codec is overrun or a word is lost, and the EEP collides with
+       another VC's word.
+     - High
+     - The owed EEP is granted like a word, taking the next credit and a
+       port slot, and the new owner waits until it has gone.
+     - Top-level test of a sink timeout followed at once by a new packet on
+       the same output VC, with credits returned one at a time
+     - Test planned
+   * - DR-7
+     - ``rst_n`` pulses alone with ``link_up`` high. The router's credits
+       are zero and the codec never announces again, so every output is
+       dead, and old receive credits deliver a fragment as a new packet.
+     - High
+     - A ``port_ready`` output per port. Credits flow only while
+       ``link_up`` and ``port_ready`` are both high, and either falling
+       drops all credits and ends the open packets.
+     - Top-level tests of reset alone in mid-traffic, disable and enable
+       in mid-packet and a forced integrity flush, each followed by traffic
+       and an APB access in the first cycle after
+     - Test planned
+   * - DR-8
+     - A multicast reserves two output VCs, a commit moves its route, it
+       completes on the new ports, and the old reservation blocks the VN on
+       the old ports for good.
+     - High
+     - A reservation belongs to its pending request and is cleared when
+       the request is accepted, looked up again, spilled, or cut by a port
+       going down or being flushed.
+     - Top-level test that commits a route change while a multicast holds
+       a reservation, then sends unicast to the old branches
+     - Test planned
+   * - DR-9
+     - Two parallel links join two routers. The second copy of each message
+       is a repeat that also fails the rate check, so the healthy link is
+       flagged as babbling.
+     - Medium
+     - The repeat check runs before the rate check, and a repeat leaves the
+       rate state alone.
+     - Top-level broadcast test delivering every message on two ports in
+       quick succession
+     - Test planned
+   * - DR-10
+     - A multicast's last word reached one branch and not yet another,
+       which has no credit, and the source stops. The source timer never
+       starts because a word is still owed.
+     - High
+     - The source timer runs while no word is waiting that no branch has
+       received, and its expiry closes every branch.
+     - Top-level test of a source stall on a multicast with one branch
+       starved of credit and a long or disabled sink timeout, checking
+       release within the timeout plus 16 cycles
+     - Test planned
+   * - DR-11
+     - Allocation after the tail's grant leaves two idle slots per packet,
+       so one VC of 16 to 83-byte packets misses line rate.
+     - Medium
+     - The next allocation is prepared before the tail is granted, and the
+       smallest packet size at line rate on all link ports is stated.
+     - Measured run of back-to-back short packets on one VC and on all
+       eight link ports, reporting the sustained rate per size
+     - Test planned
+   * - DR-12
+     - One-word packets on many ports give several counter events per
+       cycle, more than one RAM update per cycle can absorb.
+     - Medium
+     - One accumulator per counter, flushed round robin into a two-port
+       RAM.
+     - Top-level test of one-word packets on every port through all VCs,
+       comparing every counter with the reference model
+     - Test planned
+
+Second Reading
+==============
+
+A second reading of the plan, against the behaviour decided since, found six
+more faults. They are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - SR-1
+     - The bank protection rule counted credits the codec had not used.
+       With many unused credits outstanding it held off reads of both banks,
+       so no word of the port was ever read again.
+     - High
+     - Reads are held off only while received words wait in the write FIFO
+       and the other bank has no free word. Unused credits never hold off a
+       read.
+     - ibuf unit test with every credit outstanding and unused while the
+       buffer drains
+     - Test planned
+   * - SR-2
+     - A deleted tail past byte 0 needs two credits and its output VC has
+       one. The sink timer waited for zero credits and never started.
+     - High
+     - The sink timer runs whenever the output VC has fewer credits than its
+       owner's next word needs.
+     - Top-level test of a deleted tail past byte 0 with the codec holding
+       back its second credit
+     - Test planned
+   * - SR-3
+     - After a framing or credit error the rest of the packet was routed as
+       a new packet, or the packet was delivered short with a good EOP.
+     - High
+     - The faulty word ends the packet with EEP, a credit error ends an open
+       packet with EEP from the VC's reserve word, and the VC discards its
+       input up to the packet's end marker.
+     - rxp unit test and top-level test of every framing error and of a
+       word without credit in mid-packet
+     - Test planned
+   * - SR-4
+     - A commit that copied every shadow entry would carry an upset in an
+       unwritten shadow entry into a good live entry.
+     - Medium
+     - A commit copies only the entries written since the last commit.
+     - cfg unit test that corrupts an unwritten shadow entry and commits
+     - Test planned
+   * - SR-5
+     - A multicast that needs all its branches unreserved at once starves
+       behind two disjoint pairs of multicasts that keep reserving its
+       branches in turn.
+     - High
+     - One reservation per VN at a time, awarded in round robin among the
+       multicasts that have waited ``MCAST_WAIT`` cycles, with a stated
+       bound on the wait.
+     - Top-level test of five overlapping multicasts in one VN, checking
+       each against the wait bound
+     - Test planned
+   * - SR-6
+     - A broadcast echo arriving after a newer message could mark a healthy
+       port as babbling or be forwarded again.
+     - Medium
+     - A message up to 127 behind the last forwarded sequence of its channel,
+       or equal to it, is a repeat and leaves the rate state alone. The
+       sequence is forgotten after ``BC_QUIET``.
+     - Top-level broadcast test on a ring with delayed echoes and a
+       restarted source
+     - Test planned

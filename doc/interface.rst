@@ -1,0 +1,1489 @@
+.. ============================================================================
+.. interface.rst : Grommet-RSW interface specification
+.. ============================================================================
+
+=======================================
+Grommet-RSW Routing Switch Datasheet
+=======================================
+
+.. sectnum::
+
+Description
+===========
+
+Grommet-RSW is a ten-port, non-blocking wormhole routing switch for a
+SpaceFibre-class payload network. Packets are SpaceWire-format (destination
+address bytes, cargo, then EOP or EEP) and move between ports as 64-bit words
+with byte flags, so the switch never sees control words or 8b/10b symbols.
+Each port has eight virtual channels (VCs), and each <port,VC> is bound to one
+of 64 virtual networks (VNs). A packet is forwarded word by word from its input
+VC to one output VC (single and group adaptive modes) or to several (multicast)
+and is never stored whole before it is forwarded.
+
+The block has one clock, ``clk`` (96 MHz), and one active-low asynchronous
+reset, ``rst_n``, which is synchronized on release inside the block. Every
+signal is synchronous to the rising edge of ``clk`` and there is no clock
+domain crossing. All routing, VN, timeout and broadcast behaviour is selected
+in registers at run time.
+
+The ports are numbered as shown in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Port
+     - Kind
+     - Codec side
+   * - 0
+     - Configuration
+     - In-band command engine inside the block, no pins
+   * - 1 to 8
+     - Link
+     - SpaceFibre port codec at 5.0 Gbit/s
+   * - 9
+     - Internal stream
+     - Same pins and rules as a link port
+
+The shipped build has ``NUM_PORTS`` = 10, ``NUM_VCS`` = 8, ``NUM_VNS`` = 64
+and 512 buffer words per input port. Reduced builds for formal proofs and
+layout change these sizes through the macros ``GRM_NUM_PORTS``,
+``GRM_NUM_VCS``, ``GRM_NUM_VNS`` and ``GRM_BUF_WORDS``. All numbers below are
+for the shipped build.
+
+Signals
+=======
+
+Port groups
+-----------
+
+The pins of ``grm_top`` are listed in the following table. Per-port signals
+are packed arrays indexed ``[NUM_PORTS-1:1]``, so element ``p`` belongs to port
+``p`` and port 0 has no element. A signal of width ``[NUM_PORTS-1:1][W-1:0]``
+carries ``W`` bits per port. Inputs are sampled on the rising edge of ``clk``
+and outputs change only after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 7 35 18
+
+   * - Signal
+     - Width
+     - Dir
+     - Function
+     - In reset
+   * - ``clk``
+     - 1
+     - in
+     - 96 MHz clock
+     - running
+   * - ``rst_n``
+     - 1
+     - in
+     - Asynchronous reset, active low, release synchronized inside
+     - low
+   * - ``rx_valid``
+     - [9:1]
+     - in
+     - A word is on the receive pins of port p
+     - ignored
+   * - ``rx_vc``
+     - [9:1][2:0]
+     - in
+     - VC of the received word
+     - ignored
+   * - ``rx_data``
+     - [9:1][63:0]
+     - in
+     - Received word, byte k on bits [8k+7:8k]
+     - ignored
+   * - ``rx_flag``
+     - [9:1][7:0]
+     - in
+     - Flag of byte k on bit k
+     - ignored
+   * - ``rx_credit``
+     - [9:1][7:0]
+     - out
+     - One-cycle pulse per VC, each grants the codec one word
+     - 0
+   * - ``tx_valid``
+     - [9:1]
+     - out
+     - A word is on the transmit pins of port p
+     - 0
+   * - ``tx_vc``
+     - [9:1][2:0]
+     - out
+     - VC of the transmitted word
+     - 0
+   * - ``tx_data``
+     - [9:1][63:0]
+     - out
+     - Transmitted word
+     - 0
+   * - ``tx_flag``
+     - [9:1][7:0]
+     - out
+     - Flags of the transmitted word
+     - 0
+   * - ``tx_credit``
+     - [9:1][7:0]
+     - in
+     - One-cycle pulse per VC from the codec, each grants one word
+     - ignored
+   * - ``link_up``
+     - [9:1]
+     - in
+     - Codec link is up, level
+     - ignored
+   * - ``port_ready``
+     - [9:1]
+     - out
+     - Router side of the port is ready, level
+     - 0
+   * - ``bc_rx_valid``
+     - [9:1]
+     - in
+     - Broadcast message offered by the codec
+     - ignored
+   * - ``bc_rx_msg``
+     - [9:1][79:0]
+     - in
+     - Received broadcast message
+     - ignored
+   * - ``bc_rx_ready``
+     - [9:1]
+     - out
+     - Router takes the offered message
+     - 0
+   * - ``bc_tx_valid``
+     - [9:1]
+     - out
+     - Broadcast message offered to the codec
+     - 0
+   * - ``bc_tx_msg``
+     - [9:1][79:0]
+     - out
+     - Transmitted broadcast message
+     - 0
+   * - ``bc_tx_ready``
+     - [9:1]
+     - in
+     - Codec takes the offered message
+     - ignored
+   * - ``psel``
+     - 1
+     - in
+     - APB4 select
+     - ignored
+   * - ``penable``
+     - 1
+     - in
+     - APB4 access phase
+     - ignored
+   * - ``pwrite``
+     - 1
+     - in
+     - APB4 write
+     - ignored
+   * - ``paddr``
+     - [15:0]
+     - in
+     - APB4 byte address
+     - ignored
+   * - ``pwdata``
+     - [31:0]
+     - in
+     - APB4 write data
+     - ignored
+   * - ``pstrb``
+     - [3:0]
+     - in
+     - APB4 write byte strobes
+     - ignored
+   * - ``pprot``
+     - [2:0]
+     - in
+     - APB4 protection, ignored by the block
+     - ignored
+   * - ``prdata``
+     - [31:0]
+     - out
+     - APB4 read data
+     - 0
+   * - ``pready``
+     - 1
+     - out
+     - APB4 ready
+     - 0
+   * - ``pslverr``
+     - 1
+     - out
+     - APB4 error, valid with ``pready``
+     - 0
+   * - ``time_value``
+     - [63:0]
+     - out
+     - Last distributed time value
+     - 0
+   * - ``time_strobe``
+     - 1
+     - out
+     - One-cycle pulse when ``time_value`` is updated
+     - 0
+   * - ``irq``
+     - 1
+     - out
+     - Interrupt, active-high level
+     - 0
+
+The receive, transmit, credit and link signals of ports 1 to 9 form one
+codec interface. Port 0 has the same interface inside the block, where the
+in-band engine (section `In-band configuration`_) plays the codec.
+
+Words and Packets
+=================
+
+Word format
+-----------
+
+A word is 64 data bits and 8 flag bits. Byte k is ``data[8k+7:8k]`` with
+``flag[k]``, and byte 0 is first. The byte values are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Flag
+     - Byte value
+     - Meaning
+   * - 0
+     - any
+     - Data byte
+   * - 1
+     - 8'h00
+     - FILL, pads the last word of a packet after its end marker
+   * - 1
+     - 8'h01
+     - EOP, normal end of packet
+   * - 1
+     - 8'h02
+     - EEP, error end of packet
+   * - 1
+     - 8'h03 to 8'hFF
+     - Unknown control value
+
+Framing
+-------
+
+A packet is a sequence of words on one VC of one port. Words of different VCs
+may interleave word by word, and a word holds bytes of one packet only. Every
+word of a packet is full of data bytes except the last, which holds data bytes,
+then the end marker (EOP or EEP) at byte e, then FILL up to byte 7. A packet
+therefore starts at byte 0 of a word, and byte 0 of its first word is its
+address. A received word that breaks these rules is a framing error, and a
+packet whose end marker is at byte 0 of its first word is empty. Both are
+handled as listed in section `Error cases`_.
+
+The size B of a packet is the number of bytes before its end marker, address
+bytes included. Such a packet occupies ceil((B+1)/8) words in the router and
+ceil((B+1)/4) 32-bit line slots on the link.
+
+The following rules hold for every packet the router delivers, and the
+testbench checks them on every output:
+
+* Packets from one input VC to one output VC arrive in order and whole.
+* An output VC never interleaves two packets.
+* Every accepted byte appears once on each branch, or the packet is counted
+  as spilled and ends with EEP on that branch.
+
+Flow Control
+============
+
+Credits
+-------
+
+Both directions use per-VC word credits. A pulse on bit v of ``rx_credit[p]``
+grants the codec one word on VC v of port p, and a pulse on bit v of
+``tx_credit[p]`` grants the router one word on VC v. A credit pulsed in cycle t
+may be used from cycle t+1. Each side counts the credits it holds per VC and
+sends a word on a VC only while it holds a credit for it. At most one word per
+port and cycle is sent in each direction.
+
+The router issues receive credits as buffer space allows. Each input port has
+512 words: a quota of 16 words per VC, one reserve word per VC that is never
+credited, and a shared pool of 376 words. A credit reserves its word when it is
+issued, from the VC's quota first and then from the pool. Buffered words plus
+outstanding credits of one VC never exceed 16 plus the port's share limit
+(``PORT_CTRL.share``, at most 112). A freed word is credited again, and a VC
+whose buffer is empty is always credited up to at least its quota of 16.
+
+Link state
+----------
+
+Credits flow only while ``link_up[p]`` and ``port_ready[p]`` are both high. A
+credit pulse or a received word in a cycle in which either is low is void.
+``port_ready[p]`` is low while the block is in reset, while the live
+``PORT_CTRL[p].enable`` is 0 and while the port is flushed after a buffer
+integrity error. It lets the codec see a router reset, a disable or a flush
+that ``link_up`` alone would hide. When either signal falls, the port is down
+and both sides act as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Side
+     - Action while the port is down
+   * - Router receive
+     - Ends every open packet of the port's input VCs with a word holding EEP
+       at byte 0, written into the VC's reserve word after the words already
+       accepted. Ignores the receive pins. Drops every credit it has issued.
+       Buffered words, including these EEP-ended packets, are still
+       forwarded.
+   * - Router transmit
+     - Clears its credit counters and keeps ``tx_valid`` low. Closes every
+       branch to the port without an EEP and discards the words of those
+       branches as spilled. Empties the port's broadcast output buffer.
+   * - Codec
+     - Drops every credit it holds in both directions. Discards the partial
+       packet it was receiving from the router, whose rest is never sent. Starts
+       its next transmission with a new packet, because the router has already
+       ended the interrupted one.
+
+New packets for a port that is down are handled as listed in section
+`Error cases`_. Credits restart from zero when both signals are high again.
+The router then announces its receive space with new pulses and waits for the
+codec's pulses before it transmits.
+
+Broadcast messages use their own ``valid``/``ready`` handshake on each port
+and no credits. A message is transferred in a cycle in which ``valid`` and
+``ready`` are both high, and an offered message stays stable until then. A
+port that is down neither offers nor takes broadcast messages.
+
+Routing
+=======
+
+Addresses
+---------
+
+Only the first byte of a packet is examined. Its meaning is given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - First byte
+     - Meaning
+     - Routing
+   * - 0
+     - Path address of port 0
+     - To the in-band engine, address byte deleted
+   * - 1 to 9
+     - Path address of port 1 to 9
+     - To that port, address byte deleted
+   * - 10 to 31
+     - Invalid path address
+     - Spilled, counted as a routing error
+   * - 32 to 255
+     - Logical address
+     - ``ROUTE[a]`` entry, deletion per output port
+
+Virtual networks
+----------------
+
+The live ``VN_MAP`` entry of the input <port,VC> gives the packet's VN. On
+every output port considered, the output VC is the one that the live inverse
+table ``VN_INV`` lists for that port and VN, so a packet always leaves on the
+VC of its own VN. A VN holds at most one VC per port. Path-addressed packets,
+including in-band commands, use the same VN lookup.
+
+Routing modes
+-------------
+
+A logical address is routed by its ``ROUTE`` entry as shown in the following
+table. The set is the entry's 10-bit port set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Mode
+     - Outcome
+   * - Single (0)
+     - The one port of the set. The entry must name exactly one port.
+   * - Multicast (1)
+     - Every port of the set, all branches together or none (section
+       `Multicast`_).
+   * - Group adaptive (2)
+     - Exactly one port of the set, the first whose output VC is free after
+       a rotating pointer kept per input VC. The pointer moves past the port
+       taken.
+   * - 3
+     - Illegal, never written (section `Table rules`_)
+
+An entry with an empty port set is invalid. A packet is routed with the tables
+that are live when its lookup is made. Packets of one input VC are routed one
+after the other, and the next packet's lookup and allocation are prepared
+while the current packet is still open. The next connection takes effect in
+the cycle the current tail is granted on its last branch, so back-to-back
+packets of one VC lose no slot.
+
+Header deletion
+---------------
+
+Path addresses 0 to 9 always delete the address byte. A logical address
+deletes it on every output port whose bit is set in the entry's deletion mask.
+On a deleting branch byte j of the output stream is byte j+1 of the input
+packet, so the bytes move one place towards byte 0 and the words are refilled
+from the next input word. The following table gives the result for a packet
+of B bytes in n = ceil((B+1)/8) input words, with its end marker at byte
+e = B mod 8 of the last input word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 22 30
+
+   * - Input packet
+     - Words without deletion
+     - Words with deletion
+     - End marker after deletion
+   * - B = 1 (address only)
+     - 1
+     - 1
+     - byte 0 (empty packet)
+   * - B = 2 to 7
+     - 1
+     - 1
+     - byte B-1
+   * - B of 8 or more, e = 0
+     - n
+     - n-1
+     - byte 7
+   * - B of 9 or more, e of 1 to 7
+     - n
+     - n
+     - byte e-1
+
+An address-only packet is delivered on a deleting branch as one word holding
+only its end marker at byte 0, and whole on a non-deleting branch. This keeps
+every accepted packet ending exactly once on every branch, so packet counts on
+input and output agree. The end marker keeps its value (EOP or EEP).
+
+Output words and credits
+------------------------
+
+Credits and output slots are charged per output word, as given in the
+following table. One output word always takes one credit of its output VC and
+one slot (cycle) of its output port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Input word
+     - Branch without deletion
+     - Branch with deletion
+   * - Head, not tail
+     - 1 word
+     - none
+   * - Head and tail
+     - 1 word
+     - 1 word
+   * - Middle word
+     - 1 word
+     - 1 word
+   * - Tail, end marker at byte 0
+     - 1 word
+     - 1 word
+   * - Tail, end marker past byte 0
+     - 1 word
+     - 2 words in consecutive cycles of the port
+
+A deleting branch therefore needs no credit before the packet's second input
+word and never sends a word without its credit.
+
+Arbitration
+-----------
+
+Each output VC belongs to one VN, and its requesters are input VCs of that VN,
+at most one per input port. A free output VC grants its requesters by round
+robin over input ports, so packets compete per <port,VC> within the VN. The
+round-robin pointer moves past an input only when that input accepts. An
+output VC passes straight to the next packet of the same input VC only when no
+other input waits for it. Words of different output VCs share their output
+port one word per cycle, and words of different VCs of one input port share
+that port's buffer read one word per cycle. The order between VCs on a port is
+free, and the order within one VC is kept.
+
+Multicast
+---------
+
+A multicast takes all of its branches in the same cycle or none. A grant that
+is not accepted leaves the output VC free. A multicast that has waited
+``MCAST_WAIT`` cycles since its lookup result arrived becomes eligible for a
+reservation. A VN holds at most one reservation at a time, and it is awarded in
+round-robin order among the eligible multicasts of that VN. The reservation is
+taken on all branches of the multicast at once, and a reserved output VC then
+grants only its reserving multicast, so the current owners finish their
+packets and no new owner starts. The reservation is cleared in the cycle the
+multicast is accepted. It is discarded when the multicast is spilled, when a
+branch port goes down or is flushed, and when a commit makes its lookup stale.
+A repeated lookup starts the ``MCAST_WAIT`` count again.
+
+Let H be the longest time, in cycles, for which any packet of the VN keeps an
+output VC once granted (a packet of L output words sent at one word per cycle
+keeps it for L cycles). An eligible multicast has at most NUM_PORTS - 1 = 9
+other eligible multicasts of its VN ahead of it, and each reservation lasts at
+most H + 2 cycles (award, owners finish, accept). With no commit in between, a
+multicast is therefore accepted within
+
+   W = MCAST_WAIT + 10 x (H + 2) cycles
+
+of its lookup result, so its first word leaves at most W cycles later than
+the unloaded latency of section `Latency`_. With the reset value of 64 and
+unstalled packets of at most 2,048 bytes (257 words), W = 64 + 10 x 259 =
+2,654 cycles. A multicast leaves on all branches in the same cycle when their
+outputs are idle.
+
+Timeouts and Spilling
+=====================
+
+Timers
+------
+
+Each input VC has a source-stall timer and each output VC a sink-stall timer.
+Port p's limits are ``TIMEOUT_SRC[p]`` for its input VCs and
+``TIMEOUT_SINK[p]`` for its output VCs, in cycles, and 0 disables the timer. A
+timer counts consecutive cycles in which its run condition holds, restarts
+from zero in any cycle in which it does not, and expires in the cycle its
+count is at least the live limit. The timers are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Timer
+     - Runs while
+     - On expiry
+   * - Source stall
+     - The input VC has an open packet (head granted, tail not yet granted
+       on every branch) and holds no word that no branch has received.
+       Branches still waiting for a word another branch already took do not
+       stop it.
+     - Every branch of the packet is closed, including those waiting for
+       credit, and the input VC spills the rest of the packet.
+   * - Sink stall
+     - The output VC's owner has a word for it and the output VC holds fewer
+       credits than that word needs (two for a deleted tail past byte 0, one
+       otherwise).
+     - That branch alone is closed. The input VC continues with its other
+       branches and spills the rest of the packet when none remains.
+
+A closed branch releases its output VC at once and owes an EEP. The owed EEP
+is a word holding EEP at byte 0 and FILL after it, and bytes held back on that
+branch by header deletion are discarded. It takes the output VC's next credit
+and one slot of its port, and no word of the output VC's next owner is sent
+before it. A stalled wormhole is released (its closed output VCs are free and
+its input VC no longer waits on them) within T + 16 cycles of the first cycle
+of the run condition, where T is the timer's limit. When a credit is on hand
+the owed EEP is granted within the same bound. In an unloaded switch it is
+therefore valid on the transmit pins within T + 16 cycles of the cycle in
+which the last word before a source stall was first valid on a transmit pin.
+
+Spilling
+--------
+
+A spilling input VC discards its buffered and arriving words up to and
+including the packet's end marker without sending them. Spilled words are
+freed at least one word every two cycles and their credits are returned to the
+codec. A packet counts once as spilled at its input <port,VC> when it is
+discarded whole at its lookup or when any of its words is discarded for any
+branch.
+
+Port disable and flush
+----------------------
+
+Clearing ``PORT_CTRL[p].enable`` and committing it takes port p down, and
+setting it again and committing brings the port back. A buffer integrity
+error in port p's input buffer (a word freed twice, a word allocated while in
+use, a link entry with bad check bits, a descriptor outside the buffer, or a
+free count that does not match the VCs' occupancy) sets ``ERROR.INTEGRITY``
+and flushes the port. During the flush the port is down, its buffer is emptied
+and its free list is rebuilt, after which ``port_ready`` rises again if the
+port is enabled. In both cases the port acts as given in section
+`Link state`_, and its configuration is kept.
+
+Broadcast and Time
+==================
+
+Message format
+--------------
+
+A broadcast message is an opaque 80-bit word. Byte k is bits [8k+7:8k], as
+laid out in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bytes
+     - Content
+   * - 0
+     - Channel, 0 to 31
+   * - 1
+     - Sequence number
+   * - 2 to 9
+     - Payload, opaque except on the time channel
+
+Forwarding
+----------
+
+A message from port p on channel c is handled by the steps below, in order.
+The first step that applies decides the outcome.
+
+#. A channel above 31, a channel whose ``BCAST[c].enable`` is 0, a source port
+   outside ``BCAST[c].mask`` and a source port whose ``BABBLE`` flag is set
+   drop the message.
+#. A message whose sequence is 0 to 127 behind the last forwarded sequence
+   of its channel, modulo 256 (equal included), is a repeat and is dropped.
+   It does not touch the rate state.
+#. A new message arriving fewer than ``BCAST[c].rate`` x 64 cycles after the
+   last accepted message of its channel marks port p as babbling. The
+   message is dropped, ``BABBLE[p]`` is set and the babbling interrupt is
+   raised. A rate of 0 disables this check.
+#. Otherwise the message is accepted. Its sequence and arrival cycle become
+   the channel's state, and it is forwarded once to every other port in the
+   mask that is up.
+
+A channel forgets its last sequence when ``BC_QUIET`` x 64 cycles pass
+without an accepted message on it, so a restarted source is accepted.
+``BC_QUIET`` = 0 never forgets. After reset no channel has a last sequence.
+Each output port has a buffer of two messages, and a message for a full buffer
+is dropped for that port only, so a stalled codec never blocks the others.
+
+Port 0 and time
+---------------
+
+Port 0 is a broadcast endpoint. A write to ``BC_TX2`` sends the message held
+in ``BC_TX0`` to ``BC_TX2`` as if it had arrived on port 0. A message
+forwarded to port 0 is latched in ``BC_RX0`` to ``BC_RX2``, replacing the
+previous one, and raises the broadcast interrupt.
+
+When ``TIME_CHAN.enable`` is set, every message accepted on channel
+``TIME_CHAN.chan`` is also a time message. Its payload is the 64-bit time value
+with byte 2 least significant. It is driven on ``time_value`` with a one-cycle
+``time_strobe``, latched in ``TIME_LO`` and ``TIME_HI``, and raises the time
+interrupt.
+
+Configuration
+=============
+
+APB4 access
+-----------
+
+The APB4 slave has 32-bit registers at byte addresses on a 16-bit ``paddr``.
+``pprot`` is ignored, and ``pstrb`` is ignored on reads. An access completes in
+its access phase with ``pready`` high and no wait state, except accesses to
+the counters and to ``IRQ_STATUS`` and ``IRQ_MASK``, which insert wait states
+until the statistics unit answers. ``pslverr`` is valid with ``pready``.
+
+A rejected access completes with ``pslverr`` high and has no effect except
+that it sets its ``ERROR`` bit and loads ``ERROR_ADDR`` with its address. The
+rejections are listed in section `Error cases`_. Writes to plain control
+registers honour the ``pstrb`` byte lanes. Bits not listed read 0 and are
+ignored on write, and write-only registers read 0.
+
+Register map
+------------
+
+The registers are listed in the following table. RW1C bits are cleared by
+writing 1. Addresses not listed are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 20 10 18 35
+
+   * - Name
+     - Address
+     - Access
+     - Reset
+     - Function
+   * - ``ID``
+     - 0x0000
+     - RO
+     - 0x4752_0100
+     - Identification
+   * - ``COMMIT``
+     - 0x0004
+     - WO
+     - none
+     - Commit written shadow entries
+   * - ``COMMIT_CNT``
+     - 0x0008
+     - RO
+     - 0
+     - Commits since reset
+   * - ``STATUS``
+     - 0x000C
+     - RO
+     - none
+     - Port state and shadow state
+   * - ``ERROR``
+     - 0x0010
+     - RW1C
+     - 0
+     - Error flags
+   * - ``ERROR_ADDR``
+     - 0x0014
+     - RO
+     - 0
+     - Address of the last rejected access
+   * - ``IRQ_STATUS``
+     - 0x0018
+     - RW1C
+     - 0
+     - Interrupt status
+   * - ``IRQ_MASK``
+     - 0x001C
+     - RW
+     - 0
+     - Interrupt enables
+   * - ``MCAST_WAIT``
+     - 0x0020
+     - RW
+     - 64
+     - Multicast wait before reservation
+   * - ``TIME_CHAN``
+     - 0x0024
+     - RW
+     - 0
+     - Time channel
+   * - ``TIME_LO``
+     - 0x0028
+     - RO
+     - 0
+     - Time value [31:0]
+   * - ``TIME_HI``
+     - 0x002C
+     - RO
+     - 0
+     - Time value [63:32]
+   * - ``SCRUB_INFO``
+     - 0x0030
+     - RO
+     - 0
+     - Scrubber result
+   * - ``BABBLE``
+     - 0x0034
+     - RW1C
+     - 0
+     - Babbling flag per port
+   * - ``BC_QUIET``
+     - 0x0038
+     - RW
+     - 0
+     - Broadcast sequence memory time
+   * - ``BC_TX0`` to ``BC_TX2``
+     - 0x0040 to 0x0048
+     - RW
+     - 0
+     - Message to send from port 0
+   * - ``BC_RX0`` to ``BC_RX2``
+     - 0x0050 to 0x0058
+     - RO
+     - 0
+     - Last message delivered to port 0
+   * - ``PORT_CTRL[p]``
+     - 0x0080 + 4p
+     - RW table
+     - 0x0000_7001
+     - Port enable and share limit, p = 0 to 9
+   * - ``TIMEOUT_SRC[p]``
+     - 0x0100 + 8p
+     - RW table
+     - 0
+     - Source-stall limit, p = 0 to 9
+   * - ``TIMEOUT_SINK[p]``
+     - 0x0104 + 8p
+     - RW table
+     - 0
+     - Sink-stall limit, p = 0 to 9
+   * - ``BCAST[c]``
+     - 0x0200 + 4c
+     - RW table
+     - 0
+     - Broadcast channel, c = 0 to 31
+   * - ``VN_MAP[i]``
+     - 0x0400 + 4i
+     - RW table
+     - VN v, valid
+     - VN of <p,v>, i = 8p + v, 0 to 79
+   * - ``ROUTE[a]``
+     - 0x0800 + 4a
+     - RW table
+     - 0
+     - Route of logical address a, 32 to 255
+   * - ``VN_INV[j]``
+     - 0x1000 + 4j
+     - RO
+     - see fields
+     - Shadow inverse, j = 64p + n, 0 to 639
+   * - Counters
+     - 0x2000 + 4i
+     - RO
+     - 0
+     - Statistics, i = 0 to 459
+
+``ROUTE[0]`` to ``ROUTE[31]`` (0x0800 to 0x087C) read 0 and reject writes as
+unmapped. Addresses past the last entry of a window (``VN_MAP`` from 0x0540,
+``VN_INV`` from 0x1A00, counters from 0x2730 up to 0x2FFF) are unmapped.
+
+Control register fields
+-----------------------
+
+The fields of the control and status registers are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 16 56
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - ``ID``
+     - [31:0]
+     - id
+     - 0x4752_0100
+   * - ``COMMIT``
+     - [0]
+     - commit
+     - Writing 1 commits (section `Tables and commit`_), writing 0 does
+       nothing
+   * - ``COMMIT_CNT``
+     - [15:0]
+     - count
+     - Commits since reset, wraps
+   * - ``STATUS``
+     - [9:0]
+     - port_up
+     - Bit p is ``port_ready`` and ``link_up`` of port p
+   * - ``STATUS``
+     - [16]
+     - dirty
+     - Shadow entries written and not yet committed
+   * - ``ERROR``
+     - [0]
+     - VN_MAP
+     - ``VN_MAP`` write rejected
+   * - ``ERROR``
+     - [1]
+     - ROUTE
+     - Illegal ``ROUTE`` or ``PORT_CTRL`` value rejected
+   * - ``ERROR``
+     - [2]
+     - STROBE
+     - Partial strobe on a table window rejected
+   * - ``ERROR``
+     - [3]
+     - ADDR
+     - Unmapped or read-only access rejected
+   * - ``ERROR``
+     - [4]
+     - SCRUB
+     - Scrubber found a live entry with bad parity
+   * - ``ERROR``
+     - [5]
+     - INTEGRITY
+     - Buffer integrity error on any port
+   * - ``ERROR``
+     - [6]
+     - INBAND
+     - In-band command packet refused
+   * - ``ERROR_ADDR``
+     - [15:0]
+     - addr
+     - Byte address of the last rejected access
+   * - ``IRQ_STATUS``, ``IRQ_MASK``
+     - [6:0]
+     - irq
+     - Bits of section `Interrupts`_, 1 in the mask enables
+   * - ``MCAST_WAIT``
+     - [15:0]
+     - wait
+     - Cycles before a multicast may reserve, takes effect at once
+   * - ``TIME_CHAN``
+     - [4:0]
+     - chan
+     - Channel carrying time, takes effect at once
+   * - ``TIME_CHAN``
+     - [8]
+     - enable
+     - Time distribution on
+   * - ``TIME_LO``, ``TIME_HI``
+     - [31:0]
+     - time
+     - Last time value, bits [31:0] and [63:32]
+   * - ``SCRUB_INFO``
+     - [31:0]
+     - info
+     - Result of the last scrub error, reads 0 until one is found
+   * - ``BABBLE``
+     - [9:0]
+     - flag
+     - Bit p set while port p is babbling
+   * - ``BC_QUIET``
+     - [15:0]
+     - quiet
+     - Units of 64 cycles, 0 never forgets, takes effect at once
+   * - ``BC_TX0``, ``BC_RX0``
+     - [31:0]
+     - bytes
+     - Message bytes 0 to 3, byte 0 in bits [7:0]
+   * - ``BC_TX1``, ``BC_RX1``
+     - [31:0]
+     - bytes
+     - Message bytes 4 to 7
+   * - ``BC_TX2``, ``BC_RX2``
+     - [15:0]
+     - bytes
+     - Message bytes 8 and 9. A write to ``BC_TX2`` sends the message.
+
+Table fields
+------------
+
+The fields of the table windows are given in the following table. Each field
+reads and writes the shadow entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 16 56
+
+   * - Window
+     - Bits
+     - Field
+     - Description
+   * - ``PORT_CTRL[p]``
+     - [0]
+     - enable
+     - Port enabled, reset 1
+   * - ``PORT_CTRL[p]``
+     - [14:8]
+     - share
+     - Words a VC may hold beyond its quota of 16, 0 to 112, reset 112
+   * - ``TIMEOUT_SRC[p]``
+     - [19:0]
+     - src_stall
+     - Source-stall limit in cycles, 0 disables
+   * - ``TIMEOUT_SINK[p]``
+     - [19:0]
+     - sink_stall
+     - Sink-stall limit in cycles, 0 disables
+   * - ``BCAST[c]``
+     - [0]
+     - enable
+     - Channel enabled
+   * - ``BCAST[c]``
+     - [15:8]
+     - rate
+     - Minimum spacing of new messages in units of 64 cycles
+   * - ``BCAST[c]``
+     - [25:16]
+     - mask
+     - Ports on the channel
+   * - ``VN_MAP[8p+v]``
+     - [5:0]
+     - vn
+     - VN of <p,v>, reset v
+   * - ``VN_MAP[8p+v]``
+     - [8]
+     - valid
+     - <p,v> is mapped, reset 1
+   * - ``ROUTE[a]``
+     - [9:0]
+     - ports
+     - Output port set
+   * - ``ROUTE[a]``
+     - [13:12]
+     - mode
+     - 0 single, 1 multicast, 2 group adaptive, 3 illegal
+   * - ``ROUTE[a]``
+     - [25:16]
+     - del
+     - Header-deletion mask
+   * - ``VN_INV[64p+n]``
+     - [2:0]
+     - vc
+     - VC of port p in VN n, reset n for n below 8
+   * - ``VN_INV[64p+n]``
+     - [8]
+     - valid
+     - Port p has a VC in VN n, reset 1 for n below 8
+
+After reset every VC v of every port is in VN v, so path-addressed traffic and
+in-band configuration work before any write.
+
+Tables and commit
+-----------------
+
+``PORT_CTRL``, ``TIMEOUT``, ``BCAST``, ``VN_MAP`` (with its inverse) and
+``ROUTE`` each have a shadow copy and a live copy. Reads return the shadow
+entry and writes change only the shadow entry. The datapath uses only the live
+copy. Each shadow entry has a written bit, which a write sets. A commit copies
+every shadow entry whose written bit is set to the live copy in one cycle,
+clears the written bits and increments ``COMMIT_CNT``. Entries not written
+since the last commit keep their live value, so an upset in an unwritten
+shadow entry never reaches the live table. A ``VN_MAP`` write sets the written
+bit of the inverse entries it changes. ``MCAST_WAIT``, ``TIME_CHAN`` and
+``BC_QUIET`` are not shadowed and take effect at once.
+
+Every live entry carries even parity over its fields, computed when it is
+committed. A lookup that meets a live entry with bad parity treats it as
+invalid. A background scrubber checks every live entry. It restores an entry
+with bad parity from its shadow entry when that entry has no uncommitted
+write, invalidates it otherwise, and sets ``ERROR.SCRUB``.
+
+Table rules
+-----------
+
+A write to a table window with ``pstrb`` other than 4'hF is rejected. The
+value rules are given in the following table, and a write that breaks one is
+rejected and leaves both copies unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Window
+     - Rule
+   * - ``PORT_CTRL``
+     - A share limit above 112 is illegal.
+   * - ``ROUTE``
+     - Mode 3 is illegal. Single mode with a port set of other than exactly
+       one port is illegal. A deletion bit outside the port set is illegal.
+       A port set of zero in modes 0 to 2 is legal and leaves the entry
+       invalid.
+   * - ``VN_MAP``
+     - A write of <p,v> with valid 1 and VN n is rejected when another VC of
+       port p is valid in VN n in the shadow table. Rewriting an entry with
+       its current value is accepted.
+
+An accepted ``VN_MAP`` write of <p,v> updates the shadow inverse in the same
+write. The old VN of <p,v>, if it was valid, loses its VC on port p, and VN n
+of port p gets VC v. A write with valid 0 unmaps <p,v> and clears its inverse
+entry.
+
+In-band configuration
+---------------------
+
+A packet with path address 0 reaches the in-band engine with its address byte
+deleted. The engine serves port 0 as a codec would, with credits, and takes
+one command packet at a time from the VCs of port 0 in round-robin order. The
+command packet has the layout given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Bytes
+     - Content
+   * - 0
+     - Reply path length N, 0 to 16
+   * - 1 to N
+     - Reply path, sent back as the first bytes of the reply
+   * - N+1 onwards
+     - Commands of 8 bytes each, then the end marker
+
+A command has the fields given in the following table. Multi-byte fields are
+little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Command byte
+     - Content
+   * - 0
+     - Opcode: 1 read, 2 write
+   * - 1
+     - 0
+   * - 2 to 3
+     - Register byte address
+   * - 4 to 7
+     - Write data, ignored for a read
+
+The packet as received by the engine may be at most 64 words long, end marker
+included. The commands are executed only after a good EOP, in order, as APB
+accesses with ``pstrb`` 4'hF would be, with the same effects and rejections.
+The reply then has the layout given in the following table and is followed by
+EOP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Reply bytes
+     - Content
+   * - 0 to N-1
+     - Reply path
+   * - 8k+N to 8k+N+7
+     - Result of command k: opcode, status (0 done, 1 rejected), address
+       (2 bytes), data (4 bytes, read data or 0 for a write)
+
+A command with another opcode or a nonzero byte 1 is not executed and is
+answered with status 1. The reply enters port 0's receive side on the VC on
+which the command left port 0, so it travels in the command's VN, and it is
+routed by its first byte like any other packet.
+
+Statistics and Interrupts
+=========================
+
+Counters
+--------
+
+The counters are 32-bit, read-only and wrap. Counter
+i is at 0x2000 + 4i, with indices as given in the following table (p is the
+port, v the VC).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Index i
+     - Counts
+   * - 8p + v
+     - Packets received on input <p,v>
+   * - 80 + 8p + v
+     - Packets received on input <p,v> that end with EEP
+   * - 160 + 8p + v
+     - Packets sent on output <p,v>
+   * - 240 + 8p + v
+     - Packets sent on output <p,v> that end with EEP
+   * - 320 + 8p + v
+     - Packets spilled at input <p,v>
+   * - 400 + 6p
+     - Framing errors on port p
+   * - 401 + 6p
+     - Credit errors on port p
+   * - 402 + 6p
+     - Corrected ECC errors in port p's buffer
+   * - 403 + 6p
+     - Uncorrectable ECC errors in port p's buffer
+   * - 404 + 6p
+     - Routing errors of packets received on port p
+   * - 405 + 6p
+     - In-band errors (port 0 only)
+
+A packet is received when its end marker is written into the buffer, so packets
+that the router ends itself with EEP are counted as received and as EEP, and a
+discarded empty packet is not. A packet is sent when its end marker leaves on
+the output VC, an owed EEP included.
+
+Interrupts
+----------
+
+``irq`` is high while any ``IRQ_STATUS`` bit is set whose ``IRQ_MASK`` bit is
+also set. A status bit is set by its event whatever the mask, as given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - error
+     - Any ``ERROR`` bit is set
+   * - 1
+     - babble
+     - A ``BABBLE`` bit is set
+   * - 2
+     - ecc
+     - An ECC error is corrected or found uncorrectable
+   * - 3
+     - route
+     - A routing error is counted
+   * - 4
+     - spill
+     - A packet is counted as spilled
+   * - 5
+     - time
+     - A time message is latched
+   * - 6
+     - bc_rx
+     - A broadcast message is delivered to port 0
+
+Reset
+=====
+
+``rst_n`` resets all control state of the single clock domain: every register
+and table returns to its reset value, every buffer is empty, every credit
+count is zero, and every counter is zero. While reset is asserted, and until
+the free lists and tables hold their initial values after release,
+``port_ready`` is low and no ``rx_credit`` pulse, ``tx_valid``,
+``bc_rx_ready``, ``bc_tx_valid`` or ``pready`` is driven. No APB transfer is
+accepted while ``pready`` is low, and the first access after reset ends
+completes normally. A reset with ``link_up`` high is seen by the codec through
+``port_ready`` falling and is handled as in section `Link state`_. Reset is
+the only way to return the configuration to its reset values. Link down,
+disable and flush act on the datapath of one port and leave the configuration
+unchanged.
+
+Error Cases
+===========
+
+Every error case and its outcome are listed in the following table. After a
+framing or credit error the VC discards its input up to and including the
+packet's end marker, which may be in the faulty word itself, so the rest of
+the packet is never routed as a new packet. Discarded words still need
+credits and are not checked for framing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Case
+     - Outcome
+     - Counted
+   * - Framing error in a word (unknown control value, FILL before the end
+       marker, a data byte after the end marker or after FILL, a non-last
+       word not full of data)
+     - The packet ends in that word. With f the first byte of the word that
+       is not a data byte, bytes 0 to f-1 are kept, byte f becomes EEP and
+       FILL follows.
+     - Framing
+   * - Empty packet (end marker at byte 0 of a packet's first word),
+       including a framing error with f = 0 in a first word
+     - Discarded
+     - Framing
+   * - Word on a VC without credit
+     - Word dropped. An open packet on the VC is ended with a word holding
+       EEP at byte 0 in the VC's reserve word.
+     - Credit
+   * - Invalid path address (10 to 31)
+     - Packet spilled
+     - Routing, spill
+   * - Empty port set or bad parity in the ``ROUTE`` entry
+     - Packet spilled
+     - Routing, spill
+   * - Input VC unmapped (``VN_MAP.valid`` 0)
+     - Packet spilled
+     - Routing, spill
+   * - No VC in the packet's VN on a port of its route
+     - Single mode, path or multicast, spilled. Group adaptive, the port is
+       skipped, and the packet is spilled when no port is left.
+     - Routing, spill
+   * - Destination port down when the packet is looked up
+     - Single mode or path, spilled. Multicast, that branch dropped and the
+       packet spilled when no branch is left. Group adaptive, the port is
+       skipped, and the packet is spilled when no port is left.
+     - Routing, spill
+   * - Source-stall or sink-stall timeout
+     - Branches closed with an owed EEP, rest spilled (section `Timers`_)
+     - Spill
+   * - Single-bit error in a buffered word
+     - Corrected
+     - ECC corrected
+   * - Double-bit error in a buffered word
+     - The word is replaced by a word holding EEP at byte 0 on every branch
+       and the rest of the packet is not sent on those branches
+     - ECC uncorrectable, spill
+   * - Buffer integrity error
+     - ``ERROR.INTEGRITY``, port flushed (section `Port disable and flush`_)
+     - none
+   * - Live table entry with bad parity found by the scrubber
+     - Restored or invalidated, ``ERROR.SCRUB``
+     - none
+   * - In-band packet that ends with EEP, exceeds 64 words, has N above 16
+       or ends in a partial command
+     - Nothing executed, no reply, ``ERROR.INBAND``
+     - In-band
+   * - APB access to an unmapped address, or write to a read-only register
+       or window
+     - ``pslverr``, no effect, ``ERROR.ADDR``, ``ERROR_ADDR``
+     - none
+   * - Table write with ``pstrb`` other than 4'hF
+     - ``pslverr``, no effect, ``ERROR.STROBE``, ``ERROR_ADDR``
+     - none
+   * - ``ROUTE`` or ``PORT_CTRL`` write breaking a rule of section
+       `Table rules`_
+     - ``pslverr``, no effect, ``ERROR.ROUTE``, ``ERROR_ADDR``
+     - none
+   * - ``VN_MAP`` write breaking the one-VC-per-VN rule
+     - ``pslverr``, no effect, ``ERROR.VN_MAP``, ``ERROR_ADDR``
+     - none
+   * - Broadcast message dropped by the forwarding rule or for a full
+       output buffer
+     - Dropped (section `Forwarding`_)
+     - none
+
+When one access breaks several rules, the address check comes first, then
+the strobe check, then the value rules, and only the first is reported. The
+broadcast drops have no counter.
+
+Contention
+==========
+
+Where two requests meet on one address or resource, the outcome is as given
+in the following table. Where the order is free, the testbench must accept
+every order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Requests that meet
+     - Outcome
+   * - Two inputs on one output VC
+     - Round robin over input ports per output VC, the pointer moving only
+       on acceptance
+   * - Several output VCs on one output port, or several VCs of one input
+       port
+     - One word per cycle, order between VCs free, order within a VC kept
+   * - More than two packet heads waiting for a lookup
+     - Two lookups per cycle, order free
+   * - Two group-adaptive ports freeing in the same cycle
+     - The first free port after the input VC's pointer is taken and the
+       pointer moves past it, so the ports are used in turn
+   * - Two multicasts with overlapping port sets arriving together
+     - Each takes all its branches or none. Which one takes a shared output
+       VC first is free, both are delivered whole, and neither waits
+       longer than the bound of section `Multicast`_.
+   * - Unicast and a reserving multicast on one output VC
+     - The reserved output VC grants only the multicast
+   * - Commit while a lookup is in flight
+     - The result carries the commit count, and a stale result is looked up
+       again with the new tables
+   * - Commit or ``VN_MAP`` remap while a wormhole is open
+     - The open packet keeps its connection to its end, and the next packet
+       is routed with the new tables
+   * - Commit while a multicast holds a reservation
+     - The reservation is discarded, the multicast is looked up again with
+       the new tables and its ``MCAST_WAIT`` count restarts
+   * - APB and in-band access to one entry or register in the same cycle
+     - The APB access is served first and the in-band access in the next
+       cycle, and both take effect. An APB ``COMMIT`` therefore does not
+       include an in-band write of the same cycle.
+   * - Timer expiry and a grant on the same branch in one cycle
+     - Free. The branch either carries the word or is closed with EEP.
+   * - Source-stall and sink-stall expiry on one branch in one cycle
+     - The branch is closed once and owes one EEP
+   * - Event setting an RW1C bit (``ERROR``, ``IRQ_STATUS``, ``BABBLE``) and
+       a write clearing it in one cycle
+     - The bit stays set
+   * - Counter event and a read of that counter
+     - The read returns the value before or after the event, free
+   * - Two broadcast messages on one channel in one cycle
+     - Handled one after the other in a free order, the second seeing the
+       state left by the first
+   * - Link down and integrity flush on one port together
+     - One flush with the actions of section `Link state`_
+
+Performance
+===========
+
+Latency
+-------
+
+Cycle 0 is the cycle in which the first word of a packet is valid on the
+receive pins, with the switch unloaded. The first word out is valid on the
+transmit pins as given in the following table, unicast or multicast, on every
+branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Branch
+     - First word out
+   * - Without header deletion
+     - Cycle 9
+   * - With header deletion, second word received in cycle 1
+     - Cycle 10
+   * - With header deletion, one-word packet
+     - Cycle 10 at the latest
+
+The target is the first word out within 10 cycles of the first word in.
+
+Targets
+-------
+
+The targets are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Requirement
+   * - Throughput
+     - All eight link ports are offered 5.0 Gbit/s, with uniform
+       destinations across eight VNs, packet sizes drawn uniformly from 16 to
+       2,048 bytes and codecs that never stall. Every output delivers at
+       least 99% of its offered load over 200,000 cycles, with no buffer
+       overflow.
+   * - Isolation
+     - With one VN's sink stalled permanently, the throughput of every other
+       VN changes by less than 1%.
+   * - Latency
+     - First word out within 10 cycles of the first word in, unloaded,
+       unicast or multicast.
+   * - Release
+     - A stalled wormhole is released within its timeout plus 16 cycles.
+
+Smallest packet at line rate
+----------------------------
+
+A link at 5.0 Gbit/s carries 156.25 M 32-bit line slots per second, and a
+packet of B bytes takes ceil((B+1)/4) of them. The router runs at 96 MHz, makes
+two header lookups per cycle for the whole switch, and reads and writes one
+word per cycle per input buffer. A packet takes ceil((B+1)/8) words in the
+buffer, and on a deleting branch ceil(B/8) output slots, because the deleted
+head takes none while a tail past byte 0 takes two. The hand-over of a VC
+between packets costs no slot. The load of each resource with all eight link
+ports at line rate is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Quantity
+     - Formula
+     - B = 23
+     - B = 24
+   * - Line slots per packet
+     - ceil((B+1)/4)
+     - 6
+     - 7
+   * - Packets per second per port
+     - 156.25 M / slots
+     - 26.04 M
+     - 22.32 M
+   * - Lookups per cycle, 8 ports (capacity 2)
+     - 8 x rate / 96 M
+     - 2.17
+     - 1.86
+   * - Buffer words per packet
+     - ceil((B+1)/8)
+     - 3
+     - 4
+   * - Buffer and output load, no deletion
+     - rate x words / 96 M
+     - 0.81
+     - 0.93
+   * - Output load with deletion
+     - rate x ceil(B/8) / 96 M
+     - 0.81
+     - 0.70
+
+Lookups bound the size. At 23 bytes eight ports need 2.17 lookups per cycle,
+more than two. At 24 bytes they need 1.86, and no load exceeds 0.93 for any
+size from 24 to 2,048 bytes. The smallest packet size at which all eight link
+ports hold line rate together is therefore 24 bytes.
