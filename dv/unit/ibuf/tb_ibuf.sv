@@ -1,0 +1,1040 @@
+// ============================================================================
+// tb_ibuf.sv : unit testbench of the shared input buffer
+// ============================================================================
+
+module tb_ibuf;
+  import grm_pkg::*;
+
+  localparam int QUOTA = 16;
+  localparam int POOL = 376;
+  localparam int MAX_SHARE = 112;
+  localparam int READ_LATENCY = 3;
+  localparam int WATCHDOG = 400_000;
+  localparam int STARVE_LIMIT = 40;
+  localparam int CREDIT_LIMIT = 24;
+
+  typedef struct {
+    word_t      word;
+    logic       head;
+    logic [7:0] addr_byte;
+    logic       tail;
+    logic       tail_past0;
+    logic       close;
+    int         addr;
+    int         flips;
+  } entry_t;
+
+  typedef struct {
+    int    vc;
+    word_t word;
+    int    flips;
+    int    due;
+  } read_t;
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+  int   cycle = 0;
+  int   seed = 1;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  function automatic void fail(input string message);
+    $fatal(1, "cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  rx_write_t                         rx_write;
+  logic                              port_up;
+  logic         [  SHARE_W-1:0]      share_limit;
+  logic         [  NUM_VCS-1:0]      credit;
+  logic                              flush;
+  logic         [  NUM_VCS-1:0]      req_valid;
+  logic         [  NUM_VCS-1:0][7:0] req_addr_byte;
+  logic         [  NUM_VCS-1:0]      ack;
+  logic         [  NUM_VCS-1:0]      relookup;
+  logic         [  NUM_VCS-1:0]      spill;
+  win_entry_t   [  NUM_VCS-1:0]      win0;
+  win_entry_t   [  NUM_VCS-1:0]      win1;
+  logic         [NUM_BANKS-1:0]      veto;
+  rd_grant_t                         grant;
+  rd_data_t                          rd_data;
+  logic                              integrity_err;
+  port_events_t                      events;
+
+  grm_ibuf #(
+      .PORT(1)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rxp_ibuf_write        (rx_write),
+      .rxp_ibuf_port_up      (port_up),
+      .cfg_ibuf_share_limit  (share_limit),
+      .ibuf_rxp_credit       (credit),
+      .ibuf_rxp_flush        (flush),
+      .ibuf_hdr_req_valid    (req_valid),
+      .ibuf_hdr_req_addr_byte(req_addr_byte),
+      .hdr_ibuf_ack          (ack),
+      .conn_ibuf_relookup    (relookup),
+      .conn_ibuf_spill       (spill),
+      .ibuf_xsch_win0        (win0),
+      .ibuf_xsch_win1        (win1),
+      .ibuf_xsch_bank_veto   (veto),
+      .xsch_ibuf_rd_s5       (grant),
+      .ibuf_xbar_rd_s7       (rd_data),
+      .ibuf_cfg_integrity_err(integrity_err),
+      .ibuf_stat_events      (events)
+  );
+
+  // The source model encodes the word as rxp does
+  word_t     send_word_q;
+  ecc_word_t send_ecc;
+
+  grm_secded_enc u_enc (
+      .word    (send_word_q),
+      .ecc_word(send_ecc)
+  );
+
+  logic            send_valid_q;
+  logic            send_close_q;
+  logic [VC_W-1:0] send_vc_q;
+  logic            send_head_q;
+  logic [     7:0] send_addr_byte_q;
+  logic            send_tail_q;
+  logic            send_tail_past0_q;
+
+  always_comb begin
+    rx_write.valid      = send_valid_q;
+    rx_write.close      = send_close_q;
+    rx_write.vc         = send_vc_q;
+    rx_write.ecc_word   = send_ecc;
+    rx_write.head       = send_head_q;
+    rx_write.addr_byte  = send_addr_byte_q;
+    rx_write.tail       = send_tail_q;
+    rx_write.tail_past0 = send_tail_past0_q;
+  end
+
+  // ==========================================================================
+  // Knobs set by the test phases
+  // ==========================================================================
+  bit                        src_on              [NUM_VCS];
+  bit                        src_pause           [NUM_VCS];
+  int                        src_limit           [NUM_VCS];
+  int                        src_rate = 100;
+  int                        max_len = 8;
+  bit                        sink_stall          [NUM_VCS];
+  int                        match_rate = 100;
+  int                        mcast_rate = 0;
+  int                        ack_delay = 2;
+  int                        relookup_rate = 0;
+  int                        spill_rate = 0;
+  bit                        link_up = 1'b1;
+  bit                        allow_flush = 1'b0;
+  bit                        src_rr = 1'b0;
+  bit                        spill_now           [NUM_VCS];
+  int                        watch_vc = -1;
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+  entry_t                    model               [NUM_VCS] [$];
+  entry_t                    pending             [NUM_VCS] [$];
+  logic   [        7:0]      heads               [NUM_VCS] [$];
+  read_t                     reads               [      $];
+  int                        credits             [NUM_VCS];
+  int                        words               [NUM_VCS];
+  int                        sent                [NUM_VCS];
+  int                        looked_up           [NUM_VCS];
+  int                        heads_gone          [NUM_VCS];
+  bit                        open_packet         [NUM_VCS];
+  bit                        spilling            [NUM_VCS];
+  bit                        reserve_due         [NUM_VCS];
+  int                        ack_timer           [NUM_VCS];
+  int                        starve              [NUM_VCS];
+  int                        short_quota         [NUM_VCS];
+  int                        free_next           [NUM_VCS];
+  int                        grants_total = 0;
+  int                        reads_total = 0;
+  int                        spilled_total = 0;
+  int                        corrected_seen = 0;
+  int                        fatal_seen = 0;
+  int                        flushes_seen = 0;
+  int                        integrity_seen = 0;
+  int                        last_send_cycle = 0;
+  int                        grant_cycles = 0;
+  int                        window_gaps = 0;
+  int                        down_cycles = 0;
+  int                        last_vc = 0;
+  int                        reads_vc            [NUM_VCS];
+  bit                        port_up_q = 1'b0;
+  bit                        flush_seen_q = 1'b0;
+
+  logic   [NUM_VCS-1:0]      grant_ok_q;
+  logic   [NUM_VCS-1:0][1:0] reads_left_q;
+  logic                      match_go_q;
+  logic   [   VC_W-1:0]      match_start_q;
+
+  function automatic int held(input int v);
+    return credits[v] + words[v];
+  endfunction
+
+  function automatic int pool_used();
+    int total = 0;
+    for (int v = 0; v < NUM_VCS; v++) if (held(v) > QUOTA) total += held(v) - QUOTA;
+    return total;
+  endfunction
+
+  function automatic int share();
+    return (int'(share_limit) > MAX_SHARE) ? MAX_SHARE : int'(share_limit);
+  endfunction
+
+  // A credit pulse was decided a cycle earlier, under the share limit of then
+  int share_seen[3];
+
+  function automatic int recent_share();
+    int most = share();
+    foreach (share_seen[k]) if (share_seen[k] > most) most = share_seen[k];
+    return most;
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // ==========================================================================
+  // Matcher: grants window entry 0 as the final match stage does
+  // ==========================================================================
+  always_comb begin
+    int unsigned v;
+    grant = '0;
+    for (int unsigned k = 0; k < NUM_VCS; k++) begin
+      v = (int'(match_start_q) + k) % NUM_VCS;
+      if (!grant.valid && match_go_q && grant_ok_q[v] && win0[v].valid
+          && !veto[win0[v].desc.addr[0]]) begin
+        grant.valid = 1'b1;
+        grant.vc    = VC_W'(v);
+        grant.addr  = win0[v].desc.addr;
+        grant.last  = (reads_left_q[v] == 2'd0);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Packet source
+  // ==========================================================================
+  function automatic void make_packet(input int v, input int words_in_packet = 0);
+    int           len;
+    int           end_byte;
+    entry_t       e;
+    logic   [7:0] addr_byte;
+    len       = (words_in_packet > 0) ? words_in_packet : 1 + ($urandom % max_len);
+    addr_byte = 8'(32 + ($urandom % 224));
+    for (int k = 0; k < len; k++) begin
+      e.word.data  = {$urandom, $urandom};
+      e.word.flag  = '0;
+      e.head       = (k == 0);
+      e.addr_byte  = e.head ? addr_byte : 8'h00;
+      e.tail       = (k == len - 1);
+      e.tail_past0 = 1'b0;
+      e.close      = 1'b0;
+      e.addr       = -1;
+      e.flips      = 0;
+      if (k == 0) e.word.data[7:0] = addr_byte;
+      if (e.tail) begin
+        end_byte = (len == 1) ? 1 + ($urandom % 7) : ($urandom % 8);
+        for (int b = end_byte; b < BYTES_W; b++) begin
+          e.word.flag[b]      = 1'b1;
+          e.word.data[8*b+:8] = (b == end_byte) ? 8'(CTRL_EOP) : 8'(CTRL_FILL);
+        end
+        e.tail_past0 = (end_byte != 0);
+      end
+      pending[v].push_back(e);
+    end
+  endfunction
+
+  function automatic entry_t eep_word();
+    entry_t e;
+    e.word.flag      = '1;
+    e.word.data      = '0;
+    e.word.data[7:0] = 8'(CTRL_EEP);
+    e.head           = 1'b0;
+    e.addr_byte      = 8'h00;
+    e.tail           = 1'b1;
+    e.tail_past0     = 1'b0;
+    e.close          = 1'b1;
+    e.addr           = -1;
+    e.flips          = 0;
+    return e;
+  endfunction
+
+  // ==========================================================================
+  // Per-cycle model
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      send_valid_q  <= 1'b0;
+      send_close_q  <= 1'b0;
+      match_go_q    <= 1'b0;
+      grant_ok_q    <= '0;
+      reads_left_q  <= '0;
+      match_start_q <= '0;
+      ack           <= '0;
+      relookup      <= '0;
+      spill         <= '0;
+      port_up_q = 1'b0;
+      port_up <= 1'b0;
+    end else begin
+      step();
+    end
+  end
+
+  task automatic step();
+    entry_t               e;
+    read_t                r;
+    int                   v;
+    int                   chosen;
+    logic   [NUM_VCS-1:0] ack_d;
+    logic   [NUM_VCS-1:0] relookup_d;
+    logic   [NUM_VCS-1:0] spill_d;
+
+    // Frees of words whose read was launched at this edge
+    for (v = 0; v < NUM_VCS; v++) begin
+      words[v] -= free_next[v];
+      free_next[v] = 0;
+    end
+
+    // Credits, void while the port is down
+    share_seen[2] = share_seen[1];
+    share_seen[1] = share_seen[0];
+    share_seen[0] = share();
+    down_cycles   = port_up_q ? 0 : down_cycles + 1;
+    if (credit != '0 && down_cycles > 1) fail("credit pulse while the port is down");
+    for (v = 0; v < NUM_VCS; v++) begin
+      if (credit[v] && port_up_q) begin
+        if (!(held(v) < QUOTA || (held(v) < QUOTA + recent_share() && pool_used() < POOL))) begin
+          fail($sformatf(
+               "VC %0d credit beyond its space: held %0d pool %0d", v, held(v), pool_used()));
+        end
+        credits[v]++;
+      end
+    end
+    begin
+      int total = 0;
+      for (v = 0; v < NUM_VCS; v++) begin
+        total += held(v);
+      end
+      if (total > BUF_WORDS) fail($sformatf("credits and words %0d exceed the buffer", total));
+    end
+
+    // Credits are issued up to the quota once space is back
+    for (v = 0; v < NUM_VCS; v++) begin
+      if (port_up_q && !flush && held(v) < QUOTA && !credit[v]) short_quota[v]++;
+      else short_quota[v] = 0;
+      if (short_quota[v] > CREDIT_LIMIT) fail($sformatf("VC %0d left below its quota", v));
+    end
+
+    // Words that left the window without a grant were spilled
+    for (v = 0; v < NUM_VCS; v++) begin
+      if (spilling[v] && model[v].size() > 0 && model[v][0].addr >= 0
+          && !(win0[v].valid && int'(win0[v].desc.addr) == model[v][0].addr)) begin
+        e = model[v].pop_front();
+        words[v]--;
+        spilled_total++;
+        if (e.head) heads_gone[v]++;
+        if (e.tail) spilling[v] = 1'b0;
+      end
+    end
+
+    // Windows against the model
+    for (v = 0; v < NUM_VCS; v++) begin
+      if (win0[v].valid) begin
+        if (model[v].size() < 1) fail($sformatf("VC %0d: window 0 with no word", v));
+        check_desc(v, 0, win0[v].desc);
+      end
+      if (win1[v].valid) begin
+        if (model[v].size() < 2) fail($sformatf("VC %0d: window 1 with no word", v));
+        check_desc(v, 1, win1[v].desc);
+      end
+      if (v == watch_vc && model[v].size() > 2 && model[v][2].addr >= 0 && !win1[v].valid) begin
+        window_gaps++;
+      end
+      if (!flush && model[v].size() > 0 && !win0[v].valid) starve[v]++;
+      else starve[v] = 0;
+      if (starve[v] > STARVE_LIMIT) fail($sformatf("VC %0d: words but no window", v));
+    end
+
+    // Grant of this cycle
+    if (grant.valid) begin
+      v = int'(grant.vc);
+      grants_total++;
+      grant_cycles++;
+      reads_vc[v]++;
+      if (model[v].size() == 0 || model[v][0].addr != int'(grant.addr)) begin
+        fail($sformatf("VC %0d: grant of word %0d not at the front", v, grant.addr));
+      end
+      r.vc    = v;
+      r.word  = model[v][0].word;
+      r.flips = model[v][0].flips;
+      r.due   = cycle + READ_LATENCY;
+      reads.push_back(r);
+      if (grant.last) begin
+        e = model[v].pop_front();
+        if (e.head) heads_gone[v]++;
+        if (!flush) free_next[v]++;
+      end
+    end
+
+    // Read data
+    if (rd_data.valid) begin
+      if (reads.size() == 0) fail("read data without a grant");
+      r = reads.pop_front();
+      reads_total++;
+      if (r.due != cycle) fail($sformatf("read data in cycle %0d, due %0d", cycle, r.due));
+      if (rd_data.ecc_corrected != (r.flips == 1) || rd_data.ecc_fatal != (r.flips == 2)) begin
+        fail($sformatf(
+             "VC %0d: ECC flags %b%b for %0d flipped bits",
+             r.vc,
+             rd_data.ecc_corrected,
+             rd_data.ecc_fatal,
+             r.flips
+             ));
+      end
+      if (events.err_ecc_single != rd_data.ecc_corrected
+          || events.err_ecc_double != rd_data.ecc_fatal) begin
+        fail("ECC events differ from the read data");
+      end
+      if (r.flips < 2 && rd_data.word != r.word) begin
+        fail($sformatf(
+             "VC %0d: read %h_%h, expected %h_%h",
+             r.vc,
+             rd_data.word.flag,
+             rd_data.word.data,
+             r.word.flag,
+             r.word.data
+             ));
+      end
+      corrected_seen += int'(rd_data.ecc_corrected);
+      fatal_seen += int'(rd_data.ecc_fatal);
+    end else if (events.err_ecc_single || events.err_ecc_double) begin
+      fail("ECC event without read data");
+    end
+    if (reads.size() > 0 && reads[0].due < cycle) fail("read data missing");
+
+    // Flush after an integrity error
+    if (integrity_err) begin
+      integrity_seen++;
+      if (!events.err_integrity) fail("integrity error without its event");
+      if (!allow_flush) fail("unexpected integrity error");
+    end
+    if (flush && !flush_seen_q) begin
+      flushes_seen++;
+      for (v = 0; v < NUM_VCS; v++) begin
+        model[v].delete();
+        pending[v].delete();
+        heads[v].delete();
+        words[v]       = 0;
+        looked_up[v]   = 0;
+        heads_gone[v]  = 0;
+        open_packet[v] = 1'b0;
+        spilling[v]    = 1'b0;
+        reserve_due[v] = 1'b0;
+        ack_timer[v]   = 0;
+      end
+    end
+    flush_seen_q = flush;
+
+
+    // Lookup requests, acknowledges and relookups
+    ack_d        = '0;
+    relookup_d   = '0;
+    spill_d      = '0;
+    for (v = 0; v < NUM_VCS && !flush; v++) begin
+      if (ack[v]) begin
+        looked_up[v]++;
+        ack_timer[v] = 0;
+      end else if (req_valid[v] && !flush) begin
+        if (looked_up[v] != heads_gone[v]) begin
+          fail($sformatf("VC %0d: request while a looked-up head waits", v));
+        end
+        if (looked_up[v] >= heads[v].size()) fail($sformatf("VC %0d: request with no head", v));
+        if (req_addr_byte[v] != heads[v][looked_up[v]]) begin
+          fail($sformatf(
+               "VC %0d: request for %h, expected %h", v, req_addr_byte[v], heads[v][looked_up[v]]));
+        end
+        ack_timer[v]++;
+        if (ack_timer[v] > int'($urandom % (ack_delay + 1))) ack_d[v] = 1'b1;
+      end
+    end
+
+    // Pops of this cycle and the model front for the next cycle
+    for (v = 0; v < NUM_VCS; v++) begin
+      if (grant.valid && int'(grant.vc) == v) begin
+        if (grant.last) reads_left_q[v] <= chance(mcast_rate) ? 2'(1 + $urandom % 2) : 2'd0;
+        else reads_left_q[v] <= reads_left_q[v] - 2'd1;
+      end
+    end
+
+    for (v = 0; v < NUM_VCS; v++) begin
+      bit head_ready;
+      bit front_head;
+      front_head = model[v].size() > 0 && model[v][0].head;
+      head_ready = !front_head || (looked_up[v] > heads_gone[v]);
+      if (spill_now[v] && !flush) begin
+        spill_now[v] = 1'b0;
+        spill_d[v]   = 1'b1;
+        spilling[v]  = 1'b1;
+      end else if (flush) begin
+        spill_now[v] = 1'b0;
+      end else if (!spilling[v] && front_head && looked_up[v] > heads_gone[v] && !ack_d[v]
+          && !(grant.valid && int'(grant.vc) == v) && model[v][0].addr >= 0
+          && reads_left_q[v] == 2'd0 && chance(
+              spill_rate
+          )) begin
+        spill_d[v]  = 1'b1;
+        spilling[v] = 1'b1;
+      end else if (!spilling[v] && !flush && looked_up[v] > heads_gone[v] && !ack_d[v]
+                   && !(grant.valid && int'(grant.vc) == v) && chance(
+              relookup_rate
+          )) begin
+        relookup_d[v] = 1'b1;
+        looked_up[v]--;
+        head_ready = !front_head;
+      end
+      grant_ok_q[v] <= !sink_stall[v] && !spilling[v] && !spill_d[v] && head_ready;
+    end
+    ack           <= ack_d;
+    relookup      <= relookup_d;
+    spill         <= spill_d;
+    match_go_q    <= chance(match_rate);
+    match_start_q <= VC_W'($urandom);
+
+    // Port state as rxp reports it: down while the link is down or flushed
+    if (port_up_q && (!link_up || flush)) begin
+      for (v = 0; v < NUM_VCS; v++) begin
+        credits[v] = 0;
+        if (open_packet[v] && !flush) reserve_due[v] = 1'b1;
+        if (open_packet[v]) begin
+          while (pending[v].size() > 0 && !pending[v][0].head) void'(pending[v].pop_front());
+        end
+        open_packet[v] = 1'b0;
+      end
+    end
+    port_up_q = link_up && !flush;
+    port_up <= port_up_q;
+
+    // Source: one word per cycle, on credit, or a reserve EEP while down
+    chosen = -1;
+    if (!flush) begin
+      for (int k = 0; k < NUM_VCS; k++) begin
+        v = (int'(match_start_q) + k) % NUM_VCS;
+        if (chosen < 0 && reserve_due[v]) chosen = v;
+      end
+    end
+    if (chosen >= 0) begin
+      v = chosen;
+      reserve_due[v] = 1'b0;
+      send(v, eep_word());
+    end else if (port_up_q && chance(src_rate)) begin
+      int start;
+      start = src_rr ? last_vc + 1 : $urandom % NUM_VCS;
+      for (int k = 0; k < NUM_VCS; k++) begin
+        v = (start + k) % NUM_VCS;
+        if (src_on[v] && pending[v].size() == 0 && !open_packet[v]) make_packet(v);
+        if (chosen < 0 && !src_pause[v] && credits[v] > 0 && pending[v].size() > 0
+            && sent[v] < src_limit[v]) begin
+          chosen = v;
+        end
+      end
+      if (chosen >= 0) begin
+        v = chosen;
+        last_vc = v;
+        credits[v]--;
+        send(v, pending[v].pop_front());
+      end
+    end
+    if (chosen < 0) send_valid_q <= 1'b0;
+  endtask
+
+  task automatic send(input int v, input entry_t e);
+    send_valid_q      <= 1'b1;
+    send_vc_q         <= VC_W'(v);
+    send_word_q       <= e.word;
+    send_head_q       <= e.head;
+    send_addr_byte_q  <= e.addr_byte;
+    send_tail_q       <= e.tail;
+    send_tail_past0_q <= e.tail_past0;
+    send_close_q      <= e.close;
+    model[v].push_back(e);
+    if (e.head) heads[v].push_back(e.addr_byte);
+    words[v]++;
+    sent[v]++;
+    open_packet[v]  = !e.tail;
+    last_send_cycle = cycle;
+  endtask
+
+  function automatic void check_desc(input int v, input int index, input desc_t d);
+    entry_t e;
+    e = model[v][index];
+    if (d.head != e.head || d.tail != e.tail || d.tail_past0 != e.tail_past0
+        || (e.head && d.addr_byte != e.addr_byte)) begin
+      fail($sformatf(
+           "VC %0d: window %0d descriptor %p, expected head %b %h tail %b %b",
+           v,
+           index,
+           d,
+           e.head,
+           e.addr_byte,
+           e.tail,
+           e.tail_past0
+           ));
+    end
+    if (e.addr >= 0 && e.addr != int'(d.addr)) begin
+      fail($sformatf("VC %0d: word moved from %0d to %0d", v, e.addr, d.addr));
+    end
+    model[v][index].addr = int'(d.addr);
+  endfunction
+
+  // ==========================================================================
+  // Phase helpers
+  // ==========================================================================
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int buffered();
+    int total = 0;
+    for (int v = 0; v < NUM_VCS; v++) total += model[v].size();
+    return total;
+  endfunction
+
+  function automatic bit all_pending_sent();
+    for (int v = 0; v < NUM_VCS; v++) if (pending[v].size() > 0 || open_packet[v]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic set_all(input bit on, input bit stall);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      src_on[v]     = on;
+      src_pause[v]  = 1'b0;
+      src_limit[v]  = 32'h7fff_ffff;
+      sink_stall[v] = stall;
+    end
+  endtask
+
+  // Stop new packets, let open ones finish, and read everything out
+  task automatic drain(input string name);
+    int start;
+    start = cycle;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      src_on[v]     = 1'b0;
+      src_pause[v]  = 1'b0;
+      src_limit[v]  = 32'h7fff_ffff;
+      sink_stall[v] = 1'b0;
+    end
+    match_rate = 100;
+    spill_rate = 0;
+    while (!(all_pending_sent() && buffered() == 0 && reads.size() == 0)) begin
+      @(posedge clk);
+      if (cycle - start > 20_000) fail($sformatf("%s: buffer does not drain", name));
+    end
+    wait_cycles(40);
+    check_idle(name);
+  endtask
+
+  // With the buffer empty every VC has its quota and the pool is handed out
+  task automatic check_idle(input string name);
+    int total;
+    int expect_total;
+    expect_total = 0;
+    for (int v = 0; v < NUM_VCS; v++) expect_total += QUOTA + share();
+    if (expect_total > NUM_VCS * QUOTA + POOL) expect_total = NUM_VCS * QUOTA + POOL;
+    // Pool credits go out one per cycle
+    for (int t = 0; t < POOL + 100; t++) begin
+      total = 0;
+      for (int v = 0; v < NUM_VCS; v++) total += credits[v];
+      if (total == expect_total) break;
+      @(posedge clk);
+    end
+    total = 0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (words[v] != 0) fail($sformatf("%s: VC %0d still holds %0d words", name, v, words[v]));
+      if (credits[v] < QUOTA) fail($sformatf("%s: VC %0d has %0d credits", name, v, credits[v]));
+      total += credits[v];
+    end
+    if (total != expect_total) begin
+      fail($sformatf("%s: %0d credits out when idle, expected %0d", name, total, expect_total));
+    end
+    if (veto != '0) fail($sformatf("%s: bank veto %b with nothing waiting", name, veto));
+    $display("[%0d] %s done: %0d grants, %0d reads, %0d spilled", cycle, name, grants_total,
+             reads_total, spilled_total);
+  endtask
+
+  // Flip bits of a buffered word through the RAM wrapper
+  task automatic flip_word(input int address, input int bit_index);
+    int unsigned index;
+    index = unsigned'(address) >> 1;
+    @(negedge clk);
+    if (address % 2 == 0) dut.g_bank[0].u_ram.flip_bit(index, unsigned'(bit_index));
+    else dut.g_bank[1].u_ram.flip_bit(index, unsigned'(bit_index));
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+  task automatic phase_basic();
+    set_all(1'b1, 1'b0);
+    src_rate   = 60;
+    match_rate = 70;
+    wait_cycles(3000);
+    drain("basic");
+  endtask
+
+  // One VC granted every cycle: from its prefetch queue and from the link RAM
+  task automatic phase_stream();
+    int start;
+    int idle;
+    int packets;
+    set_all(1'b0, 1'b0);
+    ack_delay       = 0;
+    max_len         = 16;
+    src_on[2]       = 1'b1;
+    src_rate        = 100;
+    sink_stall[2]   = 1'b1;
+    // Idle VCs hold their part of the pool, so the backlog ends when the
+    // source runs out of credit
+    last_send_cycle = cycle;
+    while (cycle - last_send_cycle < 30) @(posedge clk);
+    if (model[2].size() < 40) fail("stream: backlog did not build");
+    src_on[2]    = 1'b0;
+    src_pause[2] = 1'b1;
+    wait_cycles(20);
+    packets = 0;
+    foreach (model[2][k]) packets += int'(model[2][k].head);
+    match_rate    = 100;
+    grant_cycles  = 0;
+    window_gaps   = 0;
+    watch_vc      = 2;
+    start         = cycle;
+    sink_stall[2] = 1'b0;
+    while (model[2].size() > 0) @(posedge clk);
+    watch_vc = -1;
+    idle     = (cycle - start) - grant_cycles;
+    $display("[%0d] stream: %0d grants of %0d packets in %0d cycles, %0d window gaps", cycle,
+             grant_cycles, packets, cycle - start, window_gaps);
+    // A head waits one cycle for its lookup when the packet before it is short
+    if (idle > 4 + 2 * packets) fail($sformatf("stream: %0d idle cycles", idle));
+    if (window_gaps > 2) fail("stream: second window entry missing while words wait");
+
+    src_on[2]    = 1'b1;
+    src_pause[2] = 1'b0;
+    wait_cycles(200);
+    grant_cycles = 0;
+    wait_cycles(1000);
+    $display("[%0d] stream: %0d grants in 1000 cycles from a live source", cycle, grant_cycles);
+    if (grant_cycles < 850) fail("stream: live VC below line rate");
+    ack_delay = 2;
+    max_len   = 8;
+    drain("stream");
+  endtask
+
+  // DR-1: one VC flowing, one stalled, writes alternating, buffer near full
+  task automatic phase_dr1();
+    int reads_before;
+    set_all(1'b0, 1'b1);
+    share_limit = SHARE_W'(50);
+    src_rate    = 100;
+    for (int v = 2; v < NUM_VCS; v++) src_on[v] = 1'b1;
+    last_send_cycle = cycle;
+    while (cycle - last_send_cycle < 50) @(posedge clk);
+    for (int v = 2; v < NUM_VCS; v++) src_on[v] = 1'b0;
+    $display("[%0d] dr1: %0d words buffered before the pattern", cycle, buffered());
+    sink_stall[0] = 1'b0;
+    src_on[0]     = 1'b1;
+    src_on[1]     = 1'b1;
+    src_rr        = 1'b1;
+    reads_before  = reads_vc[0];
+    wait_cycles(3000);
+    $display("[%0d] dr1: %0d words buffered, VC 1 holds %0d, %0d reads of VC 0", cycle, buffered(),
+             words[1], reads_vc[0] - reads_before);
+    if (buffered() < 420) fail("dr1: buffer not near full");
+    if (words[1] < QUOTA + 40) fail("dr1: stalled VC did not fill");
+    if (reads_vc[0] - reads_before < 1000) fail("dr1: reads of the flowing VC stopped");
+    src_rr      = 1'b0;
+    share_limit = SHARE_W'(MAX_SHARE);
+    drain("dr1");
+  endtask
+
+  // Seven VCs fill their quotas and the pool, the eighth holds 12 words with
+  // credits unused and a paused source; reads must go on
+  task automatic phase_eighth();
+    int reads_before;
+    set_all(1'b0, 1'b1);
+    src_rate = 100;
+    max_len  = 16;
+    for (int v = 0; v < NUM_VCS; v++) src_on[v] = 1'b1;
+    src_limit[NUM_VCS-1] = sent[NUM_VCS-1] + 12;
+    last_send_cycle = cycle;
+    while (cycle - last_send_cycle < 50) @(posedge clk);
+    $display("[%0d] eighth: %0d words buffered, VC %0d holds %0d words and %0d credits", cycle,
+             buffered(), NUM_VCS - 1, words[NUM_VCS-1], credits[NUM_VCS-1]);
+    if (words[NUM_VCS-1] != 12 || credits[NUM_VCS-1] < 4) fail("eighth: setup not reached");
+    if (pool_used() < POOL) fail($sformatf("eighth: pool not full (%0d)", pool_used()));
+    if (veto != '0) fail($sformatf("eighth: bank veto %b with no word waiting", veto));
+    reads_before = reads_total;
+    for (int v = 0; v < NUM_VCS; v++) sink_stall[v] = 1'b0;
+    wait_cycles(200);
+    if (reads_total - reads_before < 150) fail("eighth: reads stopped");
+    max_len = 8;
+    drain("eighth");
+  endtask
+
+  // Single and double bit errors in buffered words
+  task automatic phase_ecc();
+    int address;
+    int v;
+    v = 3;
+    set_all(1'b0, 1'b1);
+    src_on[v] = 1'b1;
+    while (model[v].size() < 6 || model[v][1].addr < 0) @(posedge clk);
+    src_on[v] = 1'b0;
+    address   = model[v][0].addr;
+    flip_word(address, $urandom % ECC_WORD_W);
+    model[v][0].flips = 1;
+    address = model[v][1].addr;
+    flip_word(address, 5);
+    flip_word(address, 77);
+    model[v][1].flips = 2;
+    mcast_rate = 50;
+    drain("ecc");
+    mcast_rate = 0;
+    if (corrected_seen == 0 || fatal_seen == 0) fail("ecc: errors not reported");
+  endtask
+
+  // Spill of a whole packet, and of an open packet whose source stopped
+  task automatic phase_spill();
+    int v;
+    int start;
+    int gone;
+    v = 4;
+    set_all(1'b0, 1'b1);
+    make_packet(v, 20);
+    src_pause[v] = 1'b0;
+    while (pending[v].size() > 0) @(posedge clk);
+    while (looked_up[v] <= heads_gone[v]) @(posedge clk);
+    wait_cycles(5);
+    gone = spilled_total;
+    start = cycle;
+    spill_now[v] = 1'b1;
+    while (spilling[v] || spill_now[v]) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("spill: packet not discarded");
+    end
+    $display("[%0d] spill: %0d words in %0d cycles", cycle, spilled_total - gone, cycle - start);
+    if (spilled_total - gone != 20) fail("spill: wrong number of words discarded");
+    if (cycle - start > 2 * 20 + 12) fail("spill: slower than a word every two cycles");
+    wait_cycles(20);
+    check_idle("spill whole");
+
+    // Open packet: head and two words granted, then the source stops
+    make_packet(v, 7);
+    src_limit[v]  = sent[v] + 3;
+    sink_stall[v] = 1'b0;
+    while (model[v].size() > 0 || sent[v] < src_limit[v]) @(posedge clk);
+    sink_stall[v] = 1'b1;
+    wait_cycles(5);
+    gone         = spilled_total;
+    spill_now[v] = 1'b1;
+    wait_cycles(3);
+    src_limit[v] = 32'h7fff_ffff;
+    make_packet(v, 3);
+    start = cycle;
+    while (spilling[v]) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("spill: open packet not discarded");
+    end
+    if (spilled_total - gone != 4) fail("spill: open packet not discarded to its tail");
+    drain("spill");
+  endtask
+
+  // One VC granted and one spilled in the same cycles drain their queues
+  // faster than the single link read refills them, so a word leaves while
+  // its link entry is still unread; new traffic then reuses freed words
+  task automatic phase_chase();
+    int deferred;
+    deferred = 0;
+    set_all(1'b0, 1'b1);
+    src_rate  = 100;
+    max_len   = 16;
+    src_on[0] = 1'b1;
+    src_on[2] = 1'b1;
+    for (int k = 0; k < 3; k++) make_packet(1, 24);
+    last_send_cycle = cycle;
+    while (cycle - last_send_cycle < 30) @(posedge clk);
+    src_on[0]    = 1'b0;
+    src_on[2]    = 1'b0;
+    src_pause[0] = 1'b1;
+    src_pause[2] = 1'b1;
+    while (looked_up[1] <= heads_gone[1]) @(posedge clk);
+    // VCs 0 and 2 are granted at random, the others fill up and so take
+    // freed words
+    for (int v = 3; v < NUM_VCS; v++) src_on[v] = 1'b1;
+    match_rate    = 70;
+    sink_stall[0] = 1'b0;
+    sink_stall[2] = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      spill_now[1] = 1'b1;
+      while (spill_now[1] || spilling[1]) begin
+        @(posedge clk);
+        deferred += $countones(dut.u_lists.defer_valid_q);
+      end
+      while (looked_up[1] <= heads_gone[1] && model[1].size() > 0) @(posedge clk);
+    end
+    src_pause[0] = 1'b0;
+    src_pause[2] = 1'b0;
+    $display("[%0d] chase: %0d cycles with a deferred free", cycle, deferred);
+    if (deferred == 0) fail("chase: no free had to wait for its link entry");
+    max_len = 8;
+    drain("chase");
+  endtask
+
+  // Port down with words buffered: open packets end in the reserve word
+  task automatic phase_port_down();
+    set_all(1'b1, 1'b1);
+    src_rate = 100;
+    max_len  = 12;
+    wait_cycles(300);
+    link_up = 1'b0;
+    wait_cycles(30);
+    if (buffered() == 0) fail("port down: nothing buffered");
+    set_all(1'b0, 1'b0);
+    wait_cycles(800);
+    if (buffered() != 0) fail("port down: buffered words do not drain");
+    link_up = 1'b1;
+    max_len = 8;
+    drain("port down");
+  endtask
+
+  // Integrity errors: a bad link entry, then a word freed twice
+  task automatic phase_integrity();
+    int v;
+    int flushes;
+    int index;
+    v = 5;
+    allow_flush = 1'b1;
+    flushes = flushes_seen;
+    set_all(1'b0, 1'b1);
+    src_on[v] = 1'b1;
+    src_rate  = 100;
+    while (model[v].size() < 12) @(posedge clk);
+    src_on[v] = 1'b0;
+    wait_cycles(10);
+    @(negedge clk);
+    for (int unsigned address = 0; address < BUF_WORDS; address++) begin
+      dut.u_lists.u_link_ram.flip_bit(address, 3);
+    end
+    sink_stall[v] = 1'b0;
+    while (flushes_seen == flushes) @(posedge clk);
+    while (flush) @(posedge clk);
+    wait_cycles(10);
+    if (integrity_seen != 1) fail("integrity: link error not reported once");
+    drain("integrity link");
+
+    // A word in use marked free is freed twice when it leaves
+    src_on[v]     = 1'b1;
+    sink_stall[v] = 1'b1;
+    while (model[v].size() < 4 || model[v][0].addr < 0) @(posedge clk);
+    src_on[v] = 1'b0;
+    wait_cycles(20);
+    index = model[v][0].addr / 2;
+    @(negedge clk);
+    if (model[v][0].addr % 2 == 0) dut.g_free[0].u_free.free_map_q[index] = 1'b1;
+    else dut.g_free[1].u_free.free_map_q[index] = 1'b1;
+    sink_stall[v] = 1'b0;
+    flushes = flushes_seen;
+    while (model[v].size() > 0 || reads.size() > 0) @(posedge clk);
+    wait_cycles(10);
+    if (flushes_seen == flushes) fail("integrity: double free missed");
+    while (flush) @(posedge clk);
+    wait_cycles(10);
+    if (integrity_seen != 2) fail("integrity: double free not reported once");
+    allow_flush = 1'b0;
+    drain("integrity free");
+  endtask
+
+  // Everything at random
+  task automatic phase_random(input int cycles);
+    int share_pick;
+    set_all(1'b1, 1'b0);
+    relookup_rate = 5;
+    mcast_rate    = 20;
+    ack_delay     = 4;
+    for (int t = 0; t < cycles; t += 500) begin
+      src_rate   = 30 + $urandom % 71;
+      match_rate = 30 + $urandom % 71;
+      spill_rate = ($urandom % 4 == 0) ? 2 : 0;
+      for (int v = 0; v < NUM_VCS; v++) sink_stall[v] = ($urandom % 4 == 0);
+      share_pick = $urandom % 4;
+      if (share_pick == 0) share_limit = SHARE_W'(127);
+      else if (share_pick == 1) share_limit = SHARE_W'(8 + $urandom % 40);
+      else share_limit = SHARE_W'(MAX_SHARE);
+      if ($urandom % 8 == 0) begin
+        link_up = 1'b0;
+        wait_cycles(20 + $urandom % 40);
+        link_up = 1'b1;
+      end
+      wait_cycles(500);
+    end
+    relookup_rate = 0;
+    mcast_rate    = 0;
+    ack_delay     = 2;
+    share_limit   = SHARE_W'(MAX_SHARE);
+    drain("random");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int v = 0; v < NUM_VCS; v++) begin
+      credits[v]    = 0;
+      words[v]      = 0;
+      sent[v]       = 0;
+      looked_up[v]  = 0;
+      heads_gone[v] = 0;
+      free_next[v]  = 0;
+    end
+    set_all(1'b0, 1'b0);
+    share_limit = SHARE_W'(MAX_SHARE);
+    rst_n       = 1'b0;
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(40);
+    check_idle("reset");
+
+    phase_basic();
+    phase_stream();
+    phase_dr1();
+    phase_eighth();
+    phase_ecc();
+    phase_spill();
+    phase_chase();
+    phase_port_down();
+    phase_integrity();
+    phase_random(20_000);
+
+    $display("TEST PASSED (seed %0d, %0d cycles, %0d reads)", seed, cycle, reads_total);
+    $finish;
+  end
+
+endmodule

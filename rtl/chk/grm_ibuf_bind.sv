@@ -1,0 +1,27 @@
+// ============================================================================
+// grm_ibuf_bind.sv : attaches grm_ibuf_chk to grm_ibuf
+// ============================================================================
+
+bind grm_ibuf grm_ibuf_chk u_ibuf_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush_q),
+    .incoming_valid(incoming_valid),
+    .fifo_count    (fifo_count_q),
+    .fifo_push     (fifo_push),
+    .fifo_pop      (fifo_pop),
+    .bank_write    (bank_write),
+    .bank_read     (bank_read),
+    .bank_veto     (ibuf_xsch_bank_veto),
+    .win0          (ibuf_xsch_win0),
+    .win1          (ibuf_xsch_win1),
+    .grant         (xsch_ibuf_rd_s5),
+    .req_valid     (ibuf_hdr_req_valid),
+    .ack           (hdr_ibuf_ack),
+    .port_up       (rxp_ibuf_port_up),
+    .credit        (ibuf_rxp_credit),
+    .credits_out   (u_space.credits_q),
+    .words         (u_space.words_q),
+    .occupied      (u_space.occupied_q),
+    .free_words    (free_words)
+);

@@ -1,0 +1,404 @@
+// ============================================================================
+// grm_ibuf.sv : shared input buffer with per-VC lists
+// ============================================================================
+
+module grm_ibuf
+  import grm_pkg::*;
+#(
+    // Every port has the same buffer
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned PORT = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Receive side
+    input  rx_write_t               rxp_ibuf_write,
+    input  logic                    rxp_ibuf_port_up,
+    input  logic      [SHARE_W-1:0] cfg_ibuf_share_limit,
+    output logic      [NUM_VCS-1:0] ibuf_rxp_credit,
+    output logic                    ibuf_rxp_flush,
+
+    // Lookup and connection
+    output logic [NUM_VCS-1:0]      ibuf_hdr_req_valid,
+    output logic [NUM_VCS-1:0][7:0] ibuf_hdr_req_addr_byte,
+    input  logic [NUM_VCS-1:0]      hdr_ibuf_ack,
+    input  logic [NUM_VCS-1:0]      conn_ibuf_relookup,
+    input  logic [NUM_VCS-1:0]      conn_ibuf_spill,
+
+    // Matcher and crossbar
+    output win_entry_t [  NUM_VCS-1:0] ibuf_xsch_win0,
+    output win_entry_t [  NUM_VCS-1:0] ibuf_xsch_win1,
+    output logic       [NUM_BANKS-1:0] ibuf_xsch_bank_veto,
+    input  rd_grant_t                  xsch_ibuf_rd_s5,
+    output rd_data_t                   ibuf_xbar_rd_s7,
+
+    // Status
+    output logic         ibuf_cfg_integrity_err,
+    output port_events_t ibuf_stat_events
+);
+
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned FIFO_CNT_W = FIFO_PTR_W + 1;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned NUM_FREES = 3;
+  localparam int unsigned FLUSH_CYCLES = 16;
+  localparam int unsigned FLUSH_CNT_W = $clog2(FLUSH_CYCLES);
+
+  typedef logic [BANK_ADDR_W:0] bank_count_t;
+
+  typedef struct packed {
+    logic [VC_W-1:0] vc;
+    ecc_word_t       ecc_word;
+    logic            head;
+    logic [7:0]      addr_byte;
+    logic            tail;
+    logic            tail_past0;
+  } fifo_entry_t;
+
+  // ==========================================================================
+  // Flush after an integrity error
+  // ==========================================================================
+  // The flush outlasts the EEP words with which rxp closes up to eight open
+  // packets once the port is down, so those words are dropped with the rest.
+  logic                   integrity_err;
+  logic                   flush_q;
+  logic [FLUSH_CNT_W-1:0] flush_count_q;
+  logic                   flush_start;
+  logic                   integrity_pulse_q;
+
+  assign flush_start = integrity_err && !flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q           <= 1'b0;
+      flush_count_q     <= '0;
+      integrity_pulse_q <= 1'b0;
+    end else begin
+      integrity_pulse_q <= flush_start;
+      if (flush_start) begin
+        flush_q       <= 1'b1;
+        flush_count_q <= FLUSH_CNT_W'(FLUSH_CYCLES - 1);
+      end else if (flush_q) begin
+        flush_q       <= (flush_count_q != '0);
+        flush_count_q <= flush_count_q - FLUSH_CNT_W'(1);
+      end
+    end
+  end
+
+  assign ibuf_rxp_flush         = flush_q;
+  assign ibuf_cfg_integrity_err = integrity_pulse_q;
+
+  // ==========================================================================
+  // Write FIFO
+  // ==========================================================================
+  fifo_entry_t [FIFO_DEPTH-1:0] fifo_q;
+  logic        [FIFO_PTR_W-1:0] fifo_rd_ptr_q;
+  logic        [FIFO_PTR_W-1:0] fifo_wr_ptr_q;
+  logic        [FIFO_CNT_W-1:0] fifo_count_q;
+  logic        [FIFO_CNT_W-1:0] fifo_count_d;
+  fifo_entry_t                  incoming;
+  logic                         incoming_valid;
+  fifo_entry_t                  write_entry;
+  logic                         write_pending;
+  logic                         write_en;
+  logic                         fifo_push;
+  logic                         fifo_pop;
+  logic                         fifo_full;
+
+  assign incoming_valid = rxp_ibuf_write.valid && !flush_q;
+  assign incoming.vc = rxp_ibuf_write.vc;
+  assign incoming.ecc_word = rxp_ibuf_write.ecc_word;
+  assign incoming.head = rxp_ibuf_write.head;
+  assign incoming.addr_byte = rxp_ibuf_write.addr_byte;
+  assign incoming.tail = rxp_ibuf_write.tail;
+  assign incoming.tail_past0 = rxp_ibuf_write.tail_past0;
+
+  // An empty FIFO is bypassed
+  assign write_pending = (fifo_count_q != '0) || incoming_valid;
+  assign write_entry = (fifo_count_q != '0) ? fifo_q[fifo_rd_ptr_q] : incoming;
+  assign fifo_full = fifo_count_q == FIFO_CNT_W'(FIFO_DEPTH);
+  assign fifo_pop = (fifo_count_q != '0) && write_en;
+  assign fifo_push     = incoming_valid && ((fifo_count_q != '0) || !write_en)
+                      && (!fifo_full || fifo_pop);
+  assign fifo_count_d  = flush_q ? '0
+                                 : fifo_count_q + FIFO_CNT_W'(fifo_push) - FIFO_CNT_W'(fifo_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_rd_ptr_q <= '0;
+      fifo_wr_ptr_q <= '0;
+      fifo_count_q  <= '0;
+    end else if (flush_q) begin
+      fifo_rd_ptr_q <= '0;
+      fifo_wr_ptr_q <= '0;
+      fifo_count_q  <= '0;
+    end else begin
+      fifo_rd_ptr_q <= fifo_rd_ptr_q + FIFO_PTR_W'(fifo_pop);
+      fifo_wr_ptr_q <= fifo_wr_ptr_q + FIFO_PTR_W'(fifo_push);
+      fifo_count_q  <= fifo_count_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_push) fifo_q[fifo_wr_ptr_q] <= incoming;
+  end
+
+  // ==========================================================================
+  // Bank steering
+  // ==========================================================================
+  // The read launched at this edge is known from the read register, so the
+  // write takes the other bank without waiting on the matcher.
+  rd_grant_t                                     rd_s6_q;
+  logic        [ NUM_BANKS-1:0]                  bank_read;
+  logic        [ NUM_BANKS-1:0]                  bank_ok;
+  logic        [ NUM_BANKS-1:0]                  cand_valid;
+  logic        [ NUM_BANKS-1:0][BANK_ADDR_W-1:0] cand_addr;
+  bank_count_t [ NUM_BANKS-1:0]                  free_count;
+  bank_count_t [ NUM_BANKS-1:0]                  free_count_next;
+  logic        [ NUM_BANKS-1:0][ BANK_WORDS-1:0] free_map;
+  logic                                          write_bank;
+  logic        [BUF_ADDR_W-1:0]                  write_addr;
+  logic        [ NUM_BANKS-1:0]                  bank_write;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_read[bank] = rd_s6_q.valid && (rd_s6_q.addr[0] == bank[0]);
+      bank_ok[bank]   = cand_valid[bank] && !bank_read[bank];
+    end
+  end
+
+  assign write_en   = write_pending && (|bank_ok) && !flush_q;
+  assign write_bank = (&bank_ok) ? (free_count[1] > free_count[0]) : bank_ok[1];
+  assign write_addr = {cand_addr[write_bank], write_bank};
+  assign bank_write = write_en ? (write_bank ? 2'b10 : 2'b01) : 2'b00;
+
+  // A bank is vetoed for reads while words wait and the other bank is down to
+  // its last free word. A read granted before the veto rises can still land
+  // on the vetoed bank at the next edge, and that last word then takes the
+  // write of that edge; without it every such edge would leave one more word
+  // in the FIFO for as long as words arrive every cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ibuf_xsch_bank_veto <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        ibuf_xsch_bank_veto[bank] <= (fifo_count_d != '0)
+                                  && (free_count_next[NUM_BANKS-1-bank] <= bank_count_t'(1));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Free lists
+  // ==========================================================================
+  logic [NUM_FREES-1:0]                 free_valid;
+  logic [NUM_FREES-1:0][BUF_ADDR_W-1:0] free_addr;
+  logic [NUM_FREES-1:0][      VC_W-1:0] free_vc;
+  logic [NUM_BANKS-1:0]                 err_double_free;
+  logic [NUM_BANKS-1:0]                 err_alloc_in_use;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_free
+    logic [NUM_FREES-1:0]                  bank_free_valid;
+    logic [NUM_FREES-1:0][BANK_ADDR_W-1:0] bank_free_addr;
+
+    always_comb begin
+      for (int unsigned port = 0; port < NUM_FREES; port++) begin
+        bank_free_valid[port] = free_valid[port] && (free_addr[port][0] == b[0]);
+        bank_free_addr[port]  = free_addr[port][BUF_ADDR_W-1:1];
+      end
+    end
+
+    grm_ibuf_free #(
+        .NUM_FREES(NUM_FREES)
+    ) u_free (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .clear           (flush_q),
+        .alloc           (bank_write[b]),
+        .free_valid      (bank_free_valid),
+        .free_addr       (bank_free_addr),
+        .cand_valid      (cand_valid[b]),
+        .cand_addr       (cand_addr[b]),
+        .free_count      (free_count[b]),
+        .free_count_next (free_count_next[b]),
+        .free_map        (free_map[b]),
+        .err_double_free (err_double_free[b]),
+        .err_alloc_in_use(err_alloc_in_use[b])
+    );
+  end
+
+  // ==========================================================================
+  // Data banks
+  // ==========================================================================
+  ecc_word_t [NUM_BANKS-1:0] bank_rdata;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic                   ram_ce;
+    logic [BANK_ADDR_W-1:0] ram_addr;
+
+    assign ram_ce   = bank_write[b] || bank_read[b];
+    assign ram_addr = bank_write[b] ? write_addr[BUF_ADDR_W-1:1] : rd_s6_q.addr[BUF_ADDR_W-1:1];
+
+    grm_ram_1p #(
+        .WORDS(BANK_WORDS),
+        .WIDTH(ECC_WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .ce   (ram_ce),
+        .we   (bank_write[b]),
+        .addr (ram_addr),
+        .wdata(write_entry.ecc_word),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  // ==========================================================================
+  // Read path
+  // ==========================================================================
+  logic  rd_s7_valid_q;
+  logic  rd_s7_bank_q;
+  word_t rd_word;
+  logic  rd_corrected;
+  logic  rd_fatal;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_s6_q       <= '0;
+      rd_s7_valid_q <= 1'b0;
+      rd_s7_bank_q  <= 1'b0;
+    end else begin
+      rd_s6_q       <= xsch_ibuf_rd_s5;
+      rd_s7_valid_q <= rd_s6_q.valid;
+      if (rd_s6_q.valid) rd_s7_bank_q <= rd_s6_q.addr[0];
+    end
+  end
+
+  grm_secded_dec u_dec (
+      .ecc_word (bank_rdata[rd_s7_bank_q]),
+      .word     (rd_word),
+      .corrected(rd_corrected),
+      .fatal    (rd_fatal)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ibuf_xbar_rd_s7 <= '0;
+    end else begin
+      ibuf_xbar_rd_s7.valid <= rd_s7_valid_q;
+      if (rd_s7_valid_q) begin
+        ibuf_xbar_rd_s7.word          <= rd_word;
+        ibuf_xbar_rd_s7.ecc_corrected <= rd_corrected;
+        ibuf_xbar_rd_s7.ecc_fatal     <= rd_fatal;
+      end else begin
+        ibuf_xbar_rd_s7.ecc_corrected <= 1'b0;
+        ibuf_xbar_rd_s7.ecc_fatal     <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lists and windows
+  // ==========================================================================
+  // During a flush a grant still reads its word, so the crossbar sees the
+  // data it expects, but nothing is popped or freed.
+  desc_t                  write_desc;
+  logic                   retire_valid;
+  logic                   chase_valid;
+  logic  [BUF_ADDR_W-1:0] chase_addr;
+  logic                   err_link;
+
+  assign write_desc.addr       = write_addr;
+  assign write_desc.head       = write_entry.head;
+  assign write_desc.addr_byte  = write_entry.addr_byte;
+  assign write_desc.tail       = write_entry.tail;
+  assign write_desc.tail_past0 = write_entry.tail_past0;
+
+  assign retire_valid          = rd_s6_q.valid && rd_s6_q.last && !flush_q;
+
+  grm_ibuf_lists #(
+      .DEPTH    (QUEUE_DEPTH),
+      .NUM_FREES(NUM_FREES)
+  ) u_lists (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (flush_q),
+      .enq_valid         (write_en),
+      .enq_vc            (write_entry.vc),
+      .enq_desc          (write_desc),
+      .grant_valid       (xsch_ibuf_rd_s5.valid && !flush_q),
+      .grant_vc          (xsch_ibuf_rd_s5.vc),
+      .grant_last        (xsch_ibuf_rd_s5.last),
+      .retire_valid      (retire_valid),
+      .retire_vc         (rd_s6_q.vc),
+      .retire_addr       (rd_s6_q.addr),
+      .req_valid         (ibuf_hdr_req_valid),
+      .req_addr_byte     (ibuf_hdr_req_addr_byte),
+      .hdr_ibuf_ack      (hdr_ibuf_ack),
+      .conn_ibuf_relookup(conn_ibuf_relookup),
+      .conn_ibuf_spill   (conn_ibuf_spill),
+      .win0              (ibuf_xsch_win0),
+      .win1              (ibuf_xsch_win1),
+      .free_valid        (free_valid),
+      .free_addr         (free_addr),
+      .free_vc           (free_vc),
+      .chase_valid       (chase_valid),
+      .chase_addr        (chase_addr),
+      .err_link          (err_link)
+  );
+
+  // ==========================================================================
+  // Space and credits
+  // ==========================================================================
+  logic [BUF_CNT_W-1:0] free_words;
+  logic                 err_count;
+
+  assign free_words = BUF_CNT_W'(free_count[0]) + BUF_CNT_W'(free_count[1]);
+
+  grm_ibuf_space #(
+      .NUM_FREES(NUM_FREES)
+  ) u_space (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (flush_q),
+      .port_up     (rxp_ibuf_port_up),
+      .share_limit (cfg_ibuf_share_limit),
+      .arrive_valid(incoming_valid),
+      .arrive_close(rxp_ibuf_write.close),
+      .arrive_vc   (incoming.vc),
+      .alloc_valid (write_en),
+      .alloc_vc    (write_entry.vc),
+      .free_valid  (free_valid),
+      .free_vc     (free_vc),
+      .free_words  (free_words),
+      .credit      (ibuf_rxp_credit),
+      .err_count   (err_count)
+  );
+
+  // ==========================================================================
+  // Integrity and events
+  // ==========================================================================
+  // A chased descriptor must name a word in use
+  logic err_desc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_desc_q <= 1'b0;
+    end else begin
+      err_desc_q <= chase_valid && free_map[chase_addr[0]][chase_addr[BUF_ADDR_W-1:1]];
+    end
+  end
+
+  assign integrity_err = (|err_double_free) || (|err_alloc_in_use) || err_link
+                      || err_desc_q || err_count;
+
+  always_comb begin
+    ibuf_stat_events                = '0;
+    ibuf_stat_events.err_integrity  = integrity_pulse_q;
+    ibuf_stat_events.err_ecc_single = ibuf_xbar_rd_s7.valid && ibuf_xbar_rd_s7.ecc_corrected;
+    ibuf_stat_events.err_ecc_double = ibuf_xbar_rd_s7.valid && ibuf_xbar_rd_s7.ecc_fatal;
+  end
+
+endmodule
