@@ -1,0 +1,348 @@
+// ============================================================================
+// grm_cfg.sv : APB register slave and configuration tables
+// ============================================================================
+
+module grm_cfg
+  import grm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    // PPROT carries no meaning in this register map
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [           2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [          31:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    // Live tables
+    output vn_entry_t      [    NUM_PORTS-1:0][NUM_VCS-1:0] cfg_vn_table,
+    output vn_inv_entry_t  [    NUM_PORTS-1:0][NUM_VNS-1:0] cfg_vn_inv,
+    output route_entry_t   [NUM_LOG_ADDRS-1:0]              cfg_route,
+    output timeout_entry_t [    NUM_PORTS-1:0]              cfg_timeout,
+    output port_ctrl_t     [    NUM_PORTS-1:0]              cfg_port_ctrl,
+    output bcast_entry_t   [ NUM_BC_CHANS-1:0]              cfg_bcast,
+    output logic           [ COMMIT_CNT_W-1:0]              cfg_commit_cnt,
+    output logic           [ MCAST_WAIT_W-1:0]              cfg_mcast_wait,
+    output logic           [              4:0]              cfg_time_chan,
+
+    // Buffer integrity errors
+    input logic [NUM_PORTS-1:0] ibuf_cfg_integrity_err,
+
+    // Counter and interrupt registers
+    output logic                  cfg_stat_req,
+    output logic                  cfg_stat_write,
+    output logic [APB_ADDR_W-1:0] cfg_stat_addr,
+    output logic [          31:0] cfg_stat_wdata,
+    input  logic                  stat_cfg_ready,
+    input  logic                  stat_cfg_error,
+    input  logic [          31:0] stat_cfg_rdata
+);
+
+  localparam logic [MCAST_WAIT_W-1:0] MCAST_WAIT_RESET = 16'd64;
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  logic [APB_ADDR_W-1:0] word_addr;
+
+  assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
+
+  logic sel_port_ctrl;
+  logic sel_timeout;
+  logic sel_bcast;
+  logic sel_vn_map;
+  logic sel_route;
+  logic sel_vn_inv;
+  logic sel_counters;
+
+  assign sel_port_ctrl = paddr[15:7] == WIN_PORT_CTRL[15:7];
+  assign sel_timeout   = paddr[15:8] == WIN_TIMEOUT[15:8];
+  assign sel_bcast     = paddr[15:9] == WIN_BCAST[15:9];
+  assign sel_vn_map    = paddr[15:10] == WIN_VN_MAP[15:10];
+  assign sel_route     = paddr[15:10] == WIN_ROUTE[15:10];
+  assign sel_vn_inv    = paddr[15:12] == WIN_VN_INV[15:12];
+  assign sel_counters  = paddr[15:12] == WIN_COUNTERS[15:12];
+
+  // Entry range of each window
+  logic port_ctrl_mapped;
+  logic timeout_mapped;
+  logic bcast_mapped;
+  logic vn_map_mapped;
+  logic route_path_addr;
+  logic vn_inv_mapped;
+
+  assign port_ctrl_mapped = 32'(paddr[6:2]) < NUM_PORTS;
+  assign timeout_mapped   = 32'(paddr[7:3]) < NUM_PORTS;
+  assign bcast_mapped     = 32'(paddr[8:2]) < NUM_BC_CHANS;
+  assign vn_map_mapped    = 32'(paddr[9:5]) < NUM_PORTS && 32'(paddr[4:2]) < NUM_VCS;
+  assign route_path_addr  = 32'(paddr[9:2]) < FIRST_LOG_ADDR;
+  assign vn_inv_mapped    = 32'(paddr[11:8]) < NUM_PORTS && 32'(paddr[7:2]) < NUM_VNS;
+
+  // Control registers
+  logic [COMMIT_CNT_W-1:0] commit_cnt;
+  logic [MCAST_WAIT_W-1:0] mcast_wait;
+  logic [             4:0] time_chan;
+  logic                    time_enable;
+  logic [            15:0] bc_quiet;
+  logic [            31:0] bc_tx0;
+  logic [            31:0] bc_tx1;
+  logic [            15:0] bc_tx2;
+  logic [NUM_ERR_BITS-1:0] error;
+  logic [  APB_ADDR_W-1:0] error_addr;
+  logic                    dirty_any;
+
+  logic                    mapped;
+  logic                    read_only;
+  logic                    table_window;
+  logic                    forward;
+  logic [            31:0] ctrl_rdata;
+
+  always_comb begin
+    mapped       = 1'b1;
+    read_only    = 1'b0;
+    table_window = 1'b0;
+    forward      = 1'b0;
+    ctrl_rdata   = '0;
+
+    if (sel_counters) begin
+      forward = 1'b1;
+    end else if (sel_port_ctrl) begin
+      table_window = 1'b1;
+      mapped       = port_ctrl_mapped;
+    end else if (sel_timeout) begin
+      table_window = 1'b1;
+      mapped       = timeout_mapped;
+    end else if (sel_bcast) begin
+      table_window = 1'b1;
+      mapped       = bcast_mapped;
+    end else if (sel_vn_map) begin
+      table_window = 1'b1;
+      mapped       = vn_map_mapped;
+    end else if (sel_route) begin
+      table_window = 1'b1;
+      mapped       = !(pwrite && route_path_addr);
+    end else if (sel_vn_inv) begin
+      read_only = 1'b1;
+      mapped    = vn_inv_mapped;
+    end else begin
+      case (word_addr)
+        REG_ID: begin
+          read_only  = 1'b1;
+          ctrl_rdata = GRM_ID_VALUE;
+        end
+        REG_COMMIT:                   ;
+        REG_COMMIT_CNT: begin
+          read_only  = 1'b1;
+          ctrl_rdata = 32'(commit_cnt);
+        end
+        REG_STATUS: begin
+          read_only      = 1'b1;
+          ctrl_rdata[16] = dirty_any;
+        end
+        REG_ERROR:                    ctrl_rdata = 32'(error);
+        REG_ERROR_ADDR: begin
+          read_only  = 1'b1;
+          ctrl_rdata = 32'(error_addr);
+        end
+        REG_IRQ_STATUS, REG_IRQ_MASK: forward = 1'b1;
+        REG_MCAST_WAIT:               ctrl_rdata = 32'(mcast_wait);
+        REG_TIME_CHAN: begin
+          ctrl_rdata[4:0] = time_chan;
+          ctrl_rdata[8]   = time_enable;
+        end
+        REG_TIME_LO, REG_TIME_HI, REG_SCRUB_INFO, REG_BC_RX0, REG_BC_RX1, REG_BC_RX2: begin
+          read_only = 1'b1;
+        end
+        REG_BABBLE:                   ;
+        REG_BC_QUIET:                 ctrl_rdata = 32'(bc_quiet);
+        REG_BC_TX0:                   ctrl_rdata = bc_tx0;
+        REG_BC_TX1:                   ctrl_rdata = bc_tx1;
+        REG_BC_TX2:                   ctrl_rdata = 32'(bc_tx2);
+        default:                      mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Access outcome
+  // ==========================================================================
+  logic        vn_map_conflict;
+  logic        value_illegal;
+  logic [31:0] table_rdata;
+
+  logic        reject_addr;
+  logic        reject_strobe;
+  logic        reject_vn_map;
+  logic        reject_value;
+  logic        reject;
+
+  assign reject_addr   = !mapped || (pwrite && read_only);
+  assign reject_strobe = !reject_addr && pwrite && table_window && pstrb != 4'hF;
+  assign reject_vn_map = !reject_addr && !reject_strobe && pwrite && vn_map_conflict;
+  assign reject_value  = !reject_addr && !reject_strobe && pwrite && value_illegal;
+  assign reject        = reject_addr || reject_strobe || reject_vn_map || reject_value;
+
+  // The synchronized reset gates PREADY directly, so an access phase held
+  // through reset completes in the first cycle after release.
+  logic apb_access;
+  logic apb_done;
+  logic local_done;
+  logic local_write;
+  logic stat_reject;
+
+  assign apb_access = psel && penable;
+  assign pready = rst_n && !(forward && !stat_cfg_ready);
+  assign apb_done = apb_access && pready;
+  assign local_done = apb_done && !forward;
+  assign local_write = local_done && pwrite && !reject;
+  assign stat_reject = apb_done && forward && stat_cfg_error;
+
+  assign pslverr = apb_done && (forward ? stat_cfg_error : reject);
+  assign prdata = forward ? stat_cfg_rdata :
+                  (table_window || sel_vn_inv) ? table_rdata : ctrl_rdata;
+
+  assign cfg_stat_req = rst_n && apb_access && forward;
+  assign cfg_stat_write = pwrite;
+  assign cfg_stat_addr = paddr;
+  assign cfg_stat_wdata = pwdata;
+
+  // ==========================================================================
+  // Control registers
+  // ==========================================================================
+  logic [31:0] lane_mask;
+  logic [31:0] ctrl_wdata;
+  logic        commit;
+
+  assign lane_mask  = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign ctrl_wdata = (ctrl_rdata & ~lane_mask) | (pwdata & lane_mask);
+  assign commit     = local_write && word_addr == REG_COMMIT && pstrb[0] && pwdata[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_cnt <= '0;
+    end else if (commit) begin
+      commit_cnt <= commit_cnt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mcast_wait <= MCAST_WAIT_RESET;
+    end else if (local_write && word_addr == REG_MCAST_WAIT) begin
+      mcast_wait <= ctrl_wdata[MCAST_WAIT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_chan   <= '0;
+      time_enable <= 1'b0;
+    end else if (local_write && word_addr == REG_TIME_CHAN) begin
+      time_chan   <= ctrl_wdata[4:0];
+      time_enable <= ctrl_wdata[8];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bc_quiet <= '0;
+    end else if (local_write && word_addr == REG_BC_QUIET) begin
+      bc_quiet <= ctrl_wdata[15:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bc_tx0 <= '0;
+      bc_tx1 <= '0;
+      bc_tx2 <= '0;
+    end else if (local_write) begin
+      if (word_addr == REG_BC_TX0) bc_tx0 <= ctrl_wdata;
+      if (word_addr == REG_BC_TX1) bc_tx1 <= ctrl_wdata;
+      if (word_addr == REG_BC_TX2) bc_tx2 <= ctrl_wdata[15:0];
+    end
+  end
+
+  // ==========================================================================
+  // Error status
+  // ==========================================================================
+  logic [NUM_ERR_BITS-1:0] error_set;
+  logic [NUM_ERR_BITS-1:0] error_clear;
+
+  always_comb begin
+    error_set                    = '0;
+    error_set[ERR_VN_MAP_REJECT] = local_done && reject_vn_map;
+    error_set[ERR_ROUTE_REJECT]  = local_done && reject_value;
+    error_set[ERR_STROBE_REJECT] = local_done && reject_strobe;
+    error_set[ERR_ADDR_REJECT]   = (local_done && reject_addr) || stat_reject;
+    error_set[ERR_INTEGRITY]     = |ibuf_cfg_integrity_err;
+
+    // No scrubber or in-band engine yet
+    error_set[ERR_SCRUB]         = 1'b0;
+    error_set[ERR_INBAND]        = 1'b0;
+
+    error_clear                  = '0;
+    if (local_write && word_addr == REG_ERROR && pstrb[0]) begin
+      error_clear = pwdata[NUM_ERR_BITS-1:0];
+    end
+  end
+
+  // A new error wins over a clear in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error <= '0;
+    end else if (|error_set || |error_clear) begin
+      error <= (error & ~error_clear) | error_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_addr <= '0;
+    end else if ((local_done && reject) || stat_reject) begin
+      error_addr <= paddr;
+    end
+  end
+
+  // ==========================================================================
+  // Tables
+  // ==========================================================================
+  grm_cfg_tables u_tables (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sel_port_ctrl  (sel_port_ctrl && port_ctrl_mapped),
+      .sel_timeout    (sel_timeout && timeout_mapped),
+      .sel_bcast      (sel_bcast && bcast_mapped),
+      .sel_vn_map     (sel_vn_map && vn_map_mapped),
+      .sel_route      (sel_route),
+      .sel_vn_inv     (sel_vn_inv && vn_inv_mapped),
+      .word_addr      (paddr[11:2]),
+      .write_data     (pwdata),
+      .write_en       (local_write),
+      .commit         (commit),
+      .read_data      (table_rdata),
+      .vn_map_conflict(vn_map_conflict),
+      .value_illegal  (value_illegal),
+      .dirty_any      (dirty_any),
+      .cfg_vn_table   (cfg_vn_table),
+      .cfg_vn_inv     (cfg_vn_inv),
+      .cfg_route      (cfg_route),
+      .cfg_timeout    (cfg_timeout),
+      .cfg_port_ctrl  (cfg_port_ctrl),
+      .cfg_bcast      (cfg_bcast)
+  );
+
+  assign cfg_commit_cnt = commit_cnt;
+  assign cfg_mcast_wait = mcast_wait;
+  assign cfg_time_chan  = time_chan;
+
+endmodule
