@@ -1,0 +1,552 @@
+// ============================================================================
+// tb_txp.sv : grm_txp byte streams against a packet-level model
+// ============================================================================
+
+module tb_txp;
+  import grm_pkg::*;
+
+  localparam int unsigned TEST_PORT = 3;
+  localparam int unsigned NUM_PACKETS = 6000;
+  localparam int unsigned CLEAN_PACKETS = 2000;
+  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned MAX_BYTES = 4 * BYTES_W - 1;
+  localparam int unsigned CREDIT_LAG = 3;
+
+  typedef logic [7:0] byte_t;
+
+  logic                       clk;
+  logic                       rst_n;
+  tx_slot_t                   slot;
+  logic                       port_up;
+  logic         [NUM_VCS-1:0] codec_credit;
+  link_word_t                 tx_word;
+  logic         [NUM_VCS-1:0] credit_return;
+  port_events_t               events;
+
+  grm_txp #(
+      .PORT(TEST_PORT)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .xbar_txp_slot_s8      (slot),
+      .txp_port_up           (port_up),
+      .codec_txp_credit      (codec_credit),
+      .txp_codec_word        (tx_word),
+      .txp_xsch_credit_return(credit_return),
+      .txp_stat_events       (events)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Packets
+  // ==========================================================================
+  // A packet is its bytes, address first, and the end marker after them
+  class packet_c;
+    byte_t bytes[$];
+    byte_t marker;
+    logic  del;
+    int    fatal_word;
+    int    granted;
+
+    function new(int length, logic deleted);
+      for (int i = 0; i < length; i++) bytes.push_back(byte_t'($urandom));
+      marker     = ($urandom % 8 == 0) ? 8'(CTRL_EEP) : 8'(CTRL_EOP);
+      del        = deleted;
+      fatal_word = -1;
+      granted    = 0;
+    endfunction
+
+    function int num_words();
+      return bytes.size() / BYTES_W + 1;
+    endfunction
+
+    function word_t word(int index);
+      word_t w;
+      for (int k = 0; k < BYTES_W; k++) begin
+        int position = index * BYTES_W + k;
+        if (position < bytes.size()) begin
+          w.data[8*k+:8] = bytes[position];
+          w.flag[k]      = 1'b0;
+        end else begin
+          w.data[8*k+:8] = (position == bytes.size()) ? marker : 8'(CTRL_FILL);
+          w.flag[k]      = 1'b1;
+        end
+      end
+      return w;
+    endfunction
+  endclass
+
+  // What the codec must receive for one packet
+  class expect_c;
+    byte_t bytes  [$];
+    byte_t marker;
+  endclass
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+  int unsigned               seed;
+  logic                      trace;
+  int unsigned               cycle;
+  int unsigned               packets_made;
+  int unsigned               packets_done;
+  int unsigned               fatal_per_1024;
+  int unsigned               close_per_1024;
+  int unsigned               idle_per_16;
+
+  packet_c                   waiting        [   NUM_VCS] [          $];
+  packet_c                   current        [   NUM_VCS];
+  expect_c                   expected       [   NUM_VCS] [          $];
+  byte_t                     received       [   NUM_VCS] [          $];
+
+  int                        matcher_credit [   NUM_VCS];
+  logic        [NUM_VCS-1:0] credit_pipe    [CREDIT_LAG];
+  int                        codec_capacity [   NUM_VCS];
+  int                        codec_held     [   NUM_VCS];
+  int                        charged        [   NUM_VCS];
+  int                        sent           [   NUM_VCS];
+  int                        returned       [   NUM_VCS];
+
+  logic                      second_due;
+  logic        [   VC_W-1:0] second_vc;
+  int                        stale_slots;
+  logic                      port_up_q;
+  int                        up_run;
+
+  int unsigned               seen_shape     [         2] [MAX_BYTES+1];
+  int unsigned               num_fatal;
+  int unsigned               num_close;
+  int unsigned               num_second;
+  int unsigned               num_down;
+  int unsigned               num_stale;
+
+  task automatic fail(string msg);
+    $display("tb_txp: cycle %0d: %s", cycle, msg);
+    $fatal(1, "TEST FAILED");
+  endtask
+
+  // Every length of 1 to 4 words and every end position, deleted or not,
+  // then random shapes
+  function automatic packet_c make_packet();
+    int      length;
+    logic    deleted;
+    packet_c pkt;
+    if (packets_made < 4 * 2 * MAX_BYTES) begin
+      length  = 1 + (packets_made % MAX_BYTES);
+      deleted = (packets_made / MAX_BYTES) % 2 == 1;
+    end else begin
+      length  = 1 + ($urandom % MAX_BYTES);
+      deleted = $urandom % 2 == 1;
+    end
+    pkt = new(length, deleted);
+    packets_made++;
+    return pkt;
+  endfunction
+
+  // Output words a grant produces, by the charging rules
+  function automatic int charge_of(packet_c pkt, int index);
+    logic head;
+    logic tail;
+    logic past0;
+    head  = index == 0;
+    tail  = index == pkt.num_words() - 1;
+    past0 = pkt.bytes.size() % BYTES_W != 0;
+    if (!pkt.del) return 1;
+    if (head && !tail) return 0;
+    if (!head && tail && past0) return 2;
+    return 1;
+  endfunction
+
+  // Expected stream of a finished packet: its bytes, less the address when
+  // deleted, cut short by an uncorrectable word or a close
+  function automatic expect_c expect_of(packet_c pkt, logic closed);
+    expect_c exp;
+    int      first;
+    int      last;
+    exp   = new();
+    first = pkt.del ? 1 : 0;
+    if (pkt.fatal_word >= 0) begin
+      last       = pkt.del ? (BYTES_W * (pkt.fatal_word - 1)) : (BYTES_W * pkt.fatal_word - 1);
+      exp.marker = 8'(CTRL_EEP);
+    end else if (closed) begin
+      last       = BYTES_W * pkt.granted - 1;
+      exp.marker = 8'(CTRL_EEP);
+    end else begin
+      last       = pkt.bytes.size() - 1;
+      exp.marker = pkt.marker;
+    end
+    for (int i = first; i <= last; i++) exp.bytes.push_back(pkt.bytes[i]);
+    return exp;
+  endfunction
+
+  // ==========================================================================
+  // Matcher model
+  // ==========================================================================
+  task automatic grant_slot();
+    int          choices    [$];
+    int          v;
+    int          index;
+    int          cost;
+    logic        close;
+    int unsigned close_odds;
+    packet_c     pkt;
+    out_grant_t  grant;
+
+    slot  = '0;
+    grant = '0;
+
+    if (stale_slots > 0) begin
+      // Slots granted before the port went down
+      grant.valid      = 1'b1;
+      grant.kind       = slot_kind_e'($urandom % 3);
+      grant.out_vc     = VC_W'($urandom);
+      grant.head       = 1'($urandom);
+      grant.tail       = 1'($urandom);
+      grant.tail_past0 = 1'($urandom);
+      grant.del        = 1'($urandom);
+      slot.grant       = grant;
+      slot.word        = word_t'({$urandom, $urandom, $urandom});
+      slot.ecc_fatal   = ($urandom % 4) == 0;
+      stale_slots--;
+      num_stale++;
+      return;
+    end
+
+    if (second_due) begin
+      grant.valid  = 1'b1;
+      grant.kind   = SLOT_SECOND;
+      grant.out_vc = second_vc;
+      slot.grant   = grant;
+      second_due   = 1'b0;
+      num_second++;
+      return;
+    end
+
+    // A slot is granted three cycles ahead, with the port up all along
+    if (up_run <= CREDIT_LAG || ($urandom % 16) < idle_per_16) return;
+
+    for (int c = 0; c < NUM_VCS; c++) begin
+      if (current[c] == null && waiting[c].size() > 0) begin
+        if (matcher_credit[c] >= charge_of(waiting[c][0], 0)) choices.push_back(c);
+      end else if (current[c] != null) begin
+        if (matcher_credit[c] >= charge_of(
+                current[c], current[c].granted
+            ) || (close_per_1024 > 0 && matcher_credit[c] >= 1)) begin
+          choices.push_back(c);
+        end
+      end
+    end
+    if (choices.size() == 0) return;
+
+    v = choices[$urandom%choices.size()];
+    if (current[v] == null) current[v] = waiting[v].pop_front();
+    pkt = current[v];
+    index = pkt.granted;
+    // Closes are likelier after an uncorrectable word, to reach the dropping state
+    close_odds = (pkt.fatal_word >= 0) ? 256 : close_per_1024;
+    close = (index > 0) && (($urandom % 1024) < close_odds) && (matcher_credit[v] >= 1);
+    cost = close ? 1 : charge_of(pkt, index);
+    if (matcher_credit[v] < cost) return;
+
+    matcher_credit[v] -= cost;
+    charged[v] += cost;
+    grant.valid   = 1'b1;
+    grant.in_port = PORT_W'($urandom % NUM_PORTS);
+    grant.in_vc   = VC_W'($urandom);
+    grant.out_vc  = VC_W'(v);
+
+    if (close) begin
+      grant.kind = SLOT_EEP;
+      slot.grant = grant;
+      if (pkt.fatal_word < 0) expected[v].push_back(expect_of(pkt, 1'b1));
+      current[v] = null;
+      packets_done++;
+      num_close++;
+      return;
+    end
+
+    grant.kind       = SLOT_WORD;
+    grant.head       = index == 0;
+    grant.tail       = index == pkt.num_words() - 1;
+    grant.tail_past0 = grant.tail && (pkt.bytes.size() % BYTES_W != 0);
+    grant.del        = pkt.del;
+    slot.grant       = grant;
+    slot.word        = pkt.word(index);
+    if (($urandom % 1024) < fatal_per_1024) begin
+      slot.ecc_fatal = 1'b1;
+      slot.word      = word_t'({$urandom, $urandom, $urandom});
+      if (pkt.fatal_word < 0) begin
+        pkt.fatal_word = index;
+        expected[v].push_back(expect_of(pkt, 1'b0));
+      end
+      num_fatal++;
+    end
+    pkt.granted++;
+
+    if (cost == 2) begin
+      second_due = 1'b1;
+      second_vc  = VC_W'(v);
+    end
+    if (grant.tail) begin
+      int size = pkt.bytes.size();
+      seen_shape[pkt.del][size]++;
+      if (pkt.fatal_word < 0) expected[v].push_back(expect_of(pkt, 1'b0));
+      current[v] = null;
+      packets_done++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Codec model
+  // ==========================================================================
+  task automatic drive_credits();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      int unsigned dice = $urandom % 4;
+      codec_credit[v] = port_up && (codec_held[v] < codec_capacity[v]) && (dice != 0);
+      if (codec_credit[v]) codec_held[v]++;
+    end
+  endtask
+
+  task automatic take_credits();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (credit_pipe[CREDIT_LAG-1][v]) matcher_credit[v]++;
+      if (credit_return[v]) begin
+        matcher_credit[v]++;
+        returned[v]++;
+      end
+    end
+    for (int i = CREDIT_LAG - 1; i > 0; i--) credit_pipe[i] = credit_pipe[i-1];
+    credit_pipe[0] = codec_credit;
+  endtask
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+  task automatic check_word();
+    logic    [VC_W-1:0] v;
+    byte_t              value;
+    logic               has_end;
+    logic               has_eep;
+    logic               ended;
+    expect_c            exp;
+
+    has_end = 1'b0;
+    has_eep = 1'b0;
+    if (!tx_word.valid) begin
+      if (events != '0) fail("statistics event without a word");
+      return;
+    end
+    if (!port_up_q) fail("word sent while the port was down");
+
+    v = tx_word.vc;
+    sent[v]++;
+    if (codec_held[v] == 0) fail($sformatf("codec overrun on VC %0d", v));
+    codec_held[v]--;
+
+    ended = 1'b0;
+    for (int k = 0; k < BYTES_W; k++) begin
+      value = tx_word.word.data[8*k+:8];
+      if (ended) begin
+        if (!tx_word.word.flag[k] || value != 8'(CTRL_FILL)) begin
+          fail($sformatf("VC %0d: byte %0d after the end marker is not FILL", v, k));
+        end
+      end else if (!tx_word.word.flag[k]) begin
+        received[v].push_back(value);
+      end else begin
+        if (value != 8'(CTRL_EOP) && value != 8'(CTRL_EEP)) begin
+          fail($sformatf("VC %0d: control byte %h before the end marker", v, value));
+        end
+        if (expected[v].size() == 0) fail($sformatf("VC %0d: packet end not expected", v));
+        exp = expected[v].pop_front();
+        if (value != exp.marker)
+          fail($sformatf("VC %0d: end marker %h, want %h", v, value, exp.marker));
+        if (received[v] != exp.bytes) begin
+          fail($sformatf(
+               "VC %0d: packet of %0d bytes %p, want %0d bytes %p",
+               v,
+               received[v].size(),
+               received[v],
+               exp.bytes.size(),
+               exp.bytes
+               ));
+        end
+        received[v].delete();
+        ended   = 1'b1;
+        has_end = 1'b1;
+        has_eep = value == 8'(CTRL_EEP);
+      end
+    end
+
+    if (events.tx_packet != has_end || events.tx_eep != has_eep ||
+        (has_end && events.tx_vc != v)) begin
+      fail($sformatf("statistics %p for a word on VC %0d", events, v));
+    end
+    if (events.rx_packet || events.rx_eep || events.spill || events.err_framing ||
+        events.err_credit || events.err_ecc_single || events.err_ecc_double || events.err_route ||
+        events.err_inband || events.err_integrity) begin
+      fail("receive or error event from the egress");
+    end
+  endtask
+
+  // Every charged output word is sent or returned
+  task automatic check_accounts();
+    if (second_due) return;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (charged[v] != sent[v] + returned[v]) begin
+        fail(
+            $sformatf(
+            "VC %0d: %0d words charged, %0d sent, %0d returned", v, charged[v], sent[v], returned[v]
+            ));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Port down
+  // ==========================================================================
+  task automatic take_port_down();
+    check_accounts();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (current[v] != null) packets_done++;
+      current[v]        = null;
+      matcher_credit[v] = 0;
+      codec_held[v]     = 0;
+      charged[v]        = 0;
+      sent[v]           = 0;
+      returned[v]       = 0;
+      received[v].delete();
+    end
+    for (int i = 0; i < CREDIT_LAG; i++) credit_pipe[i] = '0;
+    stale_slots = CREDIT_LAG;
+    num_down++;
+  endtask
+
+  // ==========================================================================
+  // Main loop
+  // ==========================================================================
+  initial begin
+    int down_cycles;
+    int drain;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    trace          = $test$plusargs("trace");
+
+    packets_made   = 0;
+    packets_done   = 0;
+    fatal_per_1024 = 0;
+    close_per_1024 = 0;
+    idle_per_16    = 2;
+    second_due     = 1'b0;
+    second_vc      = '0;
+    stale_slots    = 0;
+    down_cycles    = 0;
+    drain          = 0;
+    num_fatal      = 0;
+    num_close      = 0;
+    num_second     = 0;
+    num_down       = 0;
+    num_stale      = 0;
+    port_up_q      = 1'b0;
+    up_run         = 0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      current[v]        = null;
+      matcher_credit[v] = 0;
+      codec_held[v]     = 0;
+      codec_capacity[v] = 2 + ($urandom % 5);
+      charged[v]        = 0;
+      sent[v]           = 0;
+      returned[v]       = 0;
+    end
+    foreach (seen_shape[d, n]) seen_shape[d][n] = 0;
+    for (int i = 0; i < CREDIT_LAG; i++) credit_pipe[i] = '0;
+
+    slot         = '0;
+    port_up      = 1'b0;
+    codec_credit = '0;
+    rst_n        = 1'b0;
+    repeat (3) @(negedge clk);
+    if (tx_word.valid) fail("transmit valid in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+    port_up = 1'b1;
+
+    for (cycle = 0;; cycle++) begin
+      @(negedge clk);
+      check_word();
+      take_credits();
+      check_accounts();
+
+      // Errors, closes and port-down pulses after the clean sweep
+      if (packets_done >= CLEAN_PACKETS) begin
+        fatal_per_1024 = 12;
+        close_per_1024 = 16;
+      end
+      if (cycle % 16 == 0) idle_per_16 = $urandom % 8;
+
+      if (down_cycles > 0) begin
+        down_cycles--;
+        port_up = down_cycles > 0 ? 1'b0 : 1'b1;
+      end else if (packets_done >= CLEAN_PACKETS && packets_made < NUM_PACKETS && !second_due &&
+                   stale_slots == 0 && ($urandom % 1500) == 0) begin
+        take_port_down();
+        down_cycles = 1 + $urandom % 5;
+        port_up     = 1'b0;
+      end
+
+      up_run = port_up ? up_run + 1 : 0;
+
+      for (int v = 0; v < NUM_VCS; v++) begin
+        while (packets_made < NUM_PACKETS && waiting[v].size() < 2)
+        waiting[v].push_back(make_packet());
+      end
+
+      grant_slot();
+      drive_credits();
+      port_up_q = port_up;
+      if (trace) begin
+        $display("%0d up %b slot %b kind %0d vc %0d h%b t%b p%b d%b fatal %b word %h", cycle,
+                 port_up, slot.grant.valid, slot.grant.kind, slot.grant.out_vc, slot.grant.head,
+                 slot.grant.tail, slot.grant.tail_past0, slot.grant.del, slot.ecc_fatal, slot.word);
+        $display("%0d out %b vc %0d %h return %b", cycle, tx_word.valid, tx_word.vc, tx_word.word,
+                 credit_return);
+      end
+
+      if (packets_made >= NUM_PACKETS && packets_done >= packets_made) begin
+        drain++;
+        if (drain > 8) break;
+      end
+      if (cycle > WATCHDOG) fail("watchdog expired");
+    end
+
+    check_accounts();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (expected[v].size() != 0)
+        fail($sformatf("VC %0d: %0d packets never ended", v, expected[v].size()));
+      if (received[v].size() != 0) fail($sformatf("VC %0d: bytes left after the last packet", v));
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int n = 1; n <= MAX_BYTES; n++) begin
+        if (seen_shape[d][n] == 0)
+          fail($sformatf("packet of %0d bytes, deleted %0d, never sent", n, d));
+      end
+    end
+    if (num_fatal == 0 || num_close == 0 || num_second == 0 || num_down == 0 || num_stale == 0) begin
+      fail("an error, close, second slot or port-down case was never exercised");
+    end
+    $display("tb_txp: %0d packets, %0d uncorrectable words, %0d closes, %0d second slots",
+             packets_done, num_fatal, num_close, num_second);
+    $display("tb_txp: %0d port-down pulses, %0d stale slots, %0d cycles", num_down, num_stale,
+             cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG + 1000) @(posedge clk);
+    $fatal(1, "tb_txp: watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,300 @@
+// ============================================================================
+// grm_txp.sv : egress realignment, EEP insertion and credit tracking
+// ============================================================================
+
+module grm_txp
+  import grm_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // The port number is used only by the bound checker
+    parameter int unsigned PORT = 1
+    // verilator lint_on UNUSEDPARAM
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input tx_slot_t               xbar_txp_slot_s8,
+    input logic                   txp_port_up,
+    input logic     [NUM_VCS-1:0] codec_txp_credit,
+
+    output link_word_t                 txp_codec_word,
+    output logic         [NUM_VCS-1:0] txp_xsch_credit_return,
+    output port_events_t               txp_stat_events
+);
+
+  localparam int unsigned RES_BYTES = BYTES_W - 1;
+  localparam int unsigned RES_W = 8 * RES_BYTES;
+  localparam int unsigned CREDIT_W = 8;
+  localparam int unsigned UP_HIST = 3;
+
+  typedef enum logic [1:0] {
+    VC_PASS,
+    VC_OWE_EEP,
+    VC_DROP
+  } vc_state_e;
+
+  localparam word_t EEP_WORD = '{flag: '1, data: DATA_W'(CTRL_EEP)};
+
+  // ==========================================================================
+  // Slot decode
+  // ==========================================================================
+  // The input VC and port of a grant only steer the crossbar
+  // verilator lint_off UNUSEDSIGNAL
+  out_grant_t               grant;
+  // verilator lint_on UNUSEDSIGNAL
+  word_t                    in_word;
+  logic       [   VC_W-1:0] out_vc;
+  logic       [UP_HIST-1:0] up_hist;
+  logic                     port_ok;
+  logic                     slot_live;
+  logic                     is_word;
+  logic                     is_second;
+  logic                     is_eep;
+  logic                     held_head;
+  logic                     charged;
+  word_t                    shifted;
+
+  assign grant   = xbar_txp_slot_s8.grant;
+  assign in_word = xbar_txp_slot_s8.word;
+  assign out_vc  = grant.out_vc;
+
+  // A slot is taken only if the port stayed up since its grant three cycles
+  // ago. A short port-down pulse clears the credits that such a slot used.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_hist <= '0;
+    end else begin
+      up_hist <= {up_hist[UP_HIST-2:0], txp_port_up};
+    end
+  end
+
+  assign port_ok   = txp_port_up && (&up_hist);
+  assign slot_live = grant.valid && port_ok;
+  assign is_word   = slot_live && (grant.kind == SLOT_WORD);
+  assign is_second = slot_live && (grant.kind == SLOT_SECOND);
+  assign is_eep    = slot_live && (grant.kind == SLOT_EEP);
+
+  // A deleted head that is not the tail produces no output word
+  assign held_head = grant.del && grant.head && !grant.tail;
+  assign charged   = is_second || is_eep || (is_word && !held_head);
+
+  // Bytes 1..7 moved down to byte 0, FILL in byte 7
+  assign shifted.data = {8'(CTRL_FILL), in_word.data[DATA_W-1:8]};
+  assign shifted.flag = {1'b1, in_word.flag[BYTES_W-1:1]};
+
+  // ==========================================================================
+  // Per output VC state
+  // ==========================================================================
+  vc_state_e [NUM_VCS-1:0]            vc_state;
+  logic      [NUM_VCS-1:0]            res_valid;
+  logic      [NUM_VCS-1:0][RES_W-1:0] res_data;
+  logic                               second_valid;
+  word_t                              second_word;
+
+  vc_state_e                          state_now;
+  vc_state_e                          state_next;
+  logic                               res_valid_now;
+  logic      [  RES_W-1:0]            res_data_now;
+  logic                               res_load;
+  logic                               res_clear;
+  logic                               second_load;
+
+  logic                               send_valid;
+  word_t                              send_word;
+  logic                               drop_credit;
+
+  assign state_now     = vc_state[out_vc];
+  assign res_valid_now = res_valid[out_vc];
+  assign res_data_now  = res_data[out_vc];
+
+  // ==========================================================================
+  // Slot actions
+  // ==========================================================================
+  always_comb begin
+    send_valid  = 1'b0;
+    send_word   = in_word;
+    drop_credit = 1'b0;
+    state_next  = state_now;
+    res_load    = 1'b0;
+    res_clear   = 1'b0;
+    second_load = 1'b0;
+
+    if (is_word) begin
+      if (state_now == VC_DROP) begin
+        drop_credit = charged;
+        res_clear   = 1'b1;
+        if (grant.tail) begin
+          state_next = VC_PASS;
+        end
+
+      end else if ((state_now == VC_OWE_EEP) || xbar_txp_slot_s8.ecc_fatal) begin
+        res_clear = 1'b1;
+        if (!charged) begin
+          state_next = VC_OWE_EEP;
+        end else begin
+          send_valid = 1'b1;
+          send_word  = EEP_WORD;
+          state_next = grant.tail ? VC_PASS : VC_DROP;
+        end
+
+      end else if (!grant.del) begin
+        send_valid = 1'b1;
+
+      end else if (held_head) begin
+        res_load = 1'b1;
+
+      end else if (grant.head) begin
+        send_valid = 1'b1;
+        send_word  = shifted;
+
+      end else begin
+        send_valid     = 1'b1;
+        send_word.data = {in_word.data[7:0], res_data_now};
+        send_word.flag = {in_word.flag[0], {RES_BYTES{1'b0}}};
+        res_load       = !grant.tail;
+        res_clear      = grant.tail;
+        second_load    = grant.tail && grant.tail_past0;
+      end
+    end
+
+    if (is_second) begin
+      send_valid  = second_valid;
+      send_word   = second_word;
+      drop_credit = !second_valid;
+    end
+
+    if (is_eep) begin
+      res_clear  = 1'b1;
+      state_next = VC_PASS;
+      if (state_now == VC_DROP) begin
+        drop_credit = 1'b1;
+      end else if (res_valid_now) begin
+        send_valid     = 1'b1;
+        send_word.data = {8'(CTRL_EEP), res_data_now};
+        send_word.flag = {1'b1, {RES_BYTES{1'b0}}};
+      end else begin
+        send_valid = 1'b1;
+        send_word  = EEP_WORD;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // State registers
+  // ==========================================================================
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    logic this_vc;
+
+    assign this_vc = slot_live && (out_vc == VC_W'(v));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        vc_state[v]  <= VC_PASS;
+        res_valid[v] <= 1'b0;
+      end else if (!txp_port_up) begin
+        vc_state[v]  <= VC_PASS;
+        res_valid[v] <= 1'b0;
+      end else if (this_vc) begin
+        vc_state[v]  <= state_next;
+        res_valid[v] <= res_load || (res_valid[v] && !res_clear);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        res_data[v] <= '0;
+      end else if (this_vc && res_load) begin
+        res_data[v] <= in_word.data[DATA_W-1:8];
+      end
+    end
+  end
+
+  // The second word of a deleted tail waits one cycle for its own slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_valid <= 1'b0;
+    end else begin
+      second_valid <= second_load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_word <= '0;
+    end else if (second_load) begin
+      second_word <= shifted;
+    end
+  end
+
+  // ==========================================================================
+  // Codec credits
+  // ==========================================================================
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] credit_count;
+  logic [NUM_VCS-1:0]               send_onehot;
+
+  assign send_onehot = send_valid ? NUM_VCS'(1) << out_vc : '0;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_credit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_count[v] <= '0;
+      end else if (!txp_port_up) begin
+        credit_count[v] <= '0;
+      end else if (codec_txp_credit[v] != send_onehot[v]) begin
+        credit_count[v] <= codec_txp_credit[v] ? credit_count[v] + 1'b1 : credit_count[v] - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output registers
+  // ==========================================================================
+  logic         send_eop;
+  logic         send_eep;
+  port_events_t events_next;
+
+  always_comb begin
+    send_eop = 1'b0;
+    send_eep = 1'b0;
+    for (int unsigned k = 0; k < BYTES_W; k++) begin
+      send_eop |= send_word.flag[k] && (send_word.data[8*k+:8] == 8'(CTRL_EOP));
+      send_eep |= send_word.flag[k] && (send_word.data[8*k+:8] == 8'(CTRL_EEP));
+    end
+  end
+
+  always_comb begin
+    events_next           = '0;
+    events_next.tx_packet = send_valid && (send_eop || send_eep);
+    events_next.tx_eep    = send_valid && send_eep;
+    events_next.tx_vc     = events_next.tx_packet ? out_vc : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_codec_word.valid <= 1'b0;
+    end else begin
+      txp_codec_word.valid <= send_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_codec_word.vc   <= '0;
+      txp_codec_word.word <= '0;
+    end else if (send_valid) begin
+      txp_codec_word.vc   <= out_vc;
+      txp_codec_word.word <= send_word;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_xsch_credit_return <= '0;
+      txp_stat_events        <= '0;
+    end else begin
+      txp_xsch_credit_return <= drop_credit ? NUM_VCS'(1) << out_vc : '0;
+      txp_stat_events        <= events_next;
+    end
+  end
+
+endmodule
