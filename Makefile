@@ -17,7 +17,7 @@ TB_F  := dv/tb/tb.f
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -O2 --build-jobs $(JOBS)
 
-.PHONY: all lint test elab unit top latency clean
+.PHONY: all lint test elab unit top latency mutants clean
 
 all: lint test elab
 
@@ -63,6 +63,12 @@ top: $(BUILD)/top/Vtb
 
 test: unit top
 	scripts/run_tests.sh $(BUILD) $(SEED) "$(UNITS)" "$(TOP_TESTS)"
+
+# Units whose own tests pass take part in the mutant run
+MUTANT_UNITS ?= cfg hdr ibuf rxp secded stat txp
+
+mutants:
+	scripts/mutant_run.sh $(BUILD) $(MUTANT_UNITS)
 
 latency: top
 	$(BUILD)/top/Vtb +test=latency +seed=$(SEED) | grep -E '^LATENCY|TEST PASSED'

@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# ============================================================================
+# mutant_run.sh : apply each table fault to a copy and run its test
+# ============================================================================
+# usage: mutant_run.sh BUILD UNIT... (rows whose file belongs to a listed unit)
+set -uo pipefail
+build=$1
+shift
+units=" $* "
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+out=$build/mutants
+mkdir -p "$out"
+
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$out/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv scripts doc Makefile "$dir"/
+  python3 - "$dir/$file" "$line" "$old" "$new" << 'PY' || { echo "$id gone"; return; }
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[line - 1].strip() != old:
+    sys.exit(1)
+lines[line - 1] = lines[line - 1].replace(old, new, 1)
+open(path, "w").write("\n".join(lines))
+PY
+  local target binary args
+  if [[ $test == unit_* ]]; then
+    target=build/unit/${test#unit_}/Vtb
+    args="+seed=1"
+  else
+    target=build/top/Vtb
+    args="+test=$test +seed=1"
+  fi
+  if ! make -C "$dir" BUILD=build JOBS=2 "$target" > "$dir/build.log" 2>&1; then
+    echo "$id build-error"
+    return
+  fi
+  timeout 1200 "$dir/$target" $args > "$dir/run.log" 2>&1
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "$id timeout"
+  elif [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$dir/run.log"; then
+    echo "$id killed"
+  else
+    echo "$id survived"
+  fi
+  rm -rf "$dir/build"
+}
+export -f run_row
+export out
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
+  unit=$(basename "$file" .sv | sed -E 's/^grm_([a-z0-9]+).*/\1/')
+  [[ $units == *" $unit "* ]] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))" bash -c 'run_row "$@"' _ | sort > "$out/results.txt"
+
+cat "$out/results.txt"
+bad=0
+while read -r id verdict; do
+  case $verdict in
+    killed) ;;
+    survived) grep -q "^$id	" "$waivers" 2>/dev/null || bad=$((bad + 1)) ;;
+    *) bad=$((bad + 1)) ;;
+  esac
+done < "$out/results.txt"
+total=$(wc -l < "$out/results.txt")
+[ "$total" -gt 0 ] || { echo "no mutant ran"; exit 1; }
+echo "mutants: $((total - bad)) of $total killed or waived"
+[ "$bad" -eq 0 ]
