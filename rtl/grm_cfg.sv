@@ -34,7 +34,8 @@ module grm_cfg
     output logic           [ MCAST_WAIT_W-1:0]              cfg_mcast_wait,
     output logic           [              4:0]              cfg_time_chan,
 
-    // Buffer integrity errors
+    // Port state and buffer integrity errors
+    input logic [NUM_PORTS-1:0] port_up,
     input logic [NUM_PORTS-1:0] ibuf_cfg_integrity_err,
 
     // Counter and interrupt registers
@@ -42,6 +43,8 @@ module grm_cfg
     output logic                  cfg_stat_write,
     output logic [APB_ADDR_W-1:0] cfg_stat_addr,
     output logic [          31:0] cfg_stat_wdata,
+    output logic [           3:0] cfg_stat_strb,
+    output logic                  cfg_stat_error_event,
     input  logic                  stat_cfg_ready,
     input  logic                  stat_cfg_error,
     input  logic [          31:0] stat_cfg_rdata
@@ -146,6 +149,7 @@ module grm_cfg
         end
         REG_STATUS: begin
           read_only      = 1'b1;
+          ctrl_rdata[NUM_PORTS-1:0] = port_up;
           ctrl_rdata[16] = dirty_any;
         end
         REG_ERROR:                    ctrl_rdata = 32'(error);
@@ -169,6 +173,12 @@ module grm_cfg
         REG_BC_TX2:                   ctrl_rdata = 32'(bc_tx2);
         default:                      mapped = 1'b0;
       endcase
+    end
+
+    // Only whole-word addresses are mapped
+    if (paddr[1:0] != 2'b00) begin
+      mapped  = 1'b0;
+      forward = 1'b0;
     end
   end
 
@@ -214,6 +224,7 @@ module grm_cfg
   assign cfg_stat_write = pwrite;
   assign cfg_stat_addr = paddr;
   assign cfg_stat_wdata = pwdata;
+  assign cfg_stat_strb = pstrb;
 
   // ==========================================================================
   // Control registers
@@ -302,6 +313,15 @@ module grm_cfg
       error <= '0;
     end else if (|error_set || |error_clear) begin
       error <= (error & ~error_clear) | error_set;
+    end
+  end
+
+  // Interrupt on every newly set error bit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_stat_error_event <= 1'b0;
+    end else begin
+      cfg_stat_error_event <= |(error_set & ~error);
     end
   end
 

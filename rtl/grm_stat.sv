@@ -23,6 +23,7 @@ module grm_stat
     input  logic                  cfg_stat_write,
     input  logic [APB_ADDR_W-1:0] cfg_stat_addr,
     input  logic [          31:0] cfg_stat_wdata,
+    input  logic [           3:0] cfg_stat_strb,
     output logic                  stat_cfg_ready,
     output logic                  stat_cfg_error,
     output logic [          31:0] stat_cfg_rdata,
@@ -157,6 +158,7 @@ module grm_stat
   access_target_e                      access_target_q;
   logic                                access_write_q;
   logic           [  NUM_IRQ_BITS-1:0] access_wdata_q;
+  logic                                access_lane0_q;
   logic           [     COUNTER_W-1:0] access_index_q;
   logic                                response_error_q;
   logic           [              31:0] response_data_q;
@@ -238,11 +240,13 @@ module grm_stat
       access_target_q <= TARGET_NONE;
       access_write_q  <= 1'b0;
       access_wdata_q  <= '0;
+      access_lane0_q  <= 1'b0;
       access_index_q  <= '0;
     end else if (access_state_q == ACCESS_IDLE && cfg_stat_req) begin
       access_target_q <= request_target;
       access_write_q  <= cfg_stat_write;
       access_wdata_q  <= cfg_stat_wdata[NUM_IRQ_BITS-1:0];
+      access_lane0_q  <= cfg_stat_strb[0];
       access_index_q  <= COUNTER_W'(request_window_index);
     end
   end
@@ -450,9 +454,11 @@ module grm_stat
     end
   end
 
-  assign irq_clear  = (access_complete && access_write_q &&
+  // Interrupt bits sit in byte lane 0
+  assign irq_clear  = (access_complete && access_write_q && access_lane0_q &&
                        access_target_q == TARGET_IRQ_STATUS) ? access_wdata_q : '0;
-  assign mask_write = access_complete && access_write_q && access_target_q == TARGET_IRQ_MASK;
+  assign mask_write = access_complete && access_write_q && access_lane0_q &&
+                      access_target_q == TARGET_IRQ_MASK;
 
   // An event in the cycle of a clearing write keeps its bit set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -481,6 +487,7 @@ module grm_stat
 
   // Address and data bits outside the decoded fields
   logic unused_access_bits;
-  assign unused_access_bits = ^{cfg_stat_addr[1:0], cfg_stat_wdata[31:NUM_IRQ_BITS]};
+  assign unused_access_bits = ^{cfg_stat_addr[1:0], cfg_stat_wdata[31:NUM_IRQ_BITS],
+                                cfg_stat_strb[3:1]};
 
 endmodule

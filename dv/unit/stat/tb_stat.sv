@@ -66,6 +66,7 @@ module tb_stat;
       .cfg_stat_write        (write),
       .cfg_stat_addr         (addr),
       .cfg_stat_wdata        (wdata),
+      .cfg_stat_strb         (4'hF),
       .stat_cfg_ready        (ready),
       .stat_cfg_error        (error),
       .stat_cfg_rdata        (rdata),
