@@ -12,6 +12,7 @@ module tb_ibuf;
   localparam int WATCHDOG = 400_000;
   localparam int STARVE_LIMIT = 40;
   localparam int CREDIT_LIMIT = 24;
+  localparam int RELOOKUP_LATENCY = 1;
 
   typedef struct {
     word_t      word;
@@ -162,6 +163,11 @@ module tb_ibuf;
   int                        starve              [NUM_VCS];
   int                        short_quota         [NUM_VCS];
   int                        free_next           [NUM_VCS];
+  int                        relookup_due        [NUM_VCS];
+  bit                        rerequested         [NUM_VCS];
+  logic   [        7:0]      acked_byte          [NUM_VCS];
+  int                        relookup_checks = 0;
+  int                        relookup_acks = 0;
   int                        grants_total = 0;
   int                        reads_total = 0;
   int                        spilled_total = 0;
@@ -472,6 +478,41 @@ module tb_ibuf;
         end
         ack_timer[v]++;
         if (ack_timer[v] > int'($urandom % (ack_delay + 1))) ack_d[v] = 1'b1;
+      end
+    end
+
+    // Relookup re-requests
+    for (v = 0; v < NUM_VCS; v++) begin
+      if (flush) begin
+        relookup_due[v] = -1;
+        rerequested[v]  = 1'b0;
+        continue;
+      end
+      if (ack[v]) acked_byte[v] = req_addr_byte[v];
+      if (relookup[v]) begin
+        relookup_due[v] = cycle + RELOOKUP_LATENCY;
+      end else if (relookup_due[v] >= 0) begin
+        if (req_valid[v]) begin
+          if (req_addr_byte[v] != acked_byte[v]) begin
+            fail(
+                $sformatf(
+                "VC %0d: relookup requested %h, acknowledged %h", v, req_addr_byte[v], acked_byte[v]
+                ));
+          end
+          relookup_due[v] = -1;
+          rerequested[v]  = 1'b1;
+          relookup_checks++;
+        end else if (cycle >= relookup_due[v]) begin
+          fail($sformatf("VC %0d: no request %0d cycles after a relookup", v, RELOOKUP_LATENCY));
+        end
+      end
+      // Held until acknowledged
+      if (rerequested[v] && !ack[v] && !req_valid[v]) begin
+        fail($sformatf("VC %0d: relookup request dropped before its acknowledge", v));
+      end
+      if (rerequested[v] && ack[v]) begin
+        rerequested[v] = 1'b0;
+        relookup_acks++;
       end
     end
 
@@ -998,6 +1039,9 @@ module tb_ibuf;
     ack_delay     = 2;
     share_limit   = SHARE_W'(MAX_SHARE);
     drain("random");
+    $display("[%0d] random: %0d relookups requested again, %0d acknowledged", cycle,
+             relookup_checks, relookup_acks);
+    if (relookup_checks == 0 || relookup_acks == 0) fail("random: no relookup checked");
   endtask
 
   // ==========================================================================
@@ -1007,12 +1051,14 @@ module tb_ibuf;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int v = 0; v < NUM_VCS; v++) begin
-      credits[v]    = 0;
-      words[v]      = 0;
-      sent[v]       = 0;
-      looked_up[v]  = 0;
-      heads_gone[v] = 0;
-      free_next[v]  = 0;
+      credits[v]      = 0;
+      words[v]        = 0;
+      sent[v]         = 0;
+      looked_up[v]    = 0;
+      heads_gone[v]   = 0;
+      free_next[v]    = 0;
+      relookup_due[v] = -1;
+      rerequested[v]  = 1'b0;
     end
     set_all(1'b0, 1'b0);
     share_limit = SHARE_W'(MAX_SHARE);
