@@ -1,0 +1,339 @@
+// ============================================================================
+// grm_xsch_chk.sv : matcher slot, credit and delivery invariants
+// ============================================================================
+
+module grm_xsch_chk
+  import grm_pkg::*;
+  import grm_sched_pkg::*;
+(
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0] conn_xsch_conn,
+    input win_entry_t    [NUM_PORTS-1:0][  NUM_VCS-1:0] ibuf_xsch_win0,
+    input logic          [NUM_PORTS-1:0][NUM_BANKS-1:0] ibuf_xsch_bank_veto,
+    input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0] codec_xsch_credit,
+    input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0] txp_xsch_credit_return,
+    input logic          [NUM_PORTS-1:0]                port_up,
+    input close_branch_t [NUM_PORTS-1:0]                tmo_xsch_close,
+    input rd_grant_t     [NUM_PORTS-1:0]                xsch_ibuf_rd_s5,
+    input release_t      [NUM_PORTS-1:0]                xsch_conn_release_s5,
+    input conn_done_t    [NUM_PORTS-1:0]                xsch_conn_done_s5,
+    input out_grant_t    [NUM_PORTS-1:0]                xsch_xbar_grant_s5
+);
+
+  // Every output word a slot carries, by the charging rule
+  function automatic int unsigned slot_words(out_grant_t grant);
+    if (!grant.valid) return 0;
+    unique case (grant.kind)
+      SLOT_WORD:
+      return (grant.del && grant.head && !grant.tail) ? 0 :
+                          (grant.del && !grant.head && grant.tail && grant.tail_past0) ? 2 : 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Reference state
+  // ==========================================================================
+  // The grant register shows the final stage one cycle late, so the model
+  // charges a cycle after the matcher does. The credit the matcher saw is the
+  // model count less the credits that arrived in the cycle before.
+  int                          model_credit       [NUM_PORTS] [  NUM_VCS];
+  int                          arrived_prev       [NUM_PORTS] [  NUM_VCS];
+  logic                        eep_owed           [NUM_PORTS] [  NUM_VCS];
+  rd_grant_t                   rd_prev            [NUM_PORTS];
+  conn_t                       conn_prev          [NUM_PORTS] [  NUM_VCS];
+  logic       [ NUM_PORTS-1:0] delivered          [NUM_PORTS] [  NUM_VCS];
+  logic                        win0_valid_prev    [NUM_PORTS] [  NUM_VCS];
+  logic                        popped_prev        [NUM_PORTS] [  NUM_VCS];
+  logic       [BUF_ADDR_W-1:0] popped_addr_prev   [NUM_PORTS] [  NUM_VCS];
+  logic                        live               [NUM_PORTS] [BUF_WORDS];
+  out_grant_t                  grant_prev         [NUM_PORTS];
+
+  // ==========================================================================
+  // Checks of one cycle
+  // ==========================================================================
+  logic                        err_no_credit;
+  logic                        err_negative;
+  logic                        err_second_missing;
+  logic                        err_second_stray;
+  logic                        err_eep_stray;
+  logic                        err_unread;
+  logic                        err_branch;
+  logic                        err_twice;
+  logic                        err_lost;
+  logic                        err_idle_read;
+  logic                        err_double_free;
+  logic                        err_stale_window;
+  logic                        err_veto;
+  logic                        err_release;
+  logic                        err_done;
+
+  logic                        fresh              [NUM_PORTS] [  NUM_VCS];
+
+  // A word becomes live when it first shows at the head of its window
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        fresh[i][v] = ibuf_xsch_win0[i][v].valid && (!win0_valid_prev[i][v] || popped_prev[i][v]);
+      end
+    end
+  end
+
+  always_comb begin
+    err_no_credit      = 1'b0;
+    err_negative       = 1'b0;
+    err_second_missing = 1'b0;
+    err_second_stray   = 1'b0;
+    err_eep_stray      = 1'b0;
+    err_unread         = 1'b0;
+    err_branch         = 1'b0;
+    err_twice          = 1'b0;
+    err_lost           = 1'b0;
+    err_idle_read      = 1'b0;
+    err_double_free    = 1'b0;
+    err_stale_window   = 1'b0;
+    err_veto           = 1'b0;
+    err_release        = 1'b0;
+    err_done           = 1'b0;
+
+    // Output slots
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      out_grant_t g;
+      out_grant_t g_prev;
+      logic       second_due;
+      int         i;
+      g = xsch_xbar_grant_s5[q];
+      g_prev = grant_prev[q];
+      second_due = g_prev.valid && g_prev.kind == SLOT_WORD && g_prev.del && !g_prev.head &&
+                   g_prev.tail && g_prev.tail_past0;
+      if (second_due && !(g.valid && g.kind == SLOT_SECOND && g.out_vc == g_prev.out_vc)) begin
+        err_second_missing = 1'b1;
+      end
+      if (!second_due && g.valid && g.kind == SLOT_SECOND) err_second_stray = 1'b1;
+      if (g.valid && g.kind == SLOT_EEP && !eep_owed[q][g.out_vc]) err_eep_stray = 1'b1;
+
+      i = int'(g.in_port);
+      if (g.valid && g.kind == SLOT_WORD) begin
+        if (i >= NUM_PORTS || !rd_prev[i].valid || rd_prev[i].vc != g.in_vc) begin
+          err_unread = 1'b1;
+        end else if (!conn_prev[i][g.in_vc].branches[q] ||
+                     conn_prev[i][g.in_vc].out_vc[q] != g.out_vc ||
+                     conn_prev[i][g.in_vc].del_mask[q] != g.del) begin
+          err_branch = 1'b1;
+        end
+        if (model_credit[q][g.out_vc] - arrived_prev[q][g.out_vc] < int'(slot_words(g))) begin
+          err_no_credit = 1'b1;
+        end
+      end
+    end
+
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        if (model_credit[q][w] < -1 || (model_credit[q][w] == -1 && !eep_owed[q][w])) begin
+          err_negative = 1'b1;
+        end
+      end
+    end
+
+    // Each read reaches each branch once, and the last read all of them
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic [NUM_PORTS-1:0] outs;
+      logic [NUM_PORTS-1:0] sent;
+      outs = '0;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (xsch_xbar_grant_s5[q].valid && xsch_xbar_grant_s5[q].kind == SLOT_WORD &&
+            xsch_xbar_grant_s5[q].in_port == PORT_W'(i)) begin
+          outs[q] = 1'b1;
+        end
+      end
+      sent = delivered[i][rd_prev[i].vc] | outs;
+      if (rd_prev[i].valid) begin
+        if (outs == '0) err_idle_read = 1'b1;
+        if ((delivered[i][rd_prev[i].vc] & outs) != '0) err_twice = 1'b1;
+        if (rd_prev[i].last && (conn_prev[i][rd_prev[i].vc].branches & ~sent) != '0) begin
+          err_lost = 1'b1;
+        end
+      end
+    end
+
+    // Buffer words and windows
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (xsch_ibuf_rd_s5[i].valid) begin
+        if (ibuf_xsch_bank_veto[i][xsch_ibuf_rd_s5[i].addr[0]]) err_veto = 1'b1;
+        if (xsch_ibuf_rd_s5[i].last && !live[i][xsch_ibuf_rd_s5[i].addr] &&
+            !(fresh[i][xsch_ibuf_rd_s5[i].vc] &&
+              ibuf_xsch_win0[i][xsch_ibuf_rd_s5[i].vc].desc.addr == xsch_ibuf_rd_s5[i].addr)) begin
+          err_double_free = 1'b1;
+        end
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (popped_prev[i][v] && ibuf_xsch_win0[i][v].valid &&
+            ibuf_xsch_win0[i][v].desc.addr == popped_addr_prev[i][v]) begin
+          err_stale_window = 1'b1;
+        end
+      end
+      if (xsch_conn_done_s5[i].valid &&
+          !(xsch_ibuf_rd_s5[i].valid && xsch_ibuf_rd_s5[i].last &&
+            xsch_ibuf_rd_s5[i].vc == xsch_conn_done_s5[i].vc &&
+            ibuf_xsch_win0[i][xsch_ibuf_rd_s5[i].vc].desc.tail)) begin
+        err_done = 1'b1;
+      end
+    end
+
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      logic found;
+      found = 1'b0;
+      if (xsch_conn_release_s5[q].valid) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (xsch_ibuf_rd_s5[i].valid && ibuf_xsch_win0[i][xsch_ibuf_rd_s5[i].vc].desc.tail &&
+              conn_xsch_conn[i][xsch_ibuf_rd_s5[i].vc].branches[q] &&
+              conn_xsch_conn[i][xsch_ibuf_rd_s5[i].vc].out_vc[q] ==
+              xsch_conn_release_s5[q].out_vc) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) err_release = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reference state update
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        for (int w = 0; w < NUM_VCS; w++) begin
+          model_credit[q][w] <= 0;
+          arrived_prev[q][w] <= 0;
+          eep_owed[q][w]     <= 1'b0;
+        end
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          conn_prev[i][v]        <= '0;
+          delivered[i][v]        <= '0;
+          win0_valid_prev[i][v]  <= 1'b0;
+          popped_prev[i][v]      <= 1'b0;
+          popped_addr_prev[i][v] <= '0;
+        end
+        for (int a = 0; a < BUF_WORDS; a++) begin
+          live[i][a] <= 1'b0;
+        end
+        rd_prev[i]    <= '0;
+        grant_prev[i] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        for (int w = 0; w < NUM_VCS; w++) begin
+          int   arriving;
+          int   next;
+          logic closing;
+          closing  = tmo_xsch_close[q].valid && tmo_xsch_close[q].out_vc == VC_W'(w);
+          arriving = int'(codec_xsch_credit[q][w]) + int'(txp_xsch_credit_return[q][w]);
+          next     = model_credit[q][w] + arriving - int'(closing);
+          if (xsch_xbar_grant_s5[q].out_vc == VC_W'(w)) begin
+            next = next - int'(slot_words(xsch_xbar_grant_s5[q]));
+          end
+          if (!port_up[q]) next = 0;
+          model_credit[q][w] <= next;
+          arrived_prev[q][w] <= port_up[q] ? arriving : 0;
+          if (!port_up[q]) begin
+            eep_owed[q][w] <= 1'b0;
+          end else if (closing) begin
+            eep_owed[q][w] <= 1'b1;
+          end else if (xsch_xbar_grant_s5[q].valid && xsch_xbar_grant_s5[q].kind == SLOT_EEP &&
+                       xsch_xbar_grant_s5[q].out_vc == VC_W'(w)) begin
+            eep_owed[q][w] <= 1'b0;
+          end
+        end
+      end
+
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (rd_prev[i].valid) begin
+          logic [NUM_PORTS-1:0] outs;
+          outs = '0;
+          for (int q = 0; q < NUM_PORTS; q++) begin
+            if (xsch_xbar_grant_s5[q].valid && xsch_xbar_grant_s5[q].kind == SLOT_WORD &&
+                xsch_xbar_grant_s5[q].in_port == PORT_W'(i)) begin
+              outs[q] = 1'b1;
+            end
+          end
+          delivered[i][rd_prev[i].vc] <= rd_prev[i].last ? '0 : delivered[i][rd_prev[i].vc] | outs;
+        end
+
+        for (int v = 0; v < NUM_VCS; v++) begin
+          logic popping;
+          popping = xsch_ibuf_rd_s5[i].valid && xsch_ibuf_rd_s5[i].last &&
+                    xsch_ibuf_rd_s5[i].vc == VC_W'(v);
+          if (fresh[i][v]) begin
+            live[i][ibuf_xsch_win0[i][v].desc.addr] <= 1'b1;
+          end
+          if (popping) live[i][xsch_ibuf_rd_s5[i].addr] <= 1'b0;
+          win0_valid_prev[i][v]  <= ibuf_xsch_win0[i][v].valid;
+          popped_prev[i][v]      <= popping;
+          popped_addr_prev[i][v] <= xsch_ibuf_rd_s5[i].addr;
+        end
+      end
+
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          conn_prev[i][v] <= conn_xsch_conn[i][v];
+        end
+        rd_prev[i]    <= xsch_ibuf_rd_s5[i];
+        grant_prev[i] <= xsch_xbar_grant_s5[i];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_no_credit)
+  else $error("word granted without the credits it needs");
+  a_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_negative)
+  else $error("credit count below zero without an owed EEP");
+  a_second :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_second_missing)
+  else $error("deleted tail past byte 0 without its second slot");
+  a_second_stray :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_second_stray)
+  else $error("second slot without a deleted tail before it");
+  a_eep :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_eep_stray)
+  else $error("EEP slot on an output VC that owes none");
+  a_unread :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_unread)
+  else $error("output slot carries a word its input did not read");
+  a_branch :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_branch)
+  else $error("word sent outside its connection");
+  a_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_twice)
+  else $error("word sent twice to one branch");
+  a_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_lost)
+  else $error("word freed before reaching every branch");
+  a_idle_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_idle_read)
+  else $error("word read for no output");
+  a_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_double_free)
+  else $error("word freed twice");
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_stale_window)
+  else $error("window still shows a freed word");
+  a_veto :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_veto)
+  else $error("read granted from a vetoed bank");
+  a_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_release)
+  else $error("output VC released without its tail");
+  a_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_done)
+  else $error("packet done without its tail freed");
+
+endmodule

@@ -1,0 +1,90 @@
+// ============================================================================
+// grm_sched_pkg.sv : connection and matcher types
+// ============================================================================
+
+package grm_sched_pkg;
+
+  import grm_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Output VC credits
+  // --------------------------------------------------------------------------
+  // Signed, so that an owed EEP can take a credit that has not arrived yet
+  localparam int unsigned CREDIT_W = 10;
+  typedef logic signed [CREDIT_W-1:0] credit_t;
+
+  localparam int unsigned CHARGE_W = 2;
+  typedef logic [CHARGE_W-1:0] charge_t;
+
+  // --------------------------------------------------------------------------
+  // Connection state
+  // --------------------------------------------------------------------------
+  // Lookup result waiting for output VCs, or granted and waiting for the
+  // current packet of its input VC to finish
+  typedef struct packed {
+    logic                           valid;
+    logic                           granted;
+    route_mode_e                    mode;
+    logic [NUM_PORTS-1:0]           ports;
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    logic [NUM_PORTS-1:0]           del_mask;
+    logic [NUM_PORTS-1:0]           branches;
+  } conn_req_t;
+
+  // shared: the owner's current and next connections both use the output VC
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    logic [VC_W-1:0]   vc;
+    logic              shared;
+  } ovc_owner_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    logic [VC_W-1:0]   vc;
+  } ovc_rsv_t;
+
+  // --------------------------------------------------------------------------
+  // Match state
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 valid;
+    logic [VC_W-1:0]      vc;
+    logic [NUM_PORTS-1:0] outs;
+  } in_match_t;
+
+  // Output side of an iteration-1 grant, for the look-ahead of the next match
+  typedef struct packed {
+    logic            valid;
+    logic [VC_W-1:0] out_vc;
+    charge_t         charge;
+    logic            second;
+  } out_charge_t;
+
+  // --------------------------------------------------------------------------
+  // Output words and credits taken by one word on one branch
+  // --------------------------------------------------------------------------
+  function automatic charge_t word_charge(logic head, logic tail, logic tail_past0, logic del);
+    if (!del) return charge_t'(1);
+    if (head) return tail ? charge_t'(1) : charge_t'(0);
+    if (tail && tail_past0) return charge_t'(2);
+    return charge_t'(1);
+  endfunction
+
+  function automatic logic word_second(logic head, logic tail, logic tail_past0, logic del);
+    return del && !head && tail && tail_past0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Round-robin priority masks: requesters strictly above the one served
+  // --------------------------------------------------------------------------
+  function automatic logic [NUM_PORTS-1:0] port_prio_after(logic [NUM_PORTS-1:0] onehot);
+    return ~(onehot | (onehot - NUM_PORTS'(1)));
+  endfunction
+
+  function automatic logic [NUM_VCS-1:0] vc_prio_after(logic [NUM_VCS-1:0] onehot);
+    return ~(onehot | (onehot - NUM_VCS'(1)));
+  endfunction
+
+endpackage
