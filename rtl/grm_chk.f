@@ -1,0 +1,16 @@
+rtl/chk/grm_rxp_chk.sv
+rtl/chk/grm_rxp_bind.sv
+rtl/chk/grm_cfg_chk.sv
+rtl/chk/grm_cfg_bind.sv
+rtl/chk/grm_ibuf_chk.sv
+rtl/chk/grm_ibuf_bind.sv
+rtl/chk/grm_stat_chk.sv
+rtl/chk/grm_stat_bind.sv
+rtl/chk/grm_conn_chk.sv
+rtl/chk/grm_conn_bind.sv
+rtl/chk/grm_xsch_chk.sv
+rtl/chk/grm_xsch_bind.sv
+rtl/chk/grm_hdr_chk.sv
+rtl/chk/grm_hdr_bind.sv
+rtl/chk/grm_txp_chk.sv
+rtl/chk/grm_txp_bind.sv

@@ -1,0 +1,370 @@
+// ============================================================================
+// grm_top.sv : Grommet-RSW routing switch top level
+// ============================================================================
+
+module grm_top
+  import grm_pkg::*;
+(
+  input  logic                                   clk,
+  input  logic                                   rst_n,
+
+  // Receive, ports 1 and up
+  input  logic [NUM_PORTS-1:1]                   rx_valid,
+  input  logic [NUM_PORTS-1:1][VC_W-1:0]         rx_vc,
+  input  logic [NUM_PORTS-1:1][DATA_W-1:0]       rx_data,
+  input  logic [NUM_PORTS-1:1][BYTES_W-1:0]      rx_flag,
+  output logic [NUM_PORTS-1:1][NUM_VCS-1:0]      rx_credit,
+
+  // Transmit, ports 1 and up
+  output logic [NUM_PORTS-1:1]                   tx_valid,
+  output logic [NUM_PORTS-1:1][VC_W-1:0]         tx_vc,
+  output logic [NUM_PORTS-1:1][DATA_W-1:0]       tx_data,
+  output logic [NUM_PORTS-1:1][BYTES_W-1:0]      tx_flag,
+  input  logic [NUM_PORTS-1:1][NUM_VCS-1:0]      tx_credit,
+
+  // Link state
+  input  logic [NUM_PORTS-1:1]                   link_up,
+  output logic [NUM_PORTS-1:1]                   port_ready,
+
+  // Broadcast, ports 1 and up
+  input  logic [NUM_PORTS-1:1]                   bc_rx_valid,
+  input  logic [NUM_PORTS-1:1][BC_MSG_W-1:0]     bc_rx_msg,
+  output logic [NUM_PORTS-1:1]                   bc_rx_ready,
+  output logic [NUM_PORTS-1:1]                   bc_tx_valid,
+  output logic [NUM_PORTS-1:1][BC_MSG_W-1:0]     bc_tx_msg,
+  input  logic [NUM_PORTS-1:1]                   bc_tx_ready,
+
+  // APB4
+  input  logic                                   psel,
+  input  logic                                   penable,
+  input  logic                                   pwrite,
+  input  logic [APB_ADDR_W-1:0]                  paddr,
+  input  logic [31:0]                            pwdata,
+  input  logic [3:0]                             pstrb,
+  input  logic [2:0]                             pprot,
+  output logic [31:0]                            prdata,
+  output logic                                   pready,
+  output logic                                   pslverr,
+
+  // Time and interrupt
+  output logic [63:0]                            time_value,
+  output logic                                   time_strobe,
+  output logic                                   irq
+);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  logic rst_sync_n;
+
+  grm_rst_sync u_rst_sync (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rst_sync_n(rst_sync_n)
+  );
+
+  // ==========================================================================
+  // Configuration tables
+  // ==========================================================================
+  vn_entry_t      [NUM_PORTS-1:0][NUM_VCS-1:0] cfg_vn_table;
+  vn_inv_entry_t  [NUM_PORTS-1:0][NUM_VNS-1:0] cfg_vn_inv;
+  route_entry_t   [NUM_LOG_ADDRS-1:0]          cfg_route;
+  timeout_entry_t [NUM_PORTS-1:0]              cfg_timeout;
+  port_ctrl_t     [NUM_PORTS-1:0]              cfg_port_ctrl;
+  bcast_entry_t   [NUM_BC_CHANS-1:0]           cfg_bcast;
+  logic [COMMIT_CNT_W-1:0]                     cfg_commit_cnt;
+  logic [MCAST_WAIT_W-1:0]                     cfg_mcast_wait;
+  logic [4:0]                                  cfg_time_chan;
+  logic [NUM_PORTS-1:0]                        ibuf_cfg_integrity_err;
+  logic [NUM_PORTS-1:0]                        port_up;
+
+  // Counter and interrupt registers live in grm_stat
+  logic                    cfg_stat_req;
+  logic                    cfg_stat_write;
+  logic [APB_ADDR_W-1:0]   cfg_stat_addr;
+  logic [31:0]             cfg_stat_wdata;
+  logic [3:0]              cfg_stat_strb;
+  logic                    cfg_stat_error_event;
+  logic                    stat_cfg_ready;
+  logic                    stat_cfg_error;
+  logic [31:0]             stat_cfg_rdata;
+
+  grm_cfg u_cfg (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .psel                (psel),
+    .penable             (penable),
+    .pwrite              (pwrite),
+    .paddr               (paddr),
+    .pwdata              (pwdata),
+    .pstrb               (pstrb),
+    .pprot               (pprot),
+    .prdata              (prdata),
+    .pready              (pready),
+    .pslverr             (pslverr),
+    .cfg_vn_table        (cfg_vn_table),
+    .cfg_vn_inv          (cfg_vn_inv),
+    .cfg_route           (cfg_route),
+    .cfg_timeout         (cfg_timeout),
+    .cfg_port_ctrl       (cfg_port_ctrl),
+    .cfg_bcast           (cfg_bcast),
+    .cfg_commit_cnt      (cfg_commit_cnt),
+    .cfg_mcast_wait      (cfg_mcast_wait),
+    .cfg_time_chan       (cfg_time_chan),
+    .port_up             (port_up),
+    .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err),
+    .cfg_stat_req        (cfg_stat_req),
+    .cfg_stat_write      (cfg_stat_write),
+    .cfg_stat_addr       (cfg_stat_addr),
+    .cfg_stat_wdata      (cfg_stat_wdata),
+    .cfg_stat_strb       (cfg_stat_strb),
+    .cfg_stat_error_event(cfg_stat_error_event),
+    .stat_cfg_ready      (stat_cfg_ready),
+    .stat_cfg_error      (stat_cfg_error),
+    .stat_cfg_rdata      (stat_cfg_rdata)
+  );
+
+  // ==========================================================================
+  // Codec side of every port; port 0 is served inside the block
+  // ==========================================================================
+  link_word_t [NUM_PORTS-1:0]              codec_rxp_word;
+  logic       [NUM_PORTS-1:0]              codec_link_up;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] codec_tx_credit;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] rxp_codec_credit;
+  logic       [NUM_PORTS-1:0]              rxp_codec_port_ready;
+  link_word_t [NUM_PORTS-1:0]              txp_codec_word;
+
+  // The in-band engine on port 0 is not built, so port 0 stays down and its
+  // codec-side outputs go nowhere
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cfg_port;
+  assign unused_cfg_port = ^{rxp_codec_credit[CFG_PORT], rxp_codec_port_ready[CFG_PORT],
+                             txp_codec_word[CFG_PORT]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign codec_rxp_word[CFG_PORT]  = '0;
+  assign codec_link_up[CFG_PORT]   = 1'b0;
+  assign codec_tx_credit[CFG_PORT] = '0;
+
+  for (genvar p = 1; p < NUM_PORTS; p++) begin : g_pins
+    assign codec_rxp_word[p].valid      = rx_valid[p];
+    assign codec_rxp_word[p].vc         = rx_vc[p];
+    assign codec_rxp_word[p].word.data  = rx_data[p];
+    assign codec_rxp_word[p].word.flag  = rx_flag[p];
+    assign codec_link_up[p]             = link_up[p];
+    assign codec_tx_credit[p]           = tx_credit[p];
+    assign rx_credit[p]                 = rxp_codec_credit[p];
+    assign port_ready[p]                = rxp_codec_port_ready[p];
+    assign tx_valid[p]                  = txp_codec_word[p].valid;
+    assign tx_vc[p]                     = txp_codec_word[p].vc;
+    assign tx_data[p]                   = txp_codec_word[p].word.data;
+    assign tx_flag[p]                   = txp_codec_word[p].word.flag;
+  end
+
+  // ==========================================================================
+  // Per-port ingress and buffer
+  // ==========================================================================
+  rx_write_t    [NUM_PORTS-1:0]                rxp_ibuf_write;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_rxp_credit;
+  logic         [NUM_PORTS-1:0]                ibuf_rxp_flush;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_hdr_req_valid;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0][7:0] ibuf_hdr_req_addr_byte;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   hdr_ibuf_ack;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_relookup;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_spill;
+  win_entry_t   [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_xsch_win0;
+  win_entry_t   [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_xsch_win1;
+  logic         [NUM_PORTS-1:0][NUM_BANKS-1:0] ibuf_xsch_bank_veto;
+  rd_grant_t    [NUM_PORTS-1:0]                xsch_ibuf_rd_s5;
+  rd_data_t     [NUM_PORTS-1:0]                ibuf_xbar_rd_s7;
+  port_events_t [NUM_PORTS-1:0]                rxp_stat_events;
+  port_events_t [NUM_PORTS-1:0]                ibuf_stat_events;
+  port_events_t [NUM_PORTS-1:0]                txp_stat_events;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   txp_xsch_credit_return;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    grm_rxp #(
+      .PORT(p)
+    ) u_rxp (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .codec_rxp_word      (codec_rxp_word[p]),
+      .codec_rxp_link_up   (codec_link_up[p]),
+      .cfg_rxp_port_enable (cfg_port_ctrl[p].enable),
+      .ibuf_rxp_flush      (ibuf_rxp_flush[p]),
+      .ibuf_rxp_credit     (ibuf_rxp_credit[p]),
+      .rxp_codec_credit    (rxp_codec_credit[p]),
+      .rxp_codec_port_ready(rxp_codec_port_ready[p]),
+      .rxp_port_up         (port_up[p]),
+      .rxp_ibuf_write      (rxp_ibuf_write[p]),
+      .rxp_stat_events     (rxp_stat_events[p])
+    );
+
+    grm_ibuf #(
+      .PORT(p)
+    ) u_ibuf (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .rxp_ibuf_write        (rxp_ibuf_write[p]),
+      .rxp_ibuf_port_up      (port_up[p]),
+      .cfg_ibuf_share_limit  (cfg_port_ctrl[p].share_limit),
+      .ibuf_rxp_credit       (ibuf_rxp_credit[p]),
+      .ibuf_rxp_flush        (ibuf_rxp_flush[p]),
+      .ibuf_hdr_req_valid    (ibuf_hdr_req_valid[p]),
+      .ibuf_hdr_req_addr_byte(ibuf_hdr_req_addr_byte[p]),
+      .hdr_ibuf_ack          (hdr_ibuf_ack[p]),
+      .conn_ibuf_relookup    (conn_ibuf_relookup[p]),
+      .conn_ibuf_spill       (conn_ibuf_spill[p]),
+      .ibuf_xsch_win0        (ibuf_xsch_win0[p]),
+      .ibuf_xsch_win1        (ibuf_xsch_win1[p]),
+      .ibuf_xsch_bank_veto   (ibuf_xsch_bank_veto[p]),
+      .xsch_ibuf_rd_s5       (xsch_ibuf_rd_s5[p]),
+      .ibuf_xbar_rd_s7       (ibuf_xbar_rd_s7[p]),
+      .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err[p]),
+      .ibuf_stat_events      (ibuf_stat_events[p])
+    );
+  end
+
+  // ==========================================================================
+  // Lookup and connection
+  // ==========================================================================
+  lookup_res_t [NUM_LOOKUPS-1:0]            hdr_conn_result;
+  conn_t       [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_conn;
+  conn_t       [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_next;
+  release_t    [NUM_PORTS-1:0]              xsch_conn_release_s5;
+  conn_done_t  [NUM_PORTS-1:0]              xsch_conn_done_s5;
+
+  // Timeouts are not built yet, so no branch is ever closed
+  close_branch_t [NUM_PORTS-1:0] tmo_conn_close;
+  close_branch_t [NUM_PORTS-1:0] tmo_xsch_close;
+
+  assign tmo_conn_close = '0;
+  assign tmo_xsch_close = '0;
+
+  grm_hdr u_hdr (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .ibuf_hdr_req_valid    (ibuf_hdr_req_valid),
+    .ibuf_hdr_req_addr_byte(ibuf_hdr_req_addr_byte),
+    .hdr_ibuf_ack          (hdr_ibuf_ack),
+    .cfg_hdr_vn_table      (cfg_vn_table),
+    .cfg_hdr_vn_inv        (cfg_vn_inv),
+    .cfg_hdr_route         (cfg_route),
+    .cfg_hdr_commit_cnt    (cfg_commit_cnt),
+    .hdr_conn_result       (hdr_conn_result)
+  );
+
+  grm_conn u_conn (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .hdr_conn_result     (hdr_conn_result),
+    .cfg_conn_commit_cnt (cfg_commit_cnt),
+    .cfg_conn_mcast_wait (cfg_mcast_wait),
+    .port_up             (port_up),
+    .conn_ibuf_relookup  (conn_ibuf_relookup),
+    .conn_ibuf_spill     (conn_ibuf_spill),
+    .conn_xsch_conn      (conn_xsch_conn),
+    .conn_xsch_next      (conn_xsch_next),
+    .xsch_conn_release_s5(xsch_conn_release_s5),
+    .xsch_conn_done_s5   (xsch_conn_done_s5),
+    .tmo_conn_close      (tmo_conn_close)
+  );
+
+  // ==========================================================================
+  // Matcher, crossbar and egress
+  // ==========================================================================
+  out_grant_t [NUM_PORTS-1:0] xsch_xbar_grant_s5;
+  tx_slot_t   [NUM_PORTS-1:0] xbar_txp_slot_s8;
+
+  grm_xsch u_xsch (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .conn_xsch_conn      (conn_xsch_conn),
+    .conn_xsch_next      (conn_xsch_next),
+    .ibuf_xsch_win0      (ibuf_xsch_win0),
+    .ibuf_xsch_win1      (ibuf_xsch_win1),
+    .ibuf_xsch_bank_veto (ibuf_xsch_bank_veto),
+    .codec_xsch_credit   (codec_tx_credit),
+    .txp_xsch_credit_return(txp_xsch_credit_return),
+    .port_up             (port_up),
+    .tmo_xsch_close      (tmo_xsch_close),
+    .xsch_ibuf_rd_s5     (xsch_ibuf_rd_s5),
+    .xsch_conn_release_s5(xsch_conn_release_s5),
+    .xsch_conn_done_s5   (xsch_conn_done_s5),
+    .xsch_xbar_grant_s5  (xsch_xbar_grant_s5)
+  );
+
+  grm_xbar u_xbar (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .xsch_xbar_grant_s5(xsch_xbar_grant_s5),
+    .ibuf_xbar_rd_s7   (ibuf_xbar_rd_s7),
+    .xbar_txp_slot_s8  (xbar_txp_slot_s8)
+  );
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_egress
+    grm_txp #(
+      .PORT(p)
+    ) u_txp (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .xbar_txp_slot_s8 (xbar_txp_slot_s8[p]),
+      .txp_port_up      (port_up[p]),
+      .codec_txp_credit (codec_tx_credit[p]),
+      .txp_codec_word   (txp_codec_word[p]),
+      .txp_xsch_credit_return(txp_xsch_credit_return[p]),
+      .txp_stat_events  (txp_stat_events[p])
+    );
+  end
+
+  // ==========================================================================
+  // Statistics and interrupts
+  // ==========================================================================
+  port_events_t [NUM_PORTS-1:0] conn_stat_events;
+  logic                         bcst_stat_babble_event;
+  logic                         bcst_stat_time_event;
+  logic                         bcst_stat_rx_event;
+
+  // Routing-error and spill events come with grm_tmo, the broadcast events
+  // with grm_bcst
+  assign conn_stat_events       = '0;
+  assign bcst_stat_babble_event = 1'b0;
+  assign bcst_stat_time_event   = 1'b0;
+  assign bcst_stat_rx_event     = 1'b0;
+
+  grm_stat u_stat (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .rxp_stat_events       (rxp_stat_events),
+    .ibuf_stat_events      (ibuf_stat_events),
+    .txp_stat_events       (txp_stat_events),
+    .conn_stat_events      (conn_stat_events),
+    .cfg_stat_error_event  (cfg_stat_error_event),
+    .bcst_stat_babble_event(bcst_stat_babble_event),
+    .bcst_stat_time_event  (bcst_stat_time_event),
+    .bcst_stat_rx_event    (bcst_stat_rx_event),
+    .cfg_stat_req          (cfg_stat_req),
+    .cfg_stat_write        (cfg_stat_write),
+    .cfg_stat_addr         (cfg_stat_addr),
+    .cfg_stat_wdata        (cfg_stat_wdata),
+    .cfg_stat_strb         (cfg_stat_strb),
+    .stat_cfg_ready        (stat_cfg_ready),
+    .stat_cfg_error        (stat_cfg_error),
+    .stat_cfg_rdata        (stat_cfg_rdata),
+    .stat_irq              (irq)
+  );
+
+  // ==========================================================================
+  // Units not yet built: broadcast, time and timeouts
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_later;
+  assign unused_later = ^{bc_rx_valid, bc_rx_msg, bc_tx_ready, cfg_timeout, cfg_bcast,
+                          cfg_time_chan};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign bc_rx_ready = '0;
+  assign bc_tx_valid = '0;
+  assign bc_tx_msg   = '0;
+  assign time_value  = '0;
+  assign time_strobe = 1'b0;
+
+endmodule
