@@ -1,0 +1,724 @@
+/* ============================================================================
+ * grm_model.c : transaction-level reference model of the switch
+ * ============================================================================ */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include "grm_model.h"
+
+/* ============================================================================
+ * Tables
+ * ============================================================================ */
+typedef struct {
+  int valid;
+  int vn;
+} vn_entry_t;
+
+typedef struct {
+  int ports;
+  int mode;
+  int del_mask;
+} route_entry_t;
+
+typedef struct {
+  vn_entry_t vn[GRM_PORTS][GRM_VCS];
+  route_entry_t route[GRM_ADDRS];
+  int enable[GRM_PORTS];
+} tables_t;
+
+static tables_t shadow;
+static tables_t live;
+static int vn_dirty[GRM_PORTS][GRM_VCS];
+static int route_dirty[GRM_ADDRS];
+static int enable_dirty[GRM_PORTS];
+static int link_up[GRM_PORTS];
+
+/* ============================================================================
+ * Expected deliveries
+ * ============================================================================ */
+enum { KIND_UNICAST, KIND_BRANCH, KIND_GROUP };
+
+typedef struct {
+  int in_port;
+  int in_vc;
+  unsigned seq;
+  int kind;
+  unsigned cand;
+  int out_vc[GRM_PORTS];
+  unsigned del;
+  int complete;
+  int done;
+  int delivered_port;
+  int len;
+  int marker;
+  unsigned char *bytes;
+} expect_t;
+
+typedef struct {
+  expect_t **item;
+  int head;
+  int tail;
+  int cap;
+} expect_list_t;
+
+static expect_list_t lists[GRM_PORTS][GRM_VCS];
+
+/* ============================================================================
+ * Input VC parser
+ * ============================================================================ */
+typedef struct {
+  int open;
+  int discard;
+  int spill;
+  int len;
+  int cap;
+  unsigned char *bytes;
+  int num_exp;
+  expect_t *exp[GRM_PORTS];
+  unsigned seq;
+} input_t;
+
+static input_t inputs[GRM_PORTS][GRM_VCS];
+
+static long counts[GRM_COUNT_CREDIT + 1];
+static int matched_input = -1;
+static char message[4096];
+
+/* ============================================================================
+ * Helpers
+ * ============================================================================ */
+static int popcount(unsigned x) {
+  int n = 0;
+  while (x) {
+    n += (int)(x & 1u);
+    x >>= 1;
+  }
+  return n;
+}
+
+static int port_ok(int port) { return port >= 0 && port < GRM_PORTS; }
+
+static int vc_ok(int vc) { return vc >= 0 && vc < GRM_VCS; }
+
+static int port_up(int port) { return live.enable[port] && link_up[port]; }
+
+/* VC of a port that carries a VN in the given copy of the table, or -1 */
+static int inverse_vc(const tables_t *t, int port, int vn) {
+  int vc;
+  for (vc = 0; vc < GRM_VCS; vc++)
+    if (t->vn[port][vc].valid && t->vn[port][vc].vn == vn) return vc;
+  return -1;
+}
+
+static void reset_tables(tables_t *t) {
+  int p, v, a;
+  for (p = 0; p < GRM_PORTS; p++) {
+    for (v = 0; v < GRM_VCS; v++) {
+      t->vn[p][v].valid = 1;
+      t->vn[p][v].vn = v;
+    }
+    t->enable[p] = 1;
+  }
+  for (a = 0; a < GRM_ADDRS; a++) {
+    t->route[a].ports = 0;
+    t->route[a].mode = GRM_MODE_SINGLE;
+    t->route[a].del_mask = 0;
+  }
+}
+
+static void list_push(expect_list_t *list, expect_t *e) {
+  if (list->tail == list->cap) {
+    if (list->head > 0) {
+      memmove(list->item, list->item + list->head,
+              (size_t)(list->tail - list->head) * sizeof(expect_t *));
+      list->tail -= list->head;
+      list->head = 0;
+    }
+    if (list->tail == list->cap) {
+      list->cap = list->cap ? 2 * list->cap : 64;
+      list->item = (expect_t **)realloc(list->item, (size_t)list->cap * sizeof(expect_t *));
+      if (!list->item) {
+        fprintf(stderr, "grm_model: out of memory\n");
+        exit(1);
+      }
+    }
+  }
+  list->item[list->tail++] = e;
+}
+
+static void free_expect(expect_t *e) {
+  free(e->bytes);
+  free(e);
+}
+
+/* Entries are freed only from the front, once delivered and complete, so an
+ * entry still being filled by its input parser is never freed under it. */
+static void list_trim(expect_list_t *list) {
+  while (list->head < list->tail) {
+    expect_t *e = list->item[list->head];
+    if (!(e->done && e->complete)) break;
+    free_expect(e);
+    list->head++;
+  }
+  if (list->head == list->tail) list->head = list->tail = 0;
+}
+
+static void append_byte(input_t *in, unsigned char b) {
+  if (in->len == in->cap) {
+    in->cap = in->cap ? 2 * in->cap : 256;
+    in->bytes = (unsigned char *)realloc(in->bytes, (size_t)in->cap);
+    if (!in->bytes) {
+      fprintf(stderr, "grm_model: out of memory\n");
+      exit(1);
+    }
+  }
+  in->bytes[in->len++] = b;
+}
+
+static const char *marker_name(int marker) {
+  if (marker == GRM_CTRL_EOP) return "EOP";
+  if (marker == GRM_CTRL_EEP) return "EEP";
+  return "?";
+}
+
+/* ============================================================================
+ * Configuration mirror
+ * ============================================================================ */
+void model_reset(void) {
+  int p, v;
+  reset_tables(&shadow);
+  reset_tables(&live);
+  memset(vn_dirty, 0, sizeof vn_dirty);
+  memset(route_dirty, 0, sizeof route_dirty);
+  memset(enable_dirty, 0, sizeof enable_dirty);
+  for (p = 0; p < GRM_PORTS; p++) {
+    link_up[p] = 1;
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      input_t *in = &inputs[p][v];
+      int i;
+      for (i = list->head; i < list->tail; i++) free_expect(list->item[i]);
+      list->head = list->tail = 0;
+      in->open = in->discard = in->spill = 0;
+      in->len = 0;
+      in->num_exp = 0;
+      in->seq = 0;
+    }
+  }
+  memset(counts, 0, sizeof counts);
+  matched_input = -1;
+  message[0] = '\0';
+}
+
+int model_set_vn(int port, int vc, int vn, int valid) {
+  int other;
+  if (!port_ok(port) || !vc_ok(vc) || vn < 0 || vn >= GRM_VNS) return 0;
+  if (valid) {
+    other = inverse_vc(&shadow, port, vn);
+    if (other >= 0 && other != vc) return 0;
+  }
+  shadow.vn[port][vc].valid = valid ? 1 : 0;
+  shadow.vn[port][vc].vn = vn;
+  vn_dirty[port][vc] = 1;
+  return 1;
+}
+
+int model_set_route(int la, int ports, int mode, int del_mask) {
+  const int all = (1 << GRM_PORTS) - 1;
+  if (la < GRM_FIRST_LOG || la >= GRM_ADDRS) return 0;
+  ports &= all;
+  del_mask &= all;
+  if (mode == GRM_MODE_RSVD) return 0;
+  if (mode == GRM_MODE_SINGLE && ports != 0 && popcount((unsigned)ports) != 1) return 0;
+  if (del_mask & ~ports) return 0;
+  shadow.route[la].ports = ports;
+  shadow.route[la].mode = mode;
+  shadow.route[la].del_mask = del_mask;
+  route_dirty[la] = 1;
+  return 1;
+}
+
+int model_set_port_enable(int port, int enable) {
+  if (!port_ok(port)) return 0;
+  shadow.enable[port] = enable ? 1 : 0;
+  enable_dirty[port] = 1;
+  return 1;
+}
+
+void model_commit(void) {
+  int p, v, a;
+  for (p = 0; p < GRM_PORTS; p++) {
+    for (v = 0; v < GRM_VCS; v++)
+      if (vn_dirty[p][v]) live.vn[p][v] = shadow.vn[p][v];
+    if (enable_dirty[p]) live.enable[p] = shadow.enable[p];
+  }
+  for (a = 0; a < GRM_ADDRS; a++)
+    if (route_dirty[a]) live.route[a] = shadow.route[a];
+  memset(vn_dirty, 0, sizeof vn_dirty);
+  memset(route_dirty, 0, sizeof route_dirty);
+  memset(enable_dirty, 0, sizeof enable_dirty);
+}
+
+void model_set_link(int port, int up) {
+  if (port_ok(port)) link_up[port] = up ? 1 : 0;
+}
+
+int model_vn_inv(int port, int vn) {
+  int vc;
+  if (!port_ok(port) || vn < 0 || vn >= GRM_VNS) return 0;
+  vc = inverse_vc(&shadow, port, vn);
+  return vc < 0 ? 0 : (0x100 | vc);
+}
+
+int model_out_vc(int in_port, int in_vc, int out_port) {
+  const vn_entry_t *entry;
+  if (!port_ok(in_port) || !vc_ok(in_vc) || !port_ok(out_port)) return -1;
+  entry = &live.vn[in_port][in_vc];
+  if (!entry->valid) return -1;
+  return inverse_vc(&live, out_port, entry->vn);
+}
+
+/* ============================================================================
+ * Routing, done when a packet's first word is accepted
+ * ============================================================================ */
+static expect_t *new_expect(int port, int vc, int kind, unsigned cand, const int *out_vc,
+                            unsigned del) {
+  expect_t *e = (expect_t *)calloc(1, sizeof(expect_t));
+  if (!e) {
+    fprintf(stderr, "grm_model: out of memory\n");
+    exit(1);
+  }
+  e->in_port = port;
+  e->in_vc = vc;
+  e->seq = inputs[port][vc].seq;
+  e->kind = kind;
+  e->cand = cand;
+  memcpy(e->out_vc, out_vc, sizeof e->out_vc);
+  e->del = del;
+  e->delivered_port = -1;
+  list_push(&lists[port][vc], e);
+  return e;
+}
+
+static void route_head(int port, int vc) {
+  input_t *in = &inputs[port][vc];
+  int addr = in->bytes[0];
+  int out_vc[GRM_PORTS];
+  unsigned ports, del, cand = 0;
+  int mode, vn, q;
+
+  in->num_exp = 0;
+  in->spill = 1;
+  counts[GRM_COUNT_ACCEPTED]++;
+
+  if (!live.vn[port][vc].valid) return;
+  vn = live.vn[port][vc].vn;
+
+  if (addr < GRM_PORTS) {
+    ports = 1u << addr;
+    mode = GRM_MODE_SINGLE;
+    del = ports;
+  } else if (addr < GRM_FIRST_LOG) {
+    return;
+  } else {
+    ports = (unsigned)live.route[addr].ports;
+    mode = live.route[addr].mode;
+    del = (unsigned)live.route[addr].del_mask;
+    if (ports == 0 || mode == GRM_MODE_RSVD) return;
+  }
+
+  for (q = 0; q < GRM_PORTS; q++) out_vc[q] = inverse_vc(&live, q, vn);
+
+  switch (mode) {
+    case GRM_MODE_SINGLE:
+      for (q = 0; q < GRM_PORTS; q++)
+        if (ports & (1u << q)) break;
+      if (!port_up(q) || out_vc[q] < 0) return;
+      cand = 1u << q;
+      break;
+    case GRM_MODE_MCAST:
+      for (q = 0; q < GRM_PORTS; q++) {
+        if (!(ports & (1u << q)) || !port_up(q)) continue;
+        if (out_vc[q] < 0) return;
+        cand |= 1u << q;
+      }
+      break;
+    default:
+      for (q = 0; q < GRM_PORTS; q++)
+        if ((ports & (1u << q)) && port_up(q) && out_vc[q] >= 0) cand |= 1u << q;
+      break;
+  }
+  if (cand == 0) return;
+  in->spill = 0;
+
+  if (mode == GRM_MODE_GROUP) {
+    in->exp[in->num_exp++] = new_expect(port, vc, KIND_GROUP, cand, out_vc, del);
+    return;
+  }
+  for (q = 0; q < GRM_PORTS; q++) {
+    if (!(cand & (1u << q))) continue;
+    if (q == GRM_CFG_PORT) {
+      counts[GRM_COUNT_TO_CFG]++;
+      continue;
+    }
+    in->exp[in->num_exp++] = new_expect(port, vc, mode == GRM_MODE_MCAST ? KIND_BRANCH : KIND_UNICAST,
+                                        1u << q, out_vc, del);
+  }
+}
+
+static void finish_packet(int port, int vc, int marker) {
+  input_t *in = &inputs[port][vc];
+  int i;
+  if (in->spill) counts[GRM_COUNT_SPILLED]++;
+  for (i = 0; i < in->num_exp; i++) {
+    expect_t *e = in->exp[i];
+    e->bytes = (unsigned char *)malloc((size_t)in->len);
+    if (!e->bytes) {
+      fprintf(stderr, "grm_model: out of memory\n");
+      exit(1);
+    }
+    memcpy(e->bytes, in->bytes, (size_t)in->len);
+    e->len = in->len;
+    e->marker = marker;
+    e->complete = 1;
+  }
+  in->num_exp = 0;
+  in->open = 0;
+  in->spill = 0;
+  in->len = 0;
+  in->seq++;
+  list_trim(&lists[port][vc]);
+}
+
+static void end_packet(int port, int vc, int first, int marker) {
+  input_t *in = &inputs[port][vc];
+  if (in->len == 0) {
+    counts[GRM_COUNT_EMPTY]++;
+    in->open = 0;
+    return;
+  }
+  if (first) route_head(port, vc);
+  finish_packet(port, vc, marker);
+}
+
+static int byte_of(uint64_t data, int k) { return (int)((data >> (8 * k)) & 0xff); }
+
+static int is_end(int flag, int value) {
+  return flag && (value == GRM_CTRL_EOP || value == GRM_CTRL_EEP);
+}
+
+/* ============================================================================
+ * Input side
+ * ============================================================================ */
+void model_input_word(int port, int vc, uint64_t data, int flag) {
+  input_t *in;
+  int k, first, first_ctrl, good, end_value;
+
+  if (!port_ok(port) || !vc_ok(vc)) return;
+  in = &inputs[port][vc];
+
+  if (in->discard) {
+    for (k = 0; k < 8; k++)
+      if (is_end((flag >> k) & 1, byte_of(data, k))) {
+        in->discard = 0;
+        break;
+      }
+    return;
+  }
+
+  first = !in->open;
+  for (first_ctrl = 0; first_ctrl < 8; first_ctrl++)
+    if ((flag >> first_ctrl) & 1) break;
+  for (k = 0; k < first_ctrl; k++) append_byte(in, (unsigned char)byte_of(data, k));
+
+  if (first_ctrl == 8) {
+    if (first) route_head(port, vc);
+    in->open = 1;
+    return;
+  }
+
+  end_value = byte_of(data, first_ctrl);
+  good = is_end(1, end_value);
+  for (k = first_ctrl + 1; k < 8 && good; k++)
+    if (!((flag >> k) & 1) || byte_of(data, k) != GRM_CTRL_FILL) good = 0;
+
+  if (good) {
+    if (first && in->len == 0) counts[GRM_COUNT_FRAMING]++;
+    end_packet(port, vc, first, end_value);
+    return;
+  }
+
+  /* The first byte that is not data becomes EEP. The rest of the packet is
+   * discarded up to its end marker, which may be in this word, even at the
+   * position just replaced. */
+  counts[GRM_COUNT_FRAMING]++;
+  end_packet(port, vc, first, GRM_CTRL_EEP);
+  in->discard = 1;
+  for (k = first_ctrl; k < 8; k++)
+    if (is_end((flag >> k) & 1, byte_of(data, k))) {
+      in->discard = 0;
+      break;
+    }
+}
+
+void model_input_packet(int port, int vc, const svOpenArrayHandle bytes, int len,
+                        int end_marker) {
+  int pos = 0;
+  if (len < 0) return;
+  do {
+    uint64_t data = 0;
+    int flag = 0, k;
+    for (k = 0; k < 8; k++, pos++) {
+      if (pos < len) {
+        data |= (uint64_t)(*(const unsigned char *)svGetArrElemPtr1(bytes, pos)) << (8 * k);
+      } else {
+        flag |= 1 << k;
+        if (pos == len) data |= (uint64_t)(end_marker & 0xff) << (8 * k);
+      }
+    }
+    model_input_word(port, vc, data, flag);
+  } while (pos <= len);
+}
+
+/* An open packet is ended with EEP after the words already accepted. */
+void model_input_close(int port, int vc) {
+  input_t *in;
+  if (!port_ok(port) || !vc_ok(vc)) return;
+  in = &inputs[port][vc];
+  if (in->open) {
+    finish_packet(port, vc, GRM_CTRL_EEP);
+    counts[GRM_COUNT_CLOSED]++;
+  }
+  in->open = 0;
+  in->discard = 0;
+}
+
+/* A word without credit is dropped. It ends an open packet with EEP, and the
+ * VC discards up to the packet's end marker, which the dropped word may hold. */
+void model_input_credit_error(int port, int vc, uint64_t data, int flag) {
+  input_t *in;
+  int k;
+  if (!port_ok(port) || !vc_ok(vc)) return;
+  in = &inputs[port][vc];
+  counts[GRM_COUNT_CREDIT]++;
+  if (in->open) finish_packet(port, vc, GRM_CTRL_EEP);
+  in->open = 0;
+  in->discard = 1;
+  for (k = 0; k < 8; k++)
+    if (is_end((flag >> k) & 1, byte_of(data, k))) {
+      in->discard = 0;
+      break;
+    }
+}
+
+void model_input_port_down(int port) {
+  int vc;
+  for (vc = 0; vc < GRM_VCS; vc++) model_input_close(port, vc);
+}
+
+/* ============================================================================
+ * Output side
+ * ============================================================================ */
+static int expected_len(const expect_t *e, int port) {
+  return (e->del & (1u << port)) ? e->len - 1 : e->len;
+}
+
+static const unsigned char *expected_bytes(const expect_t *e, int port) {
+  return (e->del & (1u << port)) ? e->bytes + 1 : e->bytes;
+}
+
+/* Length of the common prefix, or -1 when the packets are equal */
+static int compare(const expect_t *e, int port, const svOpenArrayHandle bytes, int len,
+                   int marker) {
+  const unsigned char *want = expected_bytes(e, port);
+  int want_len = expected_len(e, port);
+  int i;
+  for (i = 0; i < len && i < want_len; i++)
+    if (*(const unsigned char *)svGetArrElemPtr1(bytes, i) != want[i]) return i;
+  if (len != want_len || marker != e->marker) return i;
+  return -1;
+}
+
+static int waits_on(const expect_t *e, int port, int vc) {
+  return !e->done && (e->cand & (1u << port)) && e->out_vc[port] == vc;
+}
+
+/* The entry may be freed here, so callers use it before. */
+static void take(expect_t *e, int port) {
+  e->done = 1;
+  e->delivered_port = port;
+  counts[GRM_COUNT_MATCHED]++;
+  matched_input = e->in_port * GRM_VCS + e->in_vc;
+  list_trim(&lists[e->in_port][e->in_vc]);
+}
+
+int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
+                       int end_marker) {
+  expect_t *late = NULL, *late_blocker = NULL, *closest = NULL;
+  int p, v, i, closest_prefix = -1, pending = 0;
+
+  matched_input = -1;
+  message[0] = '\0';
+  if (!port_ok(port) || !vc_ok(vc)) {
+    snprintf(message, sizeof message, "output <%d,%d> is outside the switch", port, vc);
+    return GRM_CHECK_UNEXPECTED;
+  }
+
+  for (p = 0; p < GRM_PORTS; p++) {
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      expect_t *blocker = NULL;
+      for (i = list->head; i < list->tail; i++) {
+        expect_t *e = list->item[i];
+        int prefix;
+        if (!waits_on(e, port, vc)) continue;
+        pending++;
+        prefix = e->complete ? compare(e, port, bytes, len, end_marker) : 0;
+        if (prefix < 0) {
+          if (!blocker) {
+            snprintf(message, sizeof message, "from <%d,%d> packet %u", e->in_port, e->in_vc,
+                     e->seq);
+            take(e, port);
+            return GRM_CHECK_OK;
+          }
+          if (!late) {
+            late = e;
+            late_blocker = blocker;
+          }
+          break;
+        }
+        if (prefix > closest_prefix) {
+          closest_prefix = prefix;
+          closest = e;
+        }
+        /* A group entry may still leave by another port, so it blocks nothing. */
+        if (e->kind != KIND_GROUP && !blocker) blocker = e;
+      }
+    }
+  }
+
+  if (late) {
+    snprintf(message, sizeof message,
+             "packet %u from <%d,%d> arrived on <%d,%d> ahead of packet %u (%s) from the same input",
+             late->seq, late->in_port, late->in_vc, port, vc, late_blocker->seq,
+             late_blocker->complete ? "complete" : "still being received");
+    take(late, port);
+    return GRM_CHECK_ORDER;
+  }
+
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      for (i = list->head; i < list->tail; i++) {
+        expect_t *e = list->item[i];
+        int w;
+        if (e->done || !e->complete || !(e->cand & (1u << port))) continue;
+        w = e->out_vc[port];
+        if (w == vc || compare(e, port, bytes, len, end_marker) >= 0) continue;
+        snprintf(message, sizeof message,
+                 "packet %u from <%d,%d> arrived on <%d,%d>, expected on VC %d (%d bytes, %s)",
+                 e->seq, e->in_port, e->in_vc, port, vc, w, len, marker_name(end_marker));
+        return GRM_CHECK_WRONG_VC;
+      }
+    }
+
+  if (closest) {
+    int want_len = expected_len(closest, port);
+    const unsigned char *want = expected_bytes(closest, port);
+    int n = snprintf(message, sizeof message,
+                     "%d bytes + %s on <%d,%d> match none of %d expected packets; closest is "
+                     "packet %u from <%d,%d> (%d bytes + %s",
+                     len, marker_name(end_marker), port, vc, pending, closest->seq,
+                     closest->in_port, closest->in_vc, want_len,
+                     closest->complete ? marker_name(closest->marker) : "incomplete");
+    if (n > 0 && n < (int)sizeof message) {
+      if (closest_prefix < len && closest_prefix < want_len)
+        snprintf(message + n, sizeof message - (size_t)n,
+                 "), first difference at byte %d: got 0x%02x, expected 0x%02x", closest_prefix,
+                 *(const unsigned char *)svGetArrElemPtr1(bytes, closest_prefix),
+                 want[closest_prefix]);
+      else
+        snprintf(message + n, sizeof message - (size_t)n, "), equal over the first %d bytes",
+                 closest_prefix);
+    }
+    return GRM_CHECK_MISMATCH;
+  }
+
+  snprintf(message, sizeof message, "%d bytes + %s on <%d,%d>: nothing expected there", len,
+           marker_name(end_marker), port, vc);
+  return GRM_CHECK_UNEXPECTED;
+}
+
+const char *model_message(void) { return message; }
+
+int model_matched_input(void) { return matched_input; }
+
+void model_flush_output(int port) {
+  int p, v, i;
+  if (!port_ok(port)) return;
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      for (i = list->head; i < list->tail; i++) {
+        expect_t *e = list->item[i];
+        if (e->done || !(e->cand & (1u << port))) continue;
+        e->cand &= ~(1u << port);
+        if (e->cand == 0) {
+          e->done = 1;
+          counts[GRM_COUNT_FLUSHED]++;
+        }
+      }
+      list_trim(list);
+    }
+}
+
+/* ============================================================================
+ * Status
+ * ============================================================================ */
+int model_expect_count_port(int port) {
+  int p, v, i, n = 0;
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      for (i = list->head; i < list->tail; i++) {
+        const expect_t *e = list->item[i];
+        if (!e->done && (port < 0 || (e->cand & (1u << port)))) n++;
+      }
+    }
+  return n;
+}
+
+int model_expect_count(void) { return model_expect_count_port(-1); }
+
+int model_count(int which) {
+  if (which == GRM_COUNT_OUTSTANDING) return model_expect_count();
+  if (which < 0 || which > GRM_COUNT_CREDIT) return 0;
+  return (int)counts[which];
+}
+
+int model_unmatched_report(int limit) {
+  int p, v, i, q, n = 0;
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      for (i = list->head; i < list->tail; i++) {
+        const expect_t *e = list->item[i];
+        char where[128];
+        int pos = 0;
+        if (e->done) continue;
+        n++;
+        if (n > limit) continue;
+        for (q = 0; q < GRM_PORTS && pos < (int)sizeof where - 16; q++)
+          if (e->cand & (1u << q))
+            pos += snprintf(where + pos, sizeof where - (size_t)pos, "%s<%d,%d>",
+                            pos ? " or " : "", q, e->out_vc[q]);
+        where[pos] = '\0';
+        printf("MODEL unmatched: packet %u from <%d,%d>, %d bytes + %s, to %s\n", e->seq,
+               e->in_port, e->in_vc, e->len, e->complete ? marker_name(e->marker) : "incomplete",
+               where);
+      }
+    }
+  fflush(stdout);
+  return n;
+}

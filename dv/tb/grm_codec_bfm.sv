@@ -1,0 +1,314 @@
+// ============================================================================
+// grm_codec_bfm.sv : codec model for one link port
+// ============================================================================
+
+module grm_codec_bfm
+  import grm_pkg::*;
+  import grm_tb_pkg::*;
+#(
+  parameter int unsigned PORT = 1
+) (
+  input  logic               clk,
+  input  logic               rst_n,
+  output logic               rx_valid,
+  output logic [VC_W-1:0]    rx_vc,
+  output logic [DATA_W-1:0]  rx_data,
+  output logic [BYTES_W-1:0] rx_flag,
+  input  logic [NUM_VCS-1:0] rx_credit,
+  input  logic               tx_valid,
+  input  logic [VC_W-1:0]    tx_vc,
+  input  logic [DATA_W-1:0]  tx_data,
+  input  logic [BYTES_W-1:0] tx_flag,
+  output logic [NUM_VCS-1:0] tx_credit,
+  output logic               link_up,
+  input  logic               port_ready
+);
+
+  grm_port_ctl   ctl;
+  grm_scoreboard sb;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  // transmit side
+  int unsigned   held        [NUM_VCS];
+  grm_packet     current     [NUM_VCS];
+  int unsigned   word_index  [NUM_VCS];
+  int unsigned   last_vc;
+  int unsigned   pace_budget;
+
+  // receive side, where owed goes negative when the depth shrinks while
+  // credits are out
+  int unsigned   given       [NUM_VCS];
+  int unsigned   occupied    [NUM_VCS];
+  int            owed        [NUM_VCS];
+  int unsigned   applied     [NUM_VCS];
+  grm_packet     assembly    [NUM_VCS];
+
+  bit            was_up;
+  int unsigned   down_cycles;
+
+  // word on the receive pins in the cycle under way, given to the model
+  // only once the cycle has ended with the port up
+  bit            sent_valid;
+  bit            sent_overrun;
+  int unsigned   sent_vc;
+  word_t         sent_word;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic int unsigned word_slots(word_t word);
+    for (int unsigned k = 0; k < BYTES_W; k++)
+      if (word.flag[k]) return (k + 1 > 4) ? 2 : 1;
+    return 2;
+  endfunction
+
+  function automatic bit is_last(grm_packet pkt, int unsigned index);
+    return index + 1 == pkt.words.size();
+  endfunction
+
+  // Link or port gone: both sides forget their credits, and a packet cut in
+  // the middle is not resumed.
+  function automatic void link_lost();
+    int unsigned partial;
+    partial = 0;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (current[v] != null) begin
+        ctl.packets_aborted++;
+        current[v] = null;
+      end
+      held[v]     = 0;
+      given[v]    = 0;
+      occupied[v] = 0;
+      owed[v]     = int'(ctl.depth[v]);
+      applied[v]  = ctl.depth[v];
+      if (assembly[v] != null) partial++;
+      assembly[v] = null;
+    end
+    ctl.partial_discarded += longint'(partial);
+    pace_budget = 0;
+  endfunction
+
+  // ==========================================================================
+  // Receive
+  // ==========================================================================
+  function automatic void receive_word(int unsigned vc, word_t word);
+    int marker_pos;
+    bit bad;
+    marker_pos = -1;
+    bad = 1'b0;
+
+    if (given[vc] == 0) begin
+      sb.error($sformatf("port %0d VC %0d: word without credit (credit overrun)", PORT, vc));
+      return;
+    end
+    given[vc]--;
+    occupied[vc]++;
+    ctl.words_received++;
+
+    // shape of the word
+    for (int unsigned k = 0; k < BYTES_W; k++) begin
+      if (marker_pos < 0) begin
+        if (word.flag[k]) begin
+          if (word.data[8*k+:8] != CTRL_EOP && word.data[8*k+:8] != CTRL_EEP) bad = 1'b1;
+          marker_pos = k;
+        end
+      end else if (!word.flag[k] || word.data[8*k+:8] != CTRL_FILL) begin
+        bad = 1'b1;
+      end
+    end
+    if (bad) begin
+      sb.error($sformatf("port %0d VC %0d: malformed word flag=%02h data=%016h", PORT, vc,
+                         word.flag, word.data));
+      return;
+    end
+
+    if (assembly[vc] == null) begin
+      assembly[vc] = new();
+      assembly[vc].port = PORT;
+      assembly[vc].vc = vc;
+      assembly[vc].first_cycle = longint'(tb_cycle) - 1;
+    end
+    for (int k = 0; k < BYTES_W && (marker_pos < 0 || k < marker_pos); k++)
+      assembly[vc].bytes.push_back(word.data[8*k+:8]);
+
+    if (marker_pos >= 0) begin
+      grm_packet pkt;
+      pkt = assembly[vc];
+      assembly[vc] = null;
+      pkt.end_marker = word.data[8*marker_pos+:8];
+      pkt.last_cycle = longint'(tb_cycle) - 1;
+      ctl.packets_received++;
+      ctl.last_received = pkt;
+      if (ctl.log_rx) ctl.rx_log.push_back(pkt);
+      sb.check_packet(PORT, vc, pkt);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Main loop
+  // ==========================================================================
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed * 131 + PORT);
+
+    ctl = port_ctl(PORT);
+    sb  = scoreboard();
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      current[v]  = null;
+      assembly[v] = null;
+    end
+    link_lost();
+    last_vc      = 0;
+    was_up       = 1'b0;
+    down_cycles  = 0;
+    sent_valid   = 1'b0;
+    sent_overrun = 1'b0;
+    rx_valid     = 1'b0;
+    rx_vc        = '0;
+    rx_data      = '0;
+    rx_flag      = '0;
+    tx_credit    = '0;
+    link_up      = 1'b0;
+
+    forever begin
+      @(posedge clk);
+      step();
+    end
+  end
+
+  task automatic step();
+    bit up;
+    bit up_next;
+    int chosen;
+
+    // the cycle just ended
+    up = (link_up === 1'b1) && (port_ready === 1'b1);
+
+    // a word sent in a cycle with the port down is void
+    if (sent_valid) begin
+      if (!up) ctl.words_void++;
+      else if (sent_overrun)
+        model_input_credit_error(PORT, sent_vc, sent_word.data, int'(sent_word.flag));
+      else model_input_word(PORT, sent_vc, sent_word.data, int'(sent_word.flag));
+      sent_valid = 1'b0;
+    end
+
+    if (tx_valid === 1'b1) begin
+      if (rst_n !== 1'b1) sb.error($sformatf("port %0d: tx_valid in reset", PORT));
+      else if (!up && down_cycles > 0)
+        sb.error($sformatf("port %0d: tx_valid while the port is down (link_up %b port_ready %b)",
+                           PORT, link_up, port_ready));
+      else if (!up) ctl.words_ignored++;
+      else receive_word(int'(tx_vc), {tx_flag, tx_data});
+    end
+    down_cycles = up ? 0 : down_cycles + 1;
+
+    if (!up) begin
+      if (was_up) begin
+        link_lost();
+        model_input_port_down(PORT);
+        model_flush_output(PORT);
+      end
+    end else begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) if (rx_credit[v]) held[v]++;
+    end
+    was_up = up;
+
+    if (ctl.link_req != link_up) model_set_link(PORT, int'(ctl.link_req));
+    link_up <= ctl.link_req;
+    up_next = up && ctl.link_req;
+
+    // codec buffer drain and depth changes
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (applied[v] != ctl.depth[v]) begin
+        owed[v] += int'(ctl.depth[v]) - int'(applied[v]);
+        applied[v] = ctl.depth[v];
+      end
+      if (occupied[v] > 0 && $urandom_range(99) < ctl.drain_pct) begin
+        occupied[v]--;
+        owed[v]++;
+      end
+    end
+
+    // credits back to the switch
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      bit pulse;
+      pulse = up_next && owed[v] > 0 && !ctl.starve[v] &&
+              !(ctl.withhold_pct != 0 && $urandom_range(99) < ctl.withhold_pct);
+      if (pulse) begin
+        owed[v]--;
+        given[v]++;
+      end
+      tx_credit[v] <= pulse;
+    end
+
+    // one word into the switch, VCs taken in turn
+    if (pace_budget < PACE_CAP) pace_budget += PACE_PER_CYCLE;
+    chosen = -1;
+    if (up_next) begin
+      for (int unsigned i = 1; i <= NUM_VCS; i++) begin
+        int unsigned v;
+        v = (last_vc + i) % NUM_VCS;
+        if (current[v] == null && ctl.queue[v].size() != 0 && held[v] != 0) begin
+          current[v]    = ctl.queue[v].pop_front();
+          word_index[v] = 0;
+        end
+        if (current[v] != null && (held[v] != 0 || (current[v].overrun &&
+                                                    !current[v].overrun_done))) begin
+          chosen = v;
+          break;
+        end
+      end
+    end
+    if (chosen >= 0 && ctl.pace) begin
+      int unsigned cost;
+      cost = word_slots(current[chosen].words[word_index[chosen]]) * PACE_PER_SLOT;
+      if (pace_budget < cost) chosen = -1;
+      else pace_budget -= cost;
+    end
+
+    if (chosen >= 0) begin
+      grm_packet pkt;
+      word_t word;
+      pkt  = current[chosen];
+      word = pkt.words[word_index[chosen]];
+      rx_valid <= 1'b1;
+      rx_vc    <= VC_W'(chosen);
+      rx_data  <= word.data;
+      rx_flag  <= word.flag;
+      sent_overrun = held[chosen] == 0;
+      if (sent_overrun) begin
+        pkt.overrun_done = 1'b1;
+        ctl.overruns++;
+      end else begin
+        held[chosen]--;
+      end
+      last_vc = chosen;
+      ctl.words_sent++;
+      if (word_index[chosen] == 0) pkt.first_cycle = longint'(tb_cycle);
+      sent_valid = 1'b1;
+      sent_vc    = chosen;
+      sent_word  = word;
+      if (is_last(pkt, word_index[chosen])) begin
+        pkt.last_cycle = longint'(tb_cycle);
+        ctl.packets_sent++;
+        ctl.last_sent   = pkt;
+        current[chosen] = null;
+      end else begin
+        word_index[chosen]++;
+      end
+    end else begin
+      rx_valid <= 1'b0;
+      rx_vc    <= '0;
+      rx_data  <= '0;
+      rx_flag  <= '0;
+    end
+
+    ctl.busy = sent_valid;
+    for (int unsigned v = 0; v < NUM_VCS; v++) if (current[v] != null) ctl.busy = 1'b1;
+  endtask
+
+endmodule

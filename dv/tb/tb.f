@@ -1,0 +1,7 @@
+--timescale 1ns/1ps
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/grm_tb_pkg.sv
+dv/tb/grm_apb_bfm.sv
+dv/tb/grm_codec_bfm.sv
+dv/tb/grm_tb_top.sv
