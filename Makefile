@@ -14,8 +14,12 @@ RTL_F := rtl/grm.f
 CHK_F := rtl/grm_chk.f
 TB_F  := dv/tb/tb.f
 
+# The generated C++ of the whole switch is large, so it is split finely and
+# compiled with light optimization to keep the build short
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-          --x-assign unique --x-initial unique -O2 --build-jobs $(JOBS)
+          --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+          --output-split 20000 --output-split-cfuncs 1000 \
+          -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: all lint test elab unit top latency mutants clean
 
@@ -51,7 +55,7 @@ $(BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/*)
 $(BUILD)/top/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/tb/* dv/tests/* dv/model/*)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) dv/model/grm_model.c \
-	  -CFLAGS -O2 --top-module grm_tb_top -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+	  --top-module grm_tb_top -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
 UNITS     := $(patsubst dv/unit/%/,%,$(sort $(dir $(wildcard dv/unit/*/tb_*.sv))))

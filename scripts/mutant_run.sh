@@ -22,8 +22,12 @@ run_row() {
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[line - 1].strip() != old:
-    sys.exit(1)
+# A line that moved is found by its text; text found twice or not at all is gone
+if line > len(lines) or lines[line - 1].strip() != old:
+    hits = [k + 1 for k, text in enumerate(lines) if text.strip() == old]
+    if len(hits) != 1:
+        sys.exit(1)
+    line = hits[0]
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
