@@ -690,6 +690,9 @@ The APB4 slave has 32-bit registers at byte addresses on a 16-bit ``paddr``.
 its access phase with ``pready`` high and no wait state, except accesses to
 the counters and to ``IRQ_STATUS`` and ``IRQ_MASK``, which insert wait states
 until the statistics unit answers. ``pslverr`` is valid with ``pready``.
+``pready`` is high whenever ``psel`` is low and the block is out of reset.
+Only word-aligned addresses are mapped, so an access with ``paddr[1:0]`` other
+than 0 is rejected as unmapped.
 
 A rejected access completes with ``pslverr`` high and has no effect except
 that it sets its ``ERROR`` bit and loads ``ERROR_ADDR`` with its address. The
@@ -1184,6 +1187,10 @@ that the router ends itself with EEP are counted as received and as EEP, and a
 discarded empty packet is not. A packet is sent when its end marker leaves on
 the output VC, an owed EEP included.
 
+A counter read returns every event up to the first cycle of its access phase,
+with ``PREADY`` low for four cycles. After reset the counters are cleared by a
+walk of 460 cycles, during which a counter read waits with ``PREADY`` low.
+
 Interrupts
 ----------
 
@@ -1394,8 +1401,8 @@ Latency
 
 Cycle 0 is the cycle in which the first word of a packet is valid on the
 receive pins, with the switch unloaded. The first word out is valid on the
-transmit pins as given in the following table, unicast or multicast, on every
-branch.
+transmit pins no later than given in the following table, unicast or
+multicast, on every branch.
 
 .. list-table::
    :header-rows: 1
@@ -1408,7 +1415,7 @@ branch.
    * - With header deletion, second word received in cycle 1
      - Cycle 10
    * - With header deletion, one-word packet
-     - Cycle 10 at the latest
+     - Cycle 10
 
 The target is the first word out within 10 cycles of the first word in.
 

@@ -210,7 +210,7 @@ module grm_cfg
   logic stat_reject;
 
   assign apb_access = psel && penable;
-  assign pready = rst_n && !(forward && !stat_cfg_ready);
+  assign pready = rst_n && !(psel && forward && !stat_cfg_ready);
   assign apb_done = apb_access && pready;
   assign local_done = apb_done && !forward;
   assign local_write = local_done && pwrite && !reject;
