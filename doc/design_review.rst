@@ -36,11 +36,11 @@ The findings of the review are listed in the following table.
        stalled VC's words.
      - High
      - Writes pass through a four-word FIFO to the emptier bank. Reads from
-       a bank are held off while received words wait and the other bank is
-       full. Quota plus share is capped at 128 words per VC.
+       a bank are held off while received words wait and the other bank has
+       at most one free word. Quota plus share is capped at 128 words per VC.
      - ibuf unit test with the alternating stalled and flowing pattern on a
        near-full buffer, top-level isolation run with one stalled VN
-     - Test planned
+     - ibuf unit test passes, isolation run not built
    * - DR-2
      - A VC sends packet A to a port with slow credits and packet B to
        another port. B is connected while A is open, and A's middle words
@@ -51,7 +51,7 @@ The findings of the review are listed in the following table.
        branch.
      - Top-level test of back-to-back packets on one VC to two outputs, one
        starved of credit, with the order and interleave checks
-     - Test planned
+     - Passes
    * - DR-3
      - A deleted packet ends past byte 0 of its last word. Its last output
        word has no slot, and it collides with the next owner of the released
@@ -62,7 +62,7 @@ The findings of the review are listed in the following table.
        position.
      - Top-level test of deleted packets at every end-marker position on a
        busy port, with the output VC handed at once to a non-deleted packet
-     - Test planned
+     - Fails, see the known-issues list
    * - DR-4
      - A codec with a one-word VC buffer. The deleted head takes the only
        credit and sends nothing, the next word has no credit, and the sink
@@ -72,7 +72,7 @@ The findings of the review are listed in the following table.
        tail past byte 0 takes two.
      - Top-level test with a one-credit codec model and deleted packets of
        one, two and three words
-     - Test planned
+     - Fails for tails past byte 0, see the known-issues list
    * - DR-5
      - Iteration 2 of one match sends word k to a multicast branch while
        iteration 1 of the next match, reading stale residue, sends it there
@@ -83,7 +83,7 @@ The findings of the review are listed in the following table.
      - xsch unit test with random multicast residues under contention,
        checking one delivery per word and branch, and the top-level
        multicast scoreboard
-     - Test planned
+     - xsch unit test passes, top-level random test fails
    * - DR-6
      - After a sink timeout, the first returned credit of the released
        output VC is spent both by the new owner's head and by the owed EEP.
@@ -94,7 +94,7 @@ The findings of the review are listed in the following table.
        port slot, and the new owner waits until it has gone.
      - Top-level test of a sink timeout followed at once by a new packet on
        the same output VC, with credits returned one at a time
-     - Test planned
+     - Not built
    * - DR-7
      - ``rst_n`` pulses alone with ``link_up`` high. The router's credits
        are zero and the codec never announces again, so every output is
@@ -106,7 +106,7 @@ The findings of the review are listed in the following table.
      - Top-level tests of reset alone in mid-traffic, disable and enable
        in mid-packet and a forced integrity flush, each followed by traffic
        and an APB access in the first cycle after
-     - Test planned
+     - Reset test passes, link-down test fails, disable and flush not built
    * - DR-8
      - A multicast reserves two output VCs, a commit moves its route, it
        completes on the new ports, and the old reservation blocks the VN on
@@ -117,7 +117,7 @@ The findings of the review are listed in the following table.
        going down or being flushed.
      - Top-level test that commits a route change while a multicast holds
        a reservation, then sends unicast to the old branches
-     - Test planned
+     - Not built
    * - DR-9
      - Two parallel links join two routers. The second copy of each message
        is a repeat that also fails the rate check, so the healthy link is
@@ -127,7 +127,7 @@ The findings of the review are listed in the following table.
        rate state alone.
      - Top-level broadcast test delivering every message on two ports in
        quick succession
-     - Test planned
+     - Not built
    * - DR-10
      - A multicast's last word reached one branch and not yet another,
        which has no credit, and the source stops. The source timer never
@@ -138,7 +138,7 @@ The findings of the review are listed in the following table.
      - Top-level test of a source stall on a multicast with one branch
        starved of credit and a long or disabled sink timeout, checking
        release within the timeout plus 16 cycles
-     - Test planned
+     - Not built
    * - DR-11
      - Allocation after the tail's grant leaves two idle slots per packet,
        so one VC of 16 to 83-byte packets misses line rate.
@@ -147,7 +147,7 @@ The findings of the review are listed in the following table.
        smallest packet size at line rate on all link ports is stated.
      - Measured run of back-to-back short packets on one VC and on all
        eight link ports, reporting the sustained rate per size
-     - Test planned
+     - Fails, see the known-issues list
    * - DR-12
      - One-word packets on many ports give several counter events per
        cycle, more than one RAM update per cycle can absorb.
@@ -156,7 +156,7 @@ The findings of the review are listed in the following table.
        RAM.
      - Top-level test of one-word packets on every port through all VCs,
        comparing every counter with the reference model
-     - Test planned
+     - stat unit test passes, top-level counter test not built
 
 Second Reading
 ==============
@@ -180,11 +180,11 @@ more faults. They are listed in the following table.
        so no word of the port was ever read again.
      - High
      - Reads are held off only while received words wait in the write FIFO
-       and the other bank has no free word. Unused credits never hold off a
-       read.
+       and the other bank has at most one free word. Unused credits never
+       hold off a read.
      - ibuf unit test with every credit outstanding and unused while the
        buffer drains
-     - Test planned
+     - ibuf unit test passes
    * - SR-2
      - A deleted tail past byte 0 needs two credits and its output VC has
        one. The sink timer waited for zero credits and never started.
@@ -193,7 +193,7 @@ more faults. They are listed in the following table.
        owner's next word needs.
      - Top-level test of a deleted tail past byte 0 with the codec holding
        back its second credit
-     - Test planned
+     - Not built
    * - SR-3
      - After a framing or credit error the rest of the packet was routed as
        a new packet, or the packet was delivered short with a good EOP.
@@ -203,14 +203,14 @@ more faults. They are listed in the following table.
        input up to the packet's end marker.
      - rxp unit test and top-level test of every framing error and of a
        word without credit in mid-packet
-     - Test planned
+     - rxp unit test and framing test pass
    * - SR-4
      - A commit that copied every shadow entry would carry an upset in an
        unwritten shadow entry into a good live entry.
      - Medium
      - A commit copies only the entries written since the last commit.
      - cfg unit test that corrupts an unwritten shadow entry and commits
-     - Test planned
+     - Commit of written entries passes the cfg unit test, shadow scrubbing not built
    * - SR-5
      - A multicast that needs all its branches unreserved at once starves
        behind two disjoint pairs of multicasts that keep reserving its
@@ -221,7 +221,7 @@ more faults. They are listed in the following table.
        bound on the wait.
      - Top-level test of five overlapping multicasts in one VN, checking
        each against the wait bound
-     - Test planned
+     - Not built
    * - SR-6
      - A broadcast echo arriving after a newer message could mark a healthy
        port as babbling or be forwarded again.
@@ -231,4 +231,4 @@ more faults. They are listed in the following table.
        sequence is forgotten after ``BC_QUIET``.
      - Top-level broadcast test on a ring with delayed echoes and a
        restarted source
-     - Test planned
+     - Not built
