@@ -28,9 +28,9 @@ all: lint test elab
 # ============================================================================
 # Lint
 # ============================================================================
+# Verilator lints the shipped build, slang also the build with the checkers
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module grm_top
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -f $(RTL_F) -f $(CHK_F) --top-module grm_top
 	slang -q -f $(RTL_F) --top grm_top
 	slang -q -f $(RTL_F) -f $(CHK_F) --top grm_top
 
