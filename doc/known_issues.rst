@@ -92,6 +92,11 @@ built, because those sources were still changing when the table was drawn.
 Checks Not Yet in CI
 ====================
 
+``make elab`` checks the whole design in Yosys for latches and
+combinational loops. Undriven and multiply driven nets are found by the
+Verilator lint (``UNDRIVEN`` and ``MULTIDRIVEN``), because Yosys's ``check``
+pass did not finish within ten minutes on the full design.
+
 Coverage, formal proofs and the throughput, isolation and release
 measurements are not run yet. ``make synth`` has not been run on the full
 design. The Verilator lint of the build with the bound checkers is not part

@@ -65,7 +65,7 @@ The test command is `make lint test elab mutants`, which CI runs through `.ci/ru
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build, with and without the bound checkers |
 | `make test` | unit testbenches and top-level tests on fixed seeds, with assertions on |
-| `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys elaboration: no latch or combinational loop (undriven and multiply driven nets are caught by the lint) |
 | `make latency` | measures the unloaded latency |
 | `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` |
 | `make synth` | synthesis with the OpenROAD flow and corner timing (outside CI) |
