@@ -37,8 +37,10 @@ registers they own read as stated.
        never set.
    * - Multicast reservation
      - Reservations after MCAST_WAIT are in the connection allocator but no
-       test checks them yet, so the bound on a multicast's wait is not
-       verified.
+       test checks them yet. Neither the rule of one reservation per VN
+       awarded in round-robin order nor the bound on a multicast's wait is
+       verified, so the two-pair starvation case of the design review may
+       still occur.
 
 Targets Not Yet Measured
 ========================
