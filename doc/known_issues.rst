@@ -104,3 +104,7 @@ measurements are not run yet. ``make synth`` has not been run on the full
 design. The Verilator lint of the build with the bound checkers is not part
 of ``make lint``, because it takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.
+
+``make lint test elab mutants`` takes about 25 minutes on eight cores, past
+the aim of ten. The Verilator build of the whole switch takes about 6.5
+minutes and each mutant rebuilds its unit testbench.
