@@ -36,11 +36,16 @@ registers they own read as stated.
      - No scrubber runs. SCRUB_INFO reads 0 and ERROR bits 4 and 6 are
        never set.
    * - Multicast reservation
-     - Reservations after MCAST_WAIT are in the connection allocator but no
-       test checks them yet. Neither the rule of one reservation per VN
-       awarded in round-robin order nor the bound on a multicast's wait is
-       verified, so the two-pair starvation case of the design review may
-       still occur.
+     - Reservations after MCAST_WAIT are in the connection allocator and
+       occur in the matcher unit test, but no top-level test checks them.
+       The allocator awards one reservation per cycle across all inputs,
+       because the lookup result does not carry the VN, so the rule of one
+       reservation per VN in round-robin order is not built and the
+       two-pair starvation case of the design review may still occur.
+   * - Spill completion
+     - The connection allocator has no input that tells it a spilled
+       packet has ended, so a connection whose branches were all closed
+       cannot end. It comes with the timeout and spill unit.
 
 Targets Not Yet Measured
 ========================
@@ -108,3 +113,12 @@ compiled with every simulation and checked there by slang.
 ``make lint test elab mutants`` takes about 25 minutes on eight cores, past
 the aim of ten. The Verilator build of the whole switch takes about 6.5
 minutes and each mutant rebuilds its unit testbench.
+
+Area
+====
+
+The matcher elaborates to about 135,000 generic two-input gates and the
+connection allocator to about 112,000 before synthesis, against an expected
+150,000 cells for the whole block. Neither has been through synthesis or
+timing, so the area and the depth of the allocator's group-adaptive path in
+cycle 3 are open.
