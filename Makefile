@@ -10,6 +10,10 @@ SEED      ?= 1
 
 export TMPDIR := /tmp
 
+# ccache, where present, lets mutant and test rebuilds reuse unchanged objects
+OBJCACHE         ?= $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 RTL_F := rtl/grm.f
 CHK_F := rtl/grm_chk.f
 TB_F  := dv/tb/tb.f
@@ -19,7 +23,7 @@ TB_F  := dv/tb/tb.f
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique --build-jobs $(JOBS) \
           --output-split 20000 --output-split-cfuncs 1000 \
-          -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+          -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
 .PHONY: all lint test elab unit top latency mutants clean
 

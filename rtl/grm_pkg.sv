@@ -280,6 +280,13 @@ package grm_pkg;
     logic [VC_W-1:0] out_vc;
   } close_branch_t;
 
+  // tmo to conn and xsch, per input port: the source timer of this input VC
+  // expired, so every branch closes with EEP and the rest of the packet spills
+  typedef struct packed {
+    logic            valid;
+    logic [VC_W-1:0] vc;
+  } src_abort_t;
+
   // --------------------------------------------------------------------------
   // Events counted by grm_stat, one vector per port and cycle
   // --------------------------------------------------------------------------
