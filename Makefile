@@ -12,7 +12,8 @@ export TMPDIR := /tmp
 
 # ccache, where present, lets mutant and test rebuilds reuse unchanged objects
 OBJCACHE         ?= $(shell command -v ccache 2> /dev/null)
-export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 RTL_F := rtl/grm.f
 CHK_F := rtl/grm_chk.f

@@ -5,9 +5,15 @@ set files [list]
 foreach line [split [read [open rtl/grm.f]] "\n"] {
   if {[string trim $line] ne ""} { lappend files [string trim $line] }
 }
-yosys read_slang {*}$files --top grm_top
+# The RAM wrappers hold simulation models in this build and IHP macros in the
+# shipped one, so they are read as black boxes
+yosys read_slang {*}$files --top grm_top --best-effort-hierarchy \
+  --blackboxed-module grm_ram_1p --blackboxed-module grm_ram_2p
 yosys hierarchy -check -top grm_top
 yosys proc
+
+# Undriven and multiply driven nets, module by module before flattening
+yosys check -assert
 
 # No latch anywhere
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
