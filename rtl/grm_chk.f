@@ -14,3 +14,5 @@ rtl/chk/grm_hdr_chk.sv
 rtl/chk/grm_hdr_bind.sv
 rtl/chk/grm_txp_chk.sv
 rtl/chk/grm_txp_bind.sv
+rtl/chk/grm_tmo_chk.sv
+rtl/chk/grm_tmo_bind.sv

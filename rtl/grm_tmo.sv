@@ -1,0 +1,135 @@
+// ============================================================================
+// grm_tmo.sv : source-stall and sink-stall timers
+// ============================================================================
+
+module grm_tmo
+  import grm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input timeout_entry_t [NUM_PORTS-1:0] cfg_tmo_timeout,
+
+    // Run conditions, per input VC and per output VC
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run,
+
+    // Sink-stall closes per output port, source-stall aborts per input port
+    output close_branch_t [NUM_PORTS-1:0] tmo_xsch_close,
+    output close_branch_t [NUM_PORTS-1:0] tmo_conn_close,
+    output src_abort_t    [NUM_PORTS-1:0] tmo_xsch_abort,
+    output src_abort_t    [NUM_PORTS-1:0] tmo_conn_abort
+);
+
+  typedef logic [TIMEOUT_W-1:0] limit_t;
+
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] src_want;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_want;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] src_fire;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_fire;
+  logic [NUM_PORTS-1:0][   VC_W-1:0] src_fire_vc;
+  logic [NUM_PORTS-1:0][   VC_W-1:0] sink_fire_vc;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+
+    // ========================================================================
+    // Port limits
+    // ========================================================================
+    // A limit of zero gives an all-ones threshold, where the counter
+    // saturates, so a disabled timer never wraps.
+    limit_t src_threshold;
+    limit_t sink_threshold;
+    logic   src_enable;
+    logic   sink_enable;
+
+    assign src_enable     = cfg_tmo_timeout[p].src_stall != '0;
+    assign sink_enable    = cfg_tmo_timeout[p].sink_stall != '0;
+    assign src_threshold  = cfg_tmo_timeout[p].src_stall - limit_t'(1);
+    assign sink_threshold = cfg_tmo_timeout[p].sink_stall - limit_t'(1);
+
+    // ========================================================================
+    // Timers
+    // ========================================================================
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      grm_tmo_timer u_src_timer (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .run      (xsch_tmo_src_run[p][v]),
+          .enable   (src_enable),
+          .threshold(src_threshold),
+          .served   (src_fire[p][v]),
+          .want     (src_want[p][v])
+      );
+
+      grm_tmo_timer u_sink_timer (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .run      (xsch_tmo_sink_run[p][v]),
+          .enable   (sink_enable),
+          .threshold(sink_threshold),
+          .served   (sink_fire[p][v]),
+          .want     (sink_want[p][v])
+      );
+    end
+
+    // ========================================================================
+    // Round robin over the VCs of the port
+    // ========================================================================
+    logic [NUM_VCS-1:0] src_prio_q;
+    logic [NUM_VCS-1:0] sink_prio_q;
+
+    grm_rr_arb #(
+        .N(NUM_VCS)
+    ) u_src_arb (
+        .req (src_want[p]),
+        .prio(src_prio_q),
+        .gnt (src_fire[p])
+    );
+
+    grm_rr_arb #(
+        .N(NUM_VCS)
+    ) u_sink_arb (
+        .req (sink_want[p]),
+        .prio(sink_prio_q),
+        .gnt (sink_fire[p])
+    );
+
+    always_comb begin
+      src_fire_vc[p]  = '0;
+      sink_fire_vc[p] = '0;
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        if (src_fire[p][v]) src_fire_vc[p] = VC_W'(v);
+        if (sink_fire[p][v]) sink_fire_vc[p] = VC_W'(v);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        src_prio_q  <= '0;
+        sink_prio_q <= '0;
+      end else begin
+        if (src_want[p] != '0) src_prio_q <= ~((src_fire[p] << 1) - NUM_VCS'(1));
+        if (sink_want[p] != '0) sink_prio_q <= ~((sink_fire[p] << 1) - NUM_VCS'(1));
+      end
+    end
+
+    // ========================================================================
+    // Outputs
+    // ========================================================================
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tmo_xsch_close[p] <= '0;
+        tmo_xsch_abort[p] <= '0;
+      end else begin
+        tmo_xsch_close[p].valid  <= sink_want[p] != '0;
+        tmo_xsch_close[p].out_vc <= sink_fire_vc[p];
+        tmo_xsch_abort[p].valid  <= src_want[p] != '0;
+        tmo_xsch_abort[p].vc     <= src_fire_vc[p];
+      end
+    end
+  end
+
+  assign tmo_conn_close = tmo_xsch_close;
+  assign tmo_conn_abort = tmo_xsch_abort;
+
+endmodule
