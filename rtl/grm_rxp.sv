@@ -74,12 +74,21 @@ module grm_rxp
   logic                      codec_accept;
   logic                      codec_credit_ok;
 
+  logic                      credit_keep;
+
   // A word dropped after taking a credit leaves its ibuf word unused, so its
   // credit goes back to the codec. Credits wait in pending_q and leave at one
   // per VC and cycle.
+  //
+  // ibuf drops the credits it issued one cycle after port_up falls, so a
+  // credit is passed on only while port_up was high in this cycle as well;
+  // after a one-cycle fall a late ibuf credit would otherwise reach the codec
+  // after ibuf had forgotten it.
+  assign credit_keep = port_up_next && port_up_q;
+
   always_comb begin
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
-      credit_next[vc] = port_up_next && (pending_q[vc] != '0 || ibuf_rxp_credit[vc] || recycle[vc]);
+      credit_next[vc] = credit_keep && (pending_q[vc] != '0 || ibuf_rxp_credit[vc] || recycle[vc]);
     end
   end
 
@@ -90,7 +99,7 @@ module grm_rxp
     end else begin
       credit_q <= credit_next;
       for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
-        if (!port_up_next) begin
+        if (!credit_keep) begin
           pending_q[vc] <= '0;
         end else begin
           pending_q[vc] <= pending_q[vc] + credit_cnt_t'(ibuf_rxp_credit[vc]) +
@@ -102,9 +111,10 @@ module grm_rxp
 
   assign rxp_codec_credit = credit_q;
 
-  // A credit may be used in the cycle in which its pulse is driven
-  assign codec_accept    = codec_rxp_word.valid && port_up_q;
-  assign codec_credit_ok = outstanding_q[codec_rxp_word.vc] != '0 || credit_q[codec_rxp_word.vc];
+  // A word is void in a cycle with link_up low. A credit pulsed in this
+  // cycle is usable from the next one, so it is not counted yet.
+  assign codec_accept    = codec_rxp_word.valid && port_up_q && codec_rxp_link_up;
+  assign codec_credit_ok = outstanding_q[codec_rxp_word.vc] != '0;
 
   always_comb begin
     consume = '0;
@@ -228,7 +238,9 @@ module grm_rxp
   logic            close_on_down;
   logic [VC_W-1:0] close_vc;
 
-  assign in_live        = in_valid_q && port_up_q;
+  // A word accepted in the last cycle before the port fell is still
+  // written, and the closes follow it
+  assign in_live        = in_valid_q;
   assign credit_error   = in_live && !in_credit_ok_q;
   assign discarding     = in_live && in_credit_ok_q && discard_q[in_vc_q];
   assign in_order       = in_live && in_credit_ok_q && !discard_q[in_vc_q];
@@ -245,7 +257,7 @@ module grm_rxp
     end
   end
 
-  assign close_on_down = !port_up_q && open_q != '0;
+  assign close_on_down = !port_up_q && !in_valid_q && open_q != '0;
 
   always_comb begin
     recycle = '0;
@@ -258,9 +270,8 @@ module grm_rxp
   always_comb begin
     open_next    = open_q;
     discard_next = discard_q;
-    if (!port_up_q) begin
-      discard_next = '0;
-      if (close_on_down) open_next[close_vc] = 1'b0;
+    if (close_on_down) begin
+      open_next[close_vc] = 1'b0;
     end else if (credit_error) begin
       open_next[in_vc_q]    = 1'b0;
       discard_next[in_vc_q] = !has_end;
@@ -270,6 +281,9 @@ module grm_rxp
       discard_next[in_vc_q] = framing_error && !has_end;
       if (write_word) open_next[in_vc_q] = !word_tail;
     end
+
+    // The codec starts afresh after a fall, so nothing is discarded
+    if (!port_up_q) discard_next = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -13,6 +13,9 @@ module grm_rxp_chk
     input logic      [NUM_VCS-1:0]               rxp_codec_credit,
     input logic                                  rxp_codec_port_ready,
     input logic                                  rxp_port_up,
+    input logic                                  codec_rxp_link_up,
+    input logic                                  codec_accept,
+    input logic                                  in_valid_q,
     input rx_write_t                             rxp_ibuf_write,
     input logic      [NUM_VCS-1:0][CREDIT_W-1:0] outstanding_q,
     input logic      [NUM_VCS-1:0][CREDIT_W-1:0] pending_q,
@@ -105,10 +108,11 @@ module grm_rxp_chk
   ))
   else $error("port %0d: two writes in one cycle", PORT);
 
-  // While down only EEP closes are written
+  // While down only EEP closes are written, after the word accepted in the
+  // last cycle up
   a_down_close_only :
   assert property (@(posedge clk) disable iff (!active_q)
-    rxp_ibuf_write.valid && !rxp_port_up |->
+    rxp_ibuf_write.valid && !rxp_port_up && !in_valid_q |->
         !rxp_ibuf_write.head && rxp_ibuf_write.tail && !rxp_ibuf_write.tail_past0 &&
         rxp_ibuf_write.ecc_word.word.data[7:0] == CTRL_EEP)
   else $error("port %0d: word written while the port is down", PORT);
@@ -120,6 +124,11 @@ module grm_rxp_chk
   // ==========================================================================
   // Port state and credits
   // ==========================================================================
+  a_accept_while_up :
+  assert property (@(posedge clk) disable iff (!active_q)
+    codec_accept |-> rxp_port_up && rxp_codec_port_ready && codec_rxp_link_up)
+  else $error("port %0d: word accepted while the port is down", PORT);
+
   a_up_needs_ready :
   assert property (@(posedge clk) disable iff (!active_q) rxp_port_up |-> rxp_codec_port_ready)
   else $error("port %0d: port up without port ready", PORT);

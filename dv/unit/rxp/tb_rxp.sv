@@ -16,6 +16,8 @@ module tb_rxp;
   localparam int unsigned ODDS_PORT_DOWN = 2_500;
   localparam int unsigned ODDS_EMPTY = 25;
   localparam int unsigned ODDS_EEP = 8;
+  localparam int unsigned ODDS_VOID = 4;
+  localparam int unsigned ODDS_RESET = 25_000;
 
   // ==========================================================================
   // Design under test
@@ -200,7 +202,10 @@ module tb_rxp;
   int unsigned                cycle;
   int unsigned                last_write_cycle;
   int unsigned                down_cycles;
+  int unsigned                reset_cycles;
+  logic                       port_up_prev;
   logic                       traffic;
+  logic                       credit_hold;
 
   int unsigned                count_writes;
   int unsigned                count_packets;
@@ -211,6 +216,9 @@ module tb_rxp;
   int unsigned                count_down_closes;
   int unsigned                count_discarded;
   int unsigned                count_port_downs;
+  int unsigned                count_void;
+  int unsigned                count_late_words;
+  int unsigned                count_resets;
 
   task automatic fail(input string message);
     $fatal(1, "cycle %0d: %s", cycle, message);
@@ -224,21 +232,9 @@ module tb_rxp;
     expected = '0;
     events = '0;
     close = 1'b0;
-    if (!model_up) begin
-      model_discard = '0;
-      for (int k = NUM_VCS - 1; k >= 0; k--) if (model_open[k]) vc = k;
-      if (model_open != '0) begin
-        expected.valid = 1'b1;
-        expected.vc = VC_W'(vc);
-        expected.ecc_word.word = eep_only_word();
-        expected.tail = 1'b1;
-        model_open[vc] = 1'b0;
-        expected.close = 1'b1;
-        close = 1'b1;
-        count_down_closes++;
-      end
-    end else if (model_in_valid) begin
+    if (model_in_valid) begin
       vc = model_in_vc;
+      if (!model_up) count_late_words++;
       if (!model_in_credit) begin
         events.err_credit = 1'b1;
         count_credit_errors++;
@@ -276,7 +272,21 @@ module tb_rxp;
         end
         model_discard[vc] = checked.framing_error && !holds_end_marker(model_in_word);
       end
+    end else if (!model_up) begin
+      // Open packets are ended lowest VC first, one a cycle
+      for (int k = NUM_VCS - 1; k >= 0; k--) if (model_open[k]) vc = k;
+      if (model_open != '0) begin
+        expected.valid = 1'b1;
+        expected.vc = VC_W'(vc);
+        expected.ecc_word.word = eep_only_word();
+        expected.tail = 1'b1;
+        model_open[vc] = 1'b0;
+        expected.close = 1'b1;
+        close = 1'b1;
+        count_down_closes++;
+      end
     end
+    if (!model_up) model_discard = '0;
     expected.addr_byte = expected.ecc_word.word.data[7:0];
     if (expected.valid && expected.tail) begin
       events.rx_packet = 1'b1;
@@ -357,6 +367,17 @@ module tb_rxp;
       end
     end
 
+    // Reset of the port alone, ibuf is reset with it
+    if (reset_cycles != 0) begin
+      reset_cycles--;
+      if (reset_cycles == 0) rst_n = 1'b1;
+    end else if (traffic && $urandom_range(ODDS_RESET - 1) == 0) begin
+      rst_n = 1'b0;
+      reset_cycles = $urandom_range(4, 1);
+      count_resets++;
+      ibuf_occupancy = '{default: 0};
+    end
+
     // Link, enable and flush
     if (down_cycles != 0) begin
       down_cycles--;
@@ -377,15 +398,18 @@ module tb_rxp;
       endcase
     end
 
-    // ibuf: one buffered word leaves per cycle, credits follow free space
+    // ibuf: one buffered word leaves per cycle, credits follow free space.
+    // As in ibuf, a credit is issued on the port state of the cycle before
+    // and forgotten with the rest at the end of a cycle with the port down.
     vc = $urandom_range(NUM_VCS - 1);
-    if (ibuf_occupancy[vc] != 0 && $urandom_range(3) != 0) ibuf_occupancy[vc]--;
-    if (!rxp_port_up) ibuf_reserved = '{default: 0};
+    if (ibuf_occupancy[vc] != 0 && $urandom_range(3) != 0 && !credit_hold) ibuf_occupancy[vc]--;
     for (int unsigned k = 0; k < NUM_VCS; k++) begin
-      ibuf_rxp_credit[k] = rxp_port_up && ibuf_reserved[k] + ibuf_occupancy[k] < ibuf_limit[k] &&
-          $urandom_range(2) != 0;
+      ibuf_rxp_credit[k] = port_up_prev && rst_n && !credit_hold &&
+          ibuf_reserved[k] + ibuf_occupancy[k] < ibuf_limit[k] && $urandom_range(2) != 0;
       if (ibuf_rxp_credit[k]) ibuf_reserved[k]++;
     end
+    if (!rxp_port_up || !rst_n) ibuf_reserved = '{default: 0};
+    port_up_prev = rxp_port_up && rst_n;
 
     // Codec: a word on a VC with credit, or now and then one without
     codec_up = codec_rxp_link_up && rxp_codec_port_ready;
@@ -415,16 +439,29 @@ module tb_rxp;
     end else begin
       codec_rxp_word.vc   = VC_W'($urandom());
       codec_rxp_word.word = WORD_W'({$urandom(), $urandom(), $urandom()});
+      // A word in a cycle with the port down is void
+      if (!codec_up && traffic && $urandom_range(ODDS_VOID - 1) == 0) begin
+        codec_rxp_word.valid = 1'b1;
+        count_void++;
+      end
     end
 
     // Next state of the model input register and port
-    model_in_valid = codec_rxp_word.valid && model_up;
+    model_in_valid = codec_rxp_word.valid && model_up && codec_rxp_link_up;
     model_in_vc = int'(codec_rxp_word.vc);
     model_in_word = codec_rxp_word.word;
     model_in_credit = !send_bad;
     model_up = cfg_rxp_port_enable && !ibuf_rxp_flush && codec_rxp_link_up &&
         (model_up || model_open == '0);
     model_ready = cfg_rxp_port_enable && !ibuf_rxp_flush;
+    if (!rst_n) begin
+      model_in_valid = 1'b0;
+      model_up = 1'b0;
+      model_ready = 1'b0;
+      model_open = '0;
+      model_discard = '0;
+      model_events = '0;
+    end
 
     // The codec drops its credits and packet in progress while the port is down
     for (int unsigned k = 0; k < NUM_VCS; k++) begin
@@ -466,7 +503,13 @@ module tb_rxp;
     cycle = 0;
     last_write_cycle = 0;
     down_cycles = 0;
+    reset_cycles = 0;
+    port_up_prev = 1'b0;
+    count_void = 0;
+    count_late_words = 0;
+    count_resets = 0;
     traffic = 1'b1;
+    credit_hold = 1'b0;
     corrupted_words = 0;
     for (int unsigned k = 0; k < NUM_VCS; k++) begin
       words_left[k] = 0;
@@ -490,7 +533,13 @@ module tb_rxp;
 
     // Drain: no words, the port stays up, every owed credit reaches the codec
     traffic = 1'b0;
-    while (down_cycles != 0 || cycle < TRAFFIC_CYCLES + DRAIN_CYCLES) begin
+    while (down_cycles != 0 || reset_cycles != 0 || cycle < TRAFFIC_CYCLES + DRAIN_CYCLES) begin
+      step();
+      @(negedge clk);
+    end
+    // Credits still on their way reach the codec
+    credit_hold = 1'b1;
+    repeat (8) begin
       step();
       @(negedge clk);
     end
@@ -512,9 +561,12 @@ module tb_rxp;
              count_empty, count_credit_errors, count_error_closes, count_down_closes);
     $display("tb_rxp: %0d discarded, %0d port downs, seed %0d", count_discarded, count_port_downs,
              seed);
+    $display("tb_rxp: %0d void words, %0d words written after a fall, %0d resets", count_void,
+             count_late_words, count_resets);
     if (count_framing == 0 || count_empty == 0 || count_credit_errors == 0 ||
         count_error_closes == 0 || count_down_closes == 0 || count_discarded == 0 ||
-        count_port_downs == 0) begin
+        count_port_downs == 0 || count_void == 0 || count_late_words == 0 || count_resets == 0)
+    begin
       fail("a rule was never exercised");
     end
     $display("TEST PASSED");
