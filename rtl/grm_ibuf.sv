@@ -309,6 +309,8 @@ module grm_ibuf
   logic                   chase_valid;
   logic  [BUF_ADDR_W-1:0] chase_addr;
   logic                   err_link;
+  logic                   spill_count;
+  logic  [      VC_W-1:0] spill_count_vc;
 
   assign write_desc.addr       = write_addr;
   assign write_desc.head       = write_entry.head;
@@ -344,6 +346,8 @@ module grm_ibuf
       .free_valid        (free_valid),
       .free_addr         (free_addr),
       .free_vc           (free_vc),
+      .spill_count       (spill_count),
+      .spill_count_vc    (spill_count_vc),
       .chase_valid       (chase_valid),
       .chase_addr        (chase_addr),
       .err_link          (err_link)
@@ -394,8 +398,24 @@ module grm_ibuf
   assign integrity_err = (|err_double_free) || (|err_alloc_in_use) || err_link
                       || err_desc_q || err_count;
 
+  // Spill counts are registered, the ECC events already come from a register
+  logic            spill_event_q;
+  logic [VC_W-1:0] spill_event_vc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_event_q    <= 1'b0;
+      spill_event_vc_q <= '0;
+    end else begin
+      spill_event_q    <= spill_count;
+      spill_event_vc_q <= spill_count ? spill_count_vc : '0;
+    end
+  end
+
   always_comb begin
     ibuf_stat_events                = '0;
+    ibuf_stat_events.spill          = spill_event_q;
+    ibuf_stat_events.spill_vc       = spill_event_vc_q;
     ibuf_stat_events.err_integrity  = integrity_pulse_q;
     ibuf_stat_events.err_ecc_single = ibuf_xbar_rd_s7.valid && ibuf_xbar_rd_s7.ecc_corrected;
     ibuf_stat_events.err_ecc_double = ibuf_xbar_rd_s7.valid && ibuf_xbar_rd_s7.ecc_fatal;

@@ -158,6 +158,9 @@ module tb_ibuf;
   int                        heads_gone          [NUM_VCS];
   bit                        open_packet         [NUM_VCS];
   bit                        spilling            [NUM_VCS];
+  bit                        spill_fresh         [NUM_VCS];
+  int                        spill_expected      [NUM_VCS];
+  int                        spill_counted       [NUM_VCS];
   bit                        reserve_due         [NUM_VCS];
   int                        ack_timer           [NUM_VCS];
   int                        starve              [NUM_VCS];
@@ -357,8 +360,13 @@ module tb_ibuf;
         spilled_total++;
         if (e.head) heads_gone[v]++;
         if (e.tail) spilling[v] = 1'b0;
+        // A spilled packet counts once, when its first word is discarded
+        if (spill_fresh[v] || e.head) spill_expected[v]++;
+        spill_fresh[v] = 1'b0;
       end
     end
+
+    if (events.spill) spill_counted[events.spill_vc]++;
 
     // Windows against the model
     for (v = 0; v < NUM_VCS; v++) begin
@@ -452,6 +460,7 @@ module tb_ibuf;
         heads_gone[v]  = 0;
         open_packet[v] = 1'b0;
         spilling[v]    = 1'b0;
+        spill_fresh[v] = 1'b0;
         reserve_due[v] = 1'b0;
         ack_timer[v]   = 0;
       end
@@ -530,9 +539,10 @@ module tb_ibuf;
       front_head = model[v].size() > 0 && model[v][0].head;
       head_ready = !front_head || (looked_up[v] > heads_gone[v]);
       if (spill_now[v] && !flush) begin
-        spill_now[v] = 1'b0;
-        spill_d[v]   = 1'b1;
-        spilling[v]  = 1'b1;
+        spill_now[v]   = 1'b0;
+        spill_d[v]     = 1'b1;
+        spilling[v]    = 1'b1;
+        spill_fresh[v] = 1'b1;
       end else if (flush) begin
         spill_now[v] = 1'b0;
       end else if (!spilling[v] && front_head && looked_up[v] > heads_gone[v] && !ack_d[v]
@@ -540,8 +550,9 @@ module tb_ibuf;
           && reads_left_q[v] == 2'd0 && chance(
               spill_rate
           )) begin
-        spill_d[v]  = 1'b1;
-        spilling[v] = 1'b1;
+        spill_d[v]     = 1'b1;
+        spilling[v]    = 1'b1;
+        spill_fresh[v] = 1'b1;
       end else if (!spilling[v] && !flush && looked_up[v] > heads_gone[v] && !ack_d[v]
                    && !(grant.valid && int'(grant.vc) == v) && chance(
               relookup_rate
@@ -715,6 +726,12 @@ module tb_ibuf;
       fail($sformatf("%s: %0d credits out when idle, expected %0d", name, total, expect_total));
     end
     if (veto != '0) fail($sformatf("%s: bank veto %b with nothing waiting", name, veto));
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (spill_counted[v] != spill_expected[v]) begin
+        fail($sformatf("%s: VC %0d counted %0d spilled packets, expected %0d", name, v,
+                       spill_counted[v], spill_expected[v]));
+      end
+    end
     $display("[%0d] %s done: %0d grants, %0d reads, %0d spilled", cycle, name, grants_total,
              reads_total, spilled_total);
   endtask
@@ -865,7 +882,9 @@ module tb_ibuf;
     int v;
     int start;
     int gone;
+    int counted;
     v = 4;
+    counted = spill_expected[v];
     set_all(1'b0, 1'b1);
     make_packet(v, 20);
     src_pause[v] = 1'b0;
@@ -904,6 +923,7 @@ module tb_ibuf;
     end
     if (spilled_total - gone != 4) fail("spill: open packet not discarded to its tail");
     drain("spill");
+    if (spill_expected[v] - counted != 2) fail("spill: two spilled packets expected");
   endtask
 
   // One VC granted and one spilled in the same cycles drain their queues
