@@ -35,8 +35,8 @@ module grm_tmo
     // ========================================================================
     // Port limits
     // ========================================================================
-    // A limit of zero gives an all-ones threshold, where the counter
-    // saturates, so a disabled timer never wraps.
+    // The threshold is the limit less one, because a timer counts the run
+    // cycles before the current one
     limit_t src_threshold;
     limit_t sink_threshold;
     logic   src_enable;

@@ -22,20 +22,22 @@ module grm_tmo_timer
   // ==========================================================================
   // Count of run cycles before this one
   // ==========================================================================
-  // The count holds once it reaches the threshold, which is the limit less
-  // one, so it never wraps and a raised limit picks up where it stopped.
+  // The count wraps rather than holding, which saves a hold multiplexer per
+  // bit, and over_q remembers the wrap so that a timer enabled after more
+  // than 2^20 run cycles still expires at once.
   count_t count_q;
+  logic   over_q;
   logic   ripe;
-  logic   count_en;
 
-  assign ripe     = count_q >= threshold;
-  assign count_en = run ? !ripe : (count_q != '0);
+  assign ripe = over_q || (count_q >= threshold);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (count_en) begin
+      over_q  <= 1'b0;
+    end else begin
       count_q <= run ? count_q + count_t'(1) : '0;
+      over_q  <= run && (over_q || (&count_q));
     end
   end
 
