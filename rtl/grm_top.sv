@@ -233,12 +233,31 @@ module grm_top
   release_t    [NUM_PORTS-1:0]              xsch_conn_release_s5;
   conn_done_t  [NUM_PORTS-1:0]              xsch_conn_done_s5;
 
-  // Timeouts are not built yet, so no branch is ever closed
-  close_branch_t [NUM_PORTS-1:0] tmo_conn_close;
-  close_branch_t [NUM_PORTS-1:0] tmo_xsch_close;
+  // ==========================================================================
+  // Stall timers
+  // ==========================================================================
+  logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run;
+  logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run;
+  close_branch_t [NUM_PORTS-1:0]              tmo_conn_close;
+  close_branch_t [NUM_PORTS-1:0]              tmo_xsch_close;
+  src_abort_t    [NUM_PORTS-1:0]              tmo_conn_abort;
+  src_abort_t    [NUM_PORTS-1:0]              tmo_xsch_abort;
 
-  assign tmo_conn_close = '0;
-  assign tmo_xsch_close = '0;
+  // The matcher does not drive the run conditions yet, so no timer runs
+  assign xsch_tmo_src_run  = '0;
+  assign xsch_tmo_sink_run = '0;
+
+  grm_tmo u_tmo (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .cfg_tmo_timeout  (cfg_timeout),
+      .xsch_tmo_src_run (xsch_tmo_src_run),
+      .xsch_tmo_sink_run(xsch_tmo_sink_run),
+      .tmo_xsch_close   (tmo_xsch_close),
+      .tmo_conn_close   (tmo_conn_close),
+      .tmo_xsch_abort   (tmo_xsch_abort),
+      .tmo_conn_abort   (tmo_conn_abort)
+  );
 
   grm_hdr u_hdr (
     .clk                   (clk),
@@ -320,16 +339,27 @@ module grm_top
   // Statistics and interrupts
   // ==========================================================================
   port_events_t [NUM_PORTS-1:0] conn_stat_events;
+  port_events_t [NUM_PORTS-1:0] route_stat_events;
   logic                         bcst_stat_babble_event;
   logic                         bcst_stat_time_event;
   logic                         bcst_stat_rx_event;
 
-  // Routing-error and spill events come with grm_tmo, the broadcast events
-  // with grm_bcst
+  // Routing errors come from the allocator, the broadcast events with
+  // grm_bcst
   assign conn_stat_events       = '0;
   assign bcst_stat_babble_event = 1'b0;
   assign bcst_stat_time_event   = 1'b0;
   assign bcst_stat_rx_event     = 1'b0;
+
+  // Spills are counted where the words are discarded, in the input buffer,
+  // and reach grm_stat on the routing-event vector
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      route_stat_events[p]          = conn_stat_events[p];
+      route_stat_events[p].spill    = ibuf_stat_events[p].spill;
+      route_stat_events[p].spill_vc = ibuf_stat_events[p].spill_vc;
+    end
+  end
 
   grm_stat u_stat (
     .clk                   (clk),
@@ -337,7 +367,7 @@ module grm_top
     .rxp_stat_events       (rxp_stat_events),
     .ibuf_stat_events      (ibuf_stat_events),
     .txp_stat_events       (txp_stat_events),
-    .conn_stat_events      (conn_stat_events),
+    .conn_stat_events      (route_stat_events),
     .cfg_stat_error_event  (cfg_stat_error_event),
     .bcst_stat_babble_event(bcst_stat_babble_event),
     .bcst_stat_time_event  (bcst_stat_time_event),
@@ -354,12 +384,13 @@ module grm_top
   );
 
   // ==========================================================================
-  // Units not yet built: broadcast, time and timeouts
+  // Units not yet built: broadcast and time, and the source-stall abort,
+  // which the matcher and allocator do not take yet
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_later;
-  assign unused_later = ^{bc_rx_valid, bc_rx_msg, bc_tx_ready, cfg_timeout, cfg_bcast,
-                          cfg_time_chan};
+  assign unused_later = ^{bc_rx_valid, bc_rx_msg, bc_tx_ready, cfg_bcast, cfg_time_chan,
+                          tmo_xsch_abort, tmo_conn_abort};
   /* verilator lint_on UNUSEDSIGNAL */
   assign bc_rx_ready = '0;
   assign bc_tx_valid = '0;
