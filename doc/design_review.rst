@@ -106,7 +106,8 @@ The findings of the review are listed in the following table.
      - Top-level tests of reset alone in mid-traffic, disable and enable
        in mid-packet and a forced integrity flush, each followed by traffic
        and an APB access in the first cycle after
-     - Reset test passes, link-down test fails, disable and flush not built
+     - Reset test passes, link-down test fails, disable and flush not built.
+       The rxp unit test covers reset and every fall.
    * - DR-8
      - A multicast reserves two output VCs, a commit moves its route, it
        completes on the new ports, and the old reservation blocks the VN on

@@ -26,10 +26,12 @@ registers they own read as stated.
        ``time_strobe`` are driven low. ``bc_rx_valid``, ``bc_rx_msg`` and
        ``bc_tx_ready`` are ignored. BCAST, TIME_CHAN, BC_QUIET and BC_TX are
        stored. TIME_LO, TIME_HI, BABBLE and BC_RX read 0.
-   * - Timeouts and spilling (``grm_tmo``)
-     - TIMEOUT is stored and has no effect. No source-stall or sink-stall
-       timer runs, so a stalled wormhole is never released, and routing
-       errors and spills are not counted.
+   * - Timeouts (``grm_tmo``)
+     - The timers are built and unit tested, but the matcher does not drive
+       their run conditions yet and nothing takes the source-stall aborts,
+       so no timer runs in the switch and a stalled wormhole is never
+       released. Routing errors are not counted. Spilled packets are
+       counted by the input buffer.
    * - In-band configuration on port 0
      - Port 0 is held down, so a packet to path address 0 is not served.
    * - Table scrubbing
@@ -46,6 +48,11 @@ registers they own read as stated.
      - The connection allocator has no input that tells it a spilled
        packet has ended, so a connection whose branches were all closed
        cannot end. It comes with the timeout and spill unit.
+   * - Open branches after an integrity flush
+     - A flush empties the input buffer, and the EEP words that end the
+       port's open packets are dropped with it. A packet whose head has
+       already left on an output VC is therefore not ended there until the
+       allocator and matcher close the flushed port's connections.
 
 Targets Not Yet Measured
 ========================
@@ -92,7 +99,7 @@ list stays current.
 Deliberate Test Faults
 ======================
 
-The mutant table holds 18 of the 30 rows. The remaining rows are drawn
+The mutant table holds 20 of the 30 rows. The remaining rows are drawn
 later from the connection allocator, the matcher and the units not yet
 built, because those sources were still changing when the table was drawn.
 
@@ -122,3 +129,12 @@ connection allocator to about 112,000 before synthesis, against an expected
 150,000 cells for the whole block. Neither has been through synthesis or
 timing, so the area and the depth of the allocator's group-adaptive path in
 cycle 3 are open.
+
+The stall timers (``grm_tmo``) were synthesized alone with Yosys and ABC
+onto the typical-corner SG13G2 library. The 160 timers and their port
+arbiters take 23,781 cells, of which 3,900 are flip-flops, and
+0.37 mm2 of cell area, about 149 cells per timer. Each timer holds a 20-bit
+count of its run cycles and compares it with its port's live limit, so a
+limit committed during a stall applies at once. A down-counter loaded from
+the limit needs no comparator but would apply a new limit only from the
+next stall.

@@ -46,8 +46,10 @@ The unit testbenches are listed in the following table.
    * - Test
      - Coverage
    * - ``unit_rxp``
-     - Random packets with framing errors, credit errors, empty packets and
-       port-down events, every buffer write compared cycle by cycle
+     - Random packets with framing errors, credit errors, empty packets,
+       falls of ``link_up``, enable and flush lasting one cycle or more,
+       words sent while the port is down and reset in mid-traffic, every
+       buffer write, event and credit compared cycle by cycle
    * - ``unit_secded``
      - Every single-bit flip corrected, double flips detected
    * - ``unit_ibuf``
@@ -55,8 +57,15 @@ The unit testbenches are listed in the following table.
        one word per cycle, the alternating stalled and flowing pattern on a
        near-full buffer (DR-1), seven VCs filling pool and quotas with the
        eighth paused and credits unused (SR-1), lookup requests and
-       re-requests, spill, ECC errors through the RAM backdoor, integrity
-       flushes
+       re-requests, spill with its rate and one count per spilled packet,
+       ECC errors through the RAM backdoor, integrity flushes
+   * - ``unit_tmo``
+     - Random run conditions on all 160 timers against a behavioural timer
+       model, with limit changes while running, every timer of a port
+       expiring in one cycle, a limit of one, a run one cycle short, a
+       disabled timer held past 2^20 cycles and reset in mid-run. Every
+       expiry must leave within eight cycles, once per run, and nothing
+       else may leave.
    * - ``unit_hdr``
      - Lookups of every address class and error against a table model with
        random contents and bad parity

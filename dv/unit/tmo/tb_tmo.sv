@@ -252,9 +252,10 @@ module tb_tmo;
     end
   endtask
 
+  // The run conditions keep their values through reset, so timers may run
+  // from the first cycle after it
   task automatic reset_pulse();
     rst_n = 1'b0;
-    all_idle();
     drive();
     model_clear();
     repeat (3) begin

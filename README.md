@@ -44,7 +44,9 @@ are not built yet are listed in `doc/known_issues.rst`.
 | Multicast all-or-none and group adaptive routing | built, top-level test |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
 | Statistics counters and interrupt registers | built, unit test |
-| Timeouts, spilling, broadcast, time, in-band configuration, scrubbing | not built |
+| Source-stall and sink-stall timers | built, unit test, not yet driven by the matcher |
+| Spilling of buffered and arriving words, one count per spilled packet | built, unit test |
+| Broadcast, time, in-band configuration, scrubbing | not built |
 
 ## Measured results
 
