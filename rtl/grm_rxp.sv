@@ -80,10 +80,10 @@ module grm_rxp
   // credit goes back to the codec. Credits wait in pending_q and leave at one
   // per VC and cycle.
   //
-  // ibuf drops the credits it issued one cycle after port_up falls, so a
-  // credit is passed on only while port_up was high in this cycle as well;
-  // after a one-cycle fall a late ibuf credit would otherwise reach the codec
-  // after ibuf had forgotten it.
+  // ibuf forgets its issued credits at the end of a cycle with port_up low.
+  // A credit is therefore passed on only while port_up is high in this cycle
+  // and the next, or after a one-cycle fall a late ibuf credit could reach
+  // the codec after ibuf had forgotten it.
   assign credit_keep = port_up_next && port_up_q;
 
   always_comb begin
