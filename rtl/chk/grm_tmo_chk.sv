@@ -5,8 +5,8 @@
 module grm_tmo_chk
   import grm_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
+    input logic                                       clk,
+    input logic                                       rst_n,
     input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run,
     input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run,
     input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] src_want,
@@ -61,24 +61,24 @@ module grm_tmo_chk
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_one_src_fire :
-    assert property (@(posedge clk) disable iff (!active_q)
-      $onehot0(src_fire[p]) && (src_fire[p] & ~src_want[p]) == '0 &&
-          (src_want[p] == '0 || src_fire[p] != '0))
+    assert property (@(posedge clk) disable iff (!active_q) $onehot0(
+        src_fire[p]
+    ) && (src_fire[p] & ~src_want[p]) == '0 && (src_want[p] == '0 || src_fire[p] != '0))
     else $error("port %0d: source arbiter grant does not match its requests", p);
 
     a_one_sink_fire :
-    assert property (@(posedge clk) disable iff (!active_q)
-      $onehot0(sink_fire[p]) && (sink_fire[p] & ~sink_want[p]) == '0 &&
-          (sink_want[p] == '0 || sink_fire[p] != '0))
+    assert property (@(posedge clk) disable iff (!active_q) $onehot0(
+        sink_fire[p]
+    ) && (sink_fire[p] & ~sink_want[p]) == '0 && (sink_want[p] == '0 || sink_fire[p] != '0))
     else $error("port %0d: sink arbiter grant does not match its requests", p);
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-      logic               close_now;
-      logic               abort_now;
-      logic               closed_q;
-      logic               aborted_q;
-      logic [WAIT_W-1:0]  src_wait_q;
-      logic [WAIT_W-1:0]  sink_wait_q;
+      logic              close_now;
+      logic              abort_now;
+      logic              closed_q;
+      logic              aborted_q;
+      logic [WAIT_W-1:0] src_wait_q;
+      logic [WAIT_W-1:0] sink_wait_q;
 
       assign close_now = tmo_xsch_close[p].valid && tmo_xsch_close[p].out_vc == VC_W'(v);
       assign abort_now = tmo_xsch_abort[p].valid && tmo_xsch_abort[p].vc == VC_W'(v);
