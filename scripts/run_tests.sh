@@ -6,12 +6,17 @@ set -u
 build=$1 seed=$2 units=$3 tops=$4
 logs=$build/logs
 mkdir -p "$logs"
-known=$(sed -n 's/^.*``known-fail:\([a-z0-9_]*\)``.*$/\1/p' doc/known_issues.rst 2>/dev/null)
+known=$(sed -n 's/^.*``known-fail:\([a-z0-9_:]*\)``.*$/\1/p' doc/known_issues.rst 2>/dev/null)
 
-# Each test is one simulator run; a run passes only on exit 0 with TEST PASSED
+# Each test is one simulator run; a run passes only on exit 0 with TEST PASSED.
+# A top-level entry NAME:N runs on seed N, a bare NAME on the make seed.
 jobs=()
 for u in $units; do jobs+=("unit_$u|$build/unit/$u/Vtb +seed=$seed"); done
-for t in $tops; do jobs+=("$t|$build/top/Vtb +test=$t +seed=$seed"); done
+for t in $tops; do
+  name=${t%%:*} run_seed=$seed
+  [ "$name" != "$t" ] && run_seed=${t#*:}
+  jobs+=("$t|$build/top/Vtb +test=$name +seed=$run_seed")
+done
 
 run_one() {
   local name=${1%%|*} cmd=${1#*|}
@@ -26,8 +31,9 @@ export logs
 printf '%s\n' "${jobs[@]}" | xargs -P "$(nproc)" -I{} bash -c 'run_one "$@"' _ {} > "$logs/summary.txt"
 
 passed=0 failed=0 expected=0
+# A listed NAME covers every seed of the test, a listed NAME:N that seed only
 while read -r verdict name; do
-  if grep -qx "$name" <<< "$known"; then
+  if grep -qx -e "$name" -e "${name%%:*}" <<< "$known"; then
     if [ "$verdict" = FAIL ]; then
       expected=$((expected + 1)); echo "known failure: $name"
     else
