@@ -33,6 +33,7 @@ static int vn_dirty[GRM_PORTS][GRM_VCS];
 static int route_dirty[GRM_ADDRS];
 static int enable_dirty[GRM_PORTS];
 static int link_up[GRM_PORTS];
+static int uncertain[GRM_PORTS];
 
 /* ============================================================================
  * Expected deliveries
@@ -47,6 +48,7 @@ typedef struct {
   unsigned cand;
   int out_vc[GRM_PORTS];
   unsigned del;
+  unsigned optional;
   int complete;
   int done;
   int delivered_port;
@@ -192,6 +194,7 @@ void model_reset(void) {
   memset(vn_dirty, 0, sizeof vn_dirty);
   memset(route_dirty, 0, sizeof route_dirty);
   memset(enable_dirty, 0, sizeof enable_dirty);
+  memset(uncertain, 0, sizeof uncertain);
   for (p = 0; p < GRM_PORTS; p++) {
     link_up[p] = 1;
     for (v = 0; v < GRM_VCS; v++) {
@@ -264,6 +267,12 @@ void model_set_link(int port, int up) {
   if (port_ok(port)) link_up[port] = up ? 1 : 0;
 }
 
+/* Set around a link event of random traffic, while the switch and the model
+ * may disagree on whether the port is up */
+void model_set_uncertain(int port, int on) {
+  if (port_ok(port)) uncertain[port] = on ? 1 : 0;
+}
+
 int model_vn_inv(int port, int vn) {
   int vc;
   if (!port_ok(port) || vn < 0 || vn >= GRM_VNS) return 0;
@@ -301,18 +310,15 @@ static expect_t *new_expect(int port, int vc, int kind, unsigned cand, const int
   return e;
 }
 
-static void route_head(int port, int vc) {
-  input_t *in = &inputs[port][vc];
-  int addr = in->bytes[0];
+/* Entries of one packet routed with the live tables, pushed on the input's
+ * list. Returns the number of entries, or -1 when the packet is spilled. */
+static int route_packet(int port, int vc, int addr, unsigned seq, expect_t **exp) {
   int out_vc[GRM_PORTS];
   unsigned ports, del, cand = 0;
-  int mode, vn, q;
+  unsigned maybe = 0;
+  int mode, vn, q, n = 0;
 
-  in->num_exp = 0;
-  in->spill = 1;
-  counts[GRM_COUNT_ACCEPTED]++;
-
-  if (!live.vn[port][vc].valid) return;
+  if (!live.vn[port][vc].valid) return -1;
   vn = live.vn[port][vc].vn;
 
   if (addr < GRM_PORTS) {
@@ -320,41 +326,48 @@ static void route_head(int port, int vc) {
     mode = GRM_MODE_SINGLE;
     del = ports;
   } else if (addr < GRM_FIRST_LOG) {
-    return;
+    return -1;
   } else {
     ports = (unsigned)live.route[addr].ports;
     mode = live.route[addr].mode;
     del = (unsigned)live.route[addr].del_mask;
-    if (ports == 0 || mode == GRM_MODE_RSVD) return;
+    if (ports == 0 || mode == GRM_MODE_RSVD) return -1;
   }
 
   for (q = 0; q < GRM_PORTS; q++) out_vc[q] = inverse_vc(&live, q, vn);
+
+  /* A port in a link transition counts as up, and its branch is optional */
+  for (q = 0; q < GRM_PORTS; q++)
+    if (uncertain[q] && (ports & (1u << q))) maybe |= 1u << q;
 
   switch (mode) {
     case GRM_MODE_SINGLE:
       for (q = 0; q < GRM_PORTS; q++)
         if (ports & (1u << q)) break;
-      if (!port_up(q) || out_vc[q] < 0) return;
+      if ((!port_up(q) && !(maybe & (1u << q))) || out_vc[q] < 0) return -1;
       cand = 1u << q;
       break;
     case GRM_MODE_MCAST:
       for (q = 0; q < GRM_PORTS; q++) {
-        if (!(ports & (1u << q)) || !port_up(q)) continue;
-        if (out_vc[q] < 0) return;
+        if (!(ports & (1u << q)) || (!port_up(q) && !(maybe & (1u << q)))) continue;
+        if (out_vc[q] < 0) return -1;
         cand |= 1u << q;
       }
       break;
     default:
       for (q = 0; q < GRM_PORTS; q++)
-        if ((ports & (1u << q)) && port_up(q) && out_vc[q] >= 0) cand |= 1u << q;
+        if ((ports & (1u << q)) && (port_up(q) || (maybe & (1u << q))) && out_vc[q] >= 0)
+          cand |= 1u << q;
       break;
   }
-  if (cand == 0) return;
-  in->spill = 0;
+  if (cand == 0) return -1;
+  maybe &= cand;
 
   if (mode == GRM_MODE_GROUP) {
-    in->exp[in->num_exp++] = new_expect(port, vc, KIND_GROUP, cand, out_vc, del);
-    return;
+    exp[n] = new_expect(port, vc, KIND_GROUP, cand, out_vc, del);
+    if (maybe) exp[n]->optional = cand;
+    exp[n++]->seq = seq;
+    return n;
   }
   for (q = 0; q < GRM_PORTS; q++) {
     if (!(cand & (1u << q))) continue;
@@ -362,9 +375,21 @@ static void route_head(int port, int vc) {
       counts[GRM_COUNT_TO_CFG]++;
       continue;
     }
-    in->exp[in->num_exp++] = new_expect(port, vc, mode == GRM_MODE_MCAST ? KIND_BRANCH : KIND_UNICAST,
-                                        1u << q, out_vc, del);
+    exp[n] = new_expect(port, vc, mode == GRM_MODE_MCAST ? KIND_BRANCH : KIND_UNICAST, 1u << q,
+                        out_vc, del);
+    exp[n]->optional = maybe & (1u << q);
+    exp[n++]->seq = seq;
   }
+  return n;
+}
+
+static void route_head(int port, int vc) {
+  input_t *in = &inputs[port][vc];
+  int n;
+  counts[GRM_COUNT_ACCEPTED]++;
+  n = route_packet(port, vc, in->bytes[0], in->seq, in->exp);
+  in->spill = n < 0;
+  in->num_exp = n < 0 ? 0 : n;
 }
 
 static void finish_packet(int port, int vc, int marker) {
@@ -544,6 +569,9 @@ static int waits_on(const expect_t *e, int port, int vc) {
   return !e->done && (e->cand & (1u << port)) && e->out_vc[port] == vc;
 }
 
+/* Ports on which the entry must still arrive */
+static unsigned owed_ports(const expect_t *e) { return e->done ? 0 : e->cand & ~e->optional; }
+
 /* The entry may be freed here, so callers use it before. */
 static void take(expect_t *e, int port) {
   e->done = 1;
@@ -592,17 +620,26 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
           closest_prefix = prefix;
           closest = e;
         }
-        /* A group entry may still leave by another port, so it blocks nothing. */
-        if (e->kind != KIND_GROUP && !blocker) blocker = e;
+        /* A group entry may still leave by another port and an optional one
+         * may never come, so neither blocks. */
+        if (e->kind != KIND_GROUP && !(e->optional & (1u << port)) && !blocker) blocker = e;
       }
     }
   }
 
   if (late) {
-    snprintf(message, sizeof message,
-             "packet %u from <%d,%d> arrived on <%d,%d> ahead of packet %u (%s) from the same input",
-             late->seq, late->in_port, late->in_vc, port, vc, late_blocker->seq,
-             late_blocker->complete ? "complete" : "still being received");
+    if (late_blocker->complete)
+      snprintf(message, sizeof message,
+               "packet %u from <%d,%d> arrived on <%d,%d> ahead of packet %u (%d bytes + %s, "
+               "address %d) from the same input",
+               late->seq, late->in_port, late->in_vc, port, vc, late_blocker->seq,
+               late_blocker->len, marker_name(late_blocker->marker),
+               late_blocker->len > 0 ? late_blocker->bytes[0] : -1);
+    else
+      snprintf(message, sizeof message,
+               "packet %u from <%d,%d> arrived on <%d,%d> ahead of packet %u (still being "
+               "received) from the same input",
+               late->seq, late->in_port, late->in_vc, port, vc, late_blocker->seq);
     take(late, port);
     return GRM_CHECK_ORDER;
   }
@@ -673,6 +710,100 @@ void model_flush_output(int port) {
     }
 }
 
+/* A port that goes down in random traffic may or may not carry the packets
+ * that were routed to it before, depending on whether their branch was
+ * connected. Those branches become optional, and a group entry with the port
+ * among its candidates becomes optional on every port. */
+void model_loosen_output(int port) {
+  int p, v, i;
+  if (!port_ok(port)) return;
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      for (i = list->head; i < list->tail; i++) {
+        expect_t *e = list->item[i];
+        if (e->done || !(e->cand & (1u << port))) continue;
+        e->optional |= e->kind == KIND_GROUP ? e->cand : 1u << port;
+        if (!owed_ports(e)) counts[GRM_COUNT_FLUSHED]++;
+      }
+    }
+}
+
+/* The oldest packet of an input VC that has no branch delivered yet is
+ * looked up again with the live tables, as after a commit that made its
+ * lookup stale. Its new entries take the place of the old ones in the list.
+ * Returns the number of new entries, 0 when it is now spilled, and -1 when
+ * no such packet exists. */
+int model_reroute(int port, int vc) {
+  expect_list_t *list;
+  input_t *in;
+  expect_t *first = NULL, *fresh[GRM_PORTS];
+  expect_t **kept;
+  unsigned seq;
+  int i, j, n, count;
+
+  if (!port_ok(port) || !vc_ok(vc)) return -1;
+  list = &lists[port][vc];
+  in = &inputs[port][vc];
+  for (i = list->head; i < list->tail; i++)
+    if (!list->item[i]->done) {
+      first = list->item[i];
+      break;
+    }
+  if (!first) return -1;
+  seq = first->seq;
+  for (i = list->head; i < list->tail; i++)
+    if (list->item[i]->seq == seq && list->item[i]->done) return -1;
+  if (!first->complete && !(in->open && in->seq == seq)) return -1;
+
+  /* new_expect may move the list, so the old entries are copied first */
+  count = list->tail - list->head;
+  kept = (expect_t **)malloc((size_t)(count + GRM_PORTS + 1) * sizeof(expect_t *));
+  if (!kept) {
+    fprintf(stderr, "grm_model: out of memory\n");
+    exit(1);
+  }
+  memcpy(kept, list->item + list->head, (size_t)count * sizeof(expect_t *));
+
+  n = route_packet(port, vc, first->complete ? first->bytes[0] : in->bytes[0], seq, fresh);
+  if (n < 0) {
+    n = 0;
+    counts[GRM_COUNT_SPILLED]++;
+  }
+  for (j = 0; j < n; j++) {
+    fresh[j]->complete = first->complete;
+    if (first->complete) {
+      fresh[j]->len = first->len;
+      fresh[j]->marker = first->marker;
+      fresh[j]->bytes = (unsigned char *)malloc((size_t)first->len);
+      if (!fresh[j]->bytes) {
+        fprintf(stderr, "grm_model: out of memory\n");
+        exit(1);
+      }
+      memcpy(fresh[j]->bytes, first->bytes, (size_t)first->len);
+    }
+  }
+  if (!first->complete) {
+    in->num_exp = n;
+    for (j = 0; j < n; j++) in->exp[j] = fresh[j];
+  }
+
+  /* old entries of the packet out, new ones in at its place */
+  list->head = list->tail = 0;
+  for (i = 0; i < count; i++) {
+    expect_t *e = kept[i];
+    if (e == first)
+      for (j = 0; j < n; j++) list_push(list, fresh[j]);
+    if (e->seq == seq && !e->done)
+      free_expect(e);
+    else
+      list_push(list, e);
+  }
+  free(kept);
+  list_trim(list);
+  return n;
+}
+
 /* ============================================================================
  * Status
  * ============================================================================ */
@@ -683,7 +814,8 @@ int model_expect_count_port(int port) {
       expect_list_t *list = &lists[p][v];
       for (i = list->head; i < list->tail; i++) {
         const expect_t *e = list->item[i];
-        if (!e->done && (port < 0 || (e->cand & (1u << port)))) n++;
+        unsigned owed = owed_ports(e);
+        if (owed && (port < 0 || (owed & (1u << port)))) n++;
       }
     }
   return n;
@@ -706,7 +838,7 @@ int model_unmatched_report(int limit) {
         const expect_t *e = list->item[i];
         char where[128];
         int pos = 0;
-        if (e->done) continue;
+        if (!owed_ports(e)) continue;
         n++;
         if (n > limit) continue;
         for (q = 0; q < GRM_PORTS && pos < (int)sizeof where - 16; q++)

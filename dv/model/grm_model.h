@@ -59,6 +59,7 @@ int  model_set_route(int la, int ports, int mode, int del_mask);
 int  model_set_port_enable(int port, int enable);
 void model_commit(void);
 void model_set_link(int port, int up);
+void model_set_uncertain(int port, int on);
 int  model_vn_inv(int port, int vn);
 int  model_out_vc(int in_port, int in_vc, int out_port);
 
@@ -76,6 +77,8 @@ int  model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len
 const char *model_message(void);
 int  model_matched_input(void);
 void model_flush_output(int port);
+void model_loosen_output(int port);
+int  model_reroute(int port, int vc);
 
 /* ============================================================================
  * Status

@@ -106,6 +106,7 @@ module grm_codec_bfm
     given[vc]--;
     occupied[vc]++;
     ctl.words_received++;
+    ctl.words_on_vc[vc]++;
 
     // shape of the word
     for (int unsigned k = 0; k < BYTES_W; k++) begin
@@ -210,7 +211,8 @@ module grm_codec_bfm
       if (was_up) begin
         link_lost();
         model_input_port_down(PORT);
-        model_flush_output(PORT);
+        if (ctl.loosen_on_down) model_loosen_output(PORT);
+        else model_flush_output(PORT);
       end
     end else begin
       for (int unsigned v = 0; v < NUM_VCS; v++) if (rx_credit[v]) held[v]++;
@@ -288,6 +290,8 @@ module grm_codec_bfm
       end
       last_vc = chosen;
       ctl.words_sent++;
+      ctl.slots_sent += longint'(word_slots(word));
+      if (pkt.bytes.size() != 0) ctl.words_to_address[pkt.bytes[0]]++;
       if (word_index[chosen] == 0) pkt.first_cycle = longint'(tb_cycle);
       sent_valid = 1'b1;
       sent_vc    = chosen;

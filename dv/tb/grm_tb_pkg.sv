@@ -44,6 +44,7 @@ package grm_tb_pkg;
   import "DPI-C" function int model_set_port_enable(int port, int enable);
   import "DPI-C" function void model_commit();
   import "DPI-C" function void model_set_link(int port, int up);
+  import "DPI-C" function void model_set_uncertain(int port, int on);
   import "DPI-C" function int model_vn_inv(int port, int vn);
   import "DPI-C" function int model_out_vc(int in_port, int in_vc, int out_port);
   import "DPI-C" function void model_input_word(int port, int vc, longint unsigned data, int flag);
@@ -58,6 +59,8 @@ package grm_tb_pkg;
   import "DPI-C" function string model_message();
   import "DPI-C" function int model_matched_input();
   import "DPI-C" function void model_flush_output(int port);
+  import "DPI-C" function void model_loosen_output(int port);
+  import "DPI-C" function int model_reroute(int port, int vc);
   import "DPI-C" function int model_expect_count();
   import "DPI-C" function int model_expect_count_port(int port);
   import "DPI-C" function int model_count(int which);
@@ -148,6 +151,8 @@ package grm_tb_pkg;
     longint      packets_aborted = 0;
     longint      words_void = 0;
     longint      overruns = 0;
+    longint      slots_sent = 0;
+    longint      words_to_address[256];
     grm_packet   last_sent;
 
     // receive (out of the switch)
@@ -159,6 +164,7 @@ package grm_tb_pkg;
     grm_packet   rx_log[$];
     longint      packets_received = 0;
     longint      words_received = 0;
+    longint      words_on_vc[NUM_VCS];
     longint      words_ignored = 0;
     longint      partial_discarded = 0;
     grm_packet   last_received;
@@ -167,9 +173,14 @@ package grm_tb_pkg;
     bit          link_req = 1'b1;
     bit          busy;
 
+    // packets routed here before a link loss may or may not arrive
+    bit          loosen_on_down = 1'b0;
+
     function new(int p);
       port = p;
       foreach (depth[v]) depth[v] = 32;
+      foreach (words_to_address[a]) words_to_address[a] = 0;
+      foreach (words_on_vc[v]) words_on_vc[v] = 0;
     endfunction
 
     function void send(int unsigned vc, grm_packet pkt);
