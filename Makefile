@@ -25,7 +25,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --output-split 20000 --output-split-cfuncs 1000 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
-.PHONY: all lint test elab unit top latency mutants clean
+.PHONY: all lint test elab unit top latency rate throughput isolation min_packet mutants clean
 
 all: lint test elab
 
@@ -80,6 +80,24 @@ mutants:
 
 latency: top
 	$(BUILD)/top/Vtb +test=latency +seed=$(SEED) | grep -E '^LATENCY|TEST PASSED'
+
+# ============================================================================
+# Performance figures, each a long run outside make test
+# ============================================================================
+# A missed target fails the target after its figures are printed
+FIGURE_LINES := '^(RATE|THROUGHPUT|ISOLATION|MIN_PACKET)|^ERROR|TEST PASSED'
+
+rate: top
+	set -o pipefail; $(BUILD)/top/Vtb +test=rate_one_vc +seed=$(SEED) +max_errors=100 | grep -E $(FIGURE_LINES)
+
+throughput: top
+	set -o pipefail; $(BUILD)/top/Vtb +test=throughput +seed=$(SEED) +max_cycles=4000000 | grep -E $(FIGURE_LINES)
+
+isolation: top
+	set -o pipefail; $(BUILD)/top/Vtb +test=isolation +seed=$(SEED) +max_cycles=4000000 | grep -E $(FIGURE_LINES)
+
+min_packet: top
+	set -o pipefail; $(BUILD)/top/Vtb +test=min_packet +seed=$(SEED) +max_cycles=4000000 | grep -E $(FIGURE_LINES)
 
 clean:
 	rm -rf $(BUILD)
