@@ -209,6 +209,8 @@ module grm_tb_top;
   // ==========================================================================
   `include "test_packets.svh"
   `include "test_regs.svh"
+  `include "test_mcast.svh"
+  `include "test_perf.svh"
 
   initial begin
     string test_name;
@@ -229,6 +231,8 @@ module grm_tb_top;
     handled = 1'b0;
     run_packet_test(test_name, handled);
     if (!handled) run_reg_test(test_name, handled);
+    if (!handled) run_mcast_test(test_name, handled);
+    if (!handled) run_perf_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();

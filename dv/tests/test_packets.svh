@@ -56,6 +56,14 @@ task automatic map_vns(input int vns[NUM_VCS]);
   cfg_commit();
 endtask
 
+// Every codec port, the internal stream port included, sent and received
+function automatic void check_all_ports(input string what);
+  for (int p = 1; p < NUM_PORTS; p++)
+    if (port_ctl(p).packets_sent == 0 || port_ctl(p).packets_received == 0)
+      sb.error($sformatf("%s: port %0d sent %0d and received %0d packets", what, p,
+                         port_ctl(p).packets_sent, port_ctl(p).packets_received));
+endfunction
+
 // Logged packet whose bytes are those of a sent packet
 function automatic grm_packet find_received(grm_port_ctl ctl, grm_packet sent, bit deleted);
   foreach (ctl.rx_log[i]) begin
@@ -243,6 +251,33 @@ task automatic test_back_to_back();
   end
   expect_quiet("back_to_back, slow output", 100000);
   starved.withhold_pct = 0;
+
+  // A multicast whose branch to port 2 starves holds its input VC, so the
+  // packet behind it to the internal stream port waits for that tail.
+  cfg_route(190, (1 << 2) | (1 << 9), MODE_MCAST, 1 << 2);
+  cfg_commit();
+  port_ctl(9).log_rx = 1'b1;
+  for (int v = 0; v < NUM_VCS; v++) starved.starve[v] = 1'b1;
+  codec_restart(2, 32);
+  first  = new_packet(190, 200);
+  second = new_packet(9, 40);
+  third  = new_packet(3, 24);
+  send(1, 6, first);
+  send(1, 6, second);
+  send(1, 6, third);
+  repeat (400) @(posedge clk);
+  if (find_received(port_ctl(9), second, 1'b1) != null)
+    sb.error("packet behind a multicast with a starved branch left before the multicast's tail");
+  for (int v = 0; v < NUM_VCS; v++) starved.starve[v] = 1'b0;
+  expect_quiet("back_to_back, multicast with a starved branch");
+  begin
+    grm_packet head_out, tail_out;
+    head_out = find_received(port_ctl(9), second, 1'b1);
+    tail_out = find_received(starved, first, 1'b1);
+    if (head_out != null && tail_out != null && head_out.first_cycle <= tail_out.last_cycle)
+      sb.error($sformatf("next packet left in cycle %0d, before the multicast's tail on port 2 in %0d",
+                         head_out.first_cycle, tail_out.last_cycle));
+  end
 endtask
 
 // ============================================================================
@@ -353,6 +388,7 @@ task automatic test_random_traffic();
     if (i % 100 == 99) repeat ($urandom_range(200)) @(posedge clk);
   end
   expect_quiet("random_traffic", 400000);
+  check_all_ports("random_traffic");
 
   for (int p = 1; p < NUM_PORTS; p++) begin
     port_ctl(p).withhold_pct = 0;
@@ -531,15 +567,17 @@ endtask
 // ============================================================================
 // Input words per cycle over the output span of the steady-state packets,
 // against what one port at line rate offers
-task automatic measure_rate(input int address, input int nbytes, input string label);
+task automatic measure_rate(input int address, input int nbytes, input string label,
+                            output real rate, output real line);
   localparam int COUNT = 160;
   localparam int SKIP = 16;
   grm_port_ctl sink;
   grm_packet pkts[$];
   longint words, span;
-  real rate, line;
   int slots, nwords;
 
+  rate = 0.0;
+  line = 1.0;
   sink = port_ctl(2);
   sink.rx_log.delete();
   for (int i = 0; i < COUNT; i++) begin
@@ -565,13 +603,15 @@ task automatic measure_rate(input int address, input int nbytes, input string la
   if (line > 1.0) line = 1.0;
   $display("RATE %s %0d bytes (%0d words): %0.3f words per cycle, line rate %0.3f", label,
            nbytes, nwords, rate, line);
-  if (rate < 0.99 * line)
-    sb.error($sformatf("one VC of %0d-byte packets (%s) sustains %0.3f words per cycle, below line rate %0.3f",
-                       nbytes, label, rate, line));
 endtask
 
+// Every size is measured before any miss is reported, so that the figures
+// for one-word, 16-byte and 24-byte packets are always printed.
 task automatic test_rate_one_vc();
-  int sizes[7] = '{7, 8, 15, 16, 23, 31, 63};
+  int sizes[8] = '{7, 8, 15, 16, 23, 24, 31, 63};
+  string labels[2] = '{"whole", "deleted"};
+  string misses[$];
+  real rate, line;
 
   set_pacing(1'b0);
   cfg_route(40, 1 << 2, MODE_SINGLE, 0);
@@ -580,11 +620,88 @@ task automatic test_rate_one_vc();
   port_ctl(2).log_rx = 1'b1;
   repeat (50) @(posedge clk);
 
-  foreach (sizes[i]) begin
-    measure_rate(40, sizes[i], "whole");
-    measure_rate(2, sizes[i], "deleted");
-  end
+  foreach (sizes[i])
+    foreach (labels[k]) begin
+      measure_rate(k == 0 ? 40 : 2, sizes[i], labels[k], rate, line);
+      if (sizes[i] == 7 || sizes[i] == 16 || sizes[i] == 24)
+        $display("RATE one VC, back-to-back %s packets of %0d bytes: %0.3f words per cycle, %0.1f %% of line rate %0.3f",
+                 labels[k], sizes[i], rate, 100.0 * rate / line, line);
+      if (rate < 0.99 * line)
+        misses.push_back($sformatf("one VC of %0d-byte packets (%s) sustains %0.3f words per cycle, below line rate %0.3f",
+                                   sizes[i], labels[k], rate, line));
+    end
   set_pacing(1'b1);
+
+  sb.max_errors += misses.size();
+  foreach (misses[i]) sb.error(misses[i]);
+endtask
+
+// ============================================================================
+// address_only
+// ============================================================================
+// A packet of its address byte alone leaves a deleting branch as a word with
+// only the end marker at byte 0, and a keeping branch whole, on every mode.
+task automatic test_address_only();
+  grm_port_ctl sink;
+  int empties, expected_empties;
+
+  cfg_route(180, 1 << 4, MODE_SINGLE, 1 << 4);
+  cfg_route(181, (1 << 2) | (1 << 4) | (1 << 9), MODE_MCAST, (1 << 4) | (1 << 9));
+  cfg_route(182, (1 << 5) | (1 << 6), MODE_GAR, (1 << 5) | (1 << 6));
+  cfg_route(183, 1 << 4, MODE_SINGLE, 0);
+  cfg_commit();
+  port_ctl(4).log_rx = 1'b1;
+
+  expected_empties = 0;
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    int addresses[5];
+    addresses = '{1 + p % (NUM_PORTS - 1), 180, 181, 182, 183};
+    foreach (addresses[k]) begin
+      grm_packet pkt;
+      send(p, k, new_packet(addresses[k], 1));
+      pkt = new_packet(addresses[k], 1);
+      pkt.end_marker = CTRL_EEP;
+      pkt.build_words();
+      send(p, k, pkt);
+      send(p, k, new_packet(addresses[k], 12));
+      if (addresses[k] == 4 || addresses[k] == 180 || addresses[k] == 181) expected_empties += 2;
+    end
+  end
+  expect_quiet("address_only");
+
+  empties = 0;
+  sink = port_ctl(4);
+  foreach (sink.rx_log[i]) if (sink.rx_log[i].bytes.size() == 0) empties++;
+  if (empties != expected_empties)
+    sb.error($sformatf("port 4 delivered %0d empty packets, expected %0d", empties,
+                       expected_empties));
+endtask
+
+// ============================================================================
+// deleted_handover
+// ============================================================================
+// Deleted packets of every end-marker position share output VC 0 of the
+// internal stream port with whole packets from other inputs, while the other
+// seven VCs keep that port busy. The output VC passes straight from a deleted
+// tail to the next owner.
+task automatic test_deleted_handover();
+  cfg_route(73, 1 << 9, MODE_SINGLE, 1 << 9);
+  cfg_route(74, 1 << 9, MODE_SINGLE, 0);
+  cfg_commit();
+
+  for (int pass = 0; pass < 2; pass++) begin
+    port_ctl(9).withhold_pct = pass * 30;
+    for (int order = 0; order < 2; order++)
+      for (int nbytes = 1; nbytes <= 24; nbytes++) begin
+        for (int k = 0; k < 3; k++)
+          send(6 + k, 1 + (nbytes + k) % (NUM_VCS - 1), new_packet(74, 100 + 8 * k));
+        send(1, 0, new_packet(order == 0 ? 73 : 74, nbytes));
+        send(2, 0, new_packet(order == 0 ? 74 : 73, 5 + nbytes % 11));
+        send(3, 0, new_packet(73, 25 - nbytes));
+      end
+    expect_quiet("deleted_handover", 200000);
+  end
+  port_ctl(9).withhold_pct = 0;
 endtask
 
 // ============================================================================
@@ -718,6 +835,8 @@ task automatic run_packet_test(input string name, output bit handled);
     "rate_one_vc":       test_rate_one_vc();
     "multicast_group":   test_multicast_group();
     "framing_errors":    test_framing_errors();
+    "address_only":      test_address_only();
+    "deleted_handover":  test_deleted_handover();
     default:             handled = 1'b0;
   endcase
 endtask
