@@ -47,10 +47,37 @@ registers they own read as stated.
        packet has ended, so a connection whose branches were all closed
        cannot end. It comes with the timeout and spill unit.
 
-Targets Not Yet Measured
-========================
+Missed Targets
+==============
 
-The throughput, isolation and release targets have no measuring test yet.
+The performance targets below are missed by today's RTL. Each figure is
+printed by the make target named, which fails while the target is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Target
+     - Make target
+     - Measured
+   * - Throughput, 99 % of the offered load on every output
+     - ``make throughput``
+     - The inputs are accepted at 95.4 % to 97.8 % of line rate, so the
+       worst output delivers 96.0 % of its offered load. Every accepted
+       packet arrives, with no credit error and nothing spilled.
+   * - Smallest packet at line rate, 24 bytes
+     - ``make min_packet``
+     - Sizes whose end marker falls in bytes 4 to 7 of the last word hold
+       line rate from 20 bytes. Sizes whose end marker falls in bytes 0 to
+       3 stay below it up to 64 bytes (95.5 % of line rate at 24 bytes,
+       98.1 % at 64 bytes), and sizes of 16 to 19 bytes reach 83.3 %.
+   * - One VC at line rate
+     - ``make rate``
+     - Packets of one word reach 0.335 words per cycle and packets of two
+       words 0.668, against 0.814 or more. Deleted packets of 23 and 31
+       bytes reach 0.751 and 0.801 words per cycle.
+
+The release target has no measuring test yet.
 
 Failing Tests
 =============
@@ -66,13 +93,27 @@ list stays current.
    * - Test
      - Reason
    * - ``known-fail:random_traffic``
-     - Under random unicast with backpressure the matcher's checker reports
-       a buffer word freed twice, and packets on header-deleting branches
-       arrive with wrong bytes. The fault is in the matcher's rebasing of a
-       match on the one before it.
+     - On all three seeds the matcher's checker reports a buffer word freed
+       twice within about 1,200 cycles of random unicast with backpressure,
+       and packets on header-deleting branches arrive with wrong bytes. The
+       fault is in the matcher's rebasing of a match on the one before it.
    * - ``known-fail:logical_unicast``
      - The same checker fires on deleted packets of the first phase. When
        the run goes on past it, every packet arrives correctly.
+   * - ``known-fail:mixed_traffic``
+     - On seeds 2 and 3 the same checker fires as in ``random_traffic``. On
+       seed 1 port 1 drives ``tx_valid`` in the second cycle after its
+       ``link_up`` falls in mid-traffic, while the port is down.
+   * - ``known-fail:multicast_group:3``
+     - An address-only packet to path address 5 on <8,6>, empty after
+       deletion, leaves output VC <5,6> after the multicast that follows it
+       on the same input VC, so the order of one input VC on one output VC
+       is broken.
+   * - ``known-fail:spill_back_to_back``
+     - A packet to an unprogrammed logical address between two delivered
+       packets of one input VC makes the matcher's checker report a buffer
+       word freed twice about 45 cycles into the run, before the spilled
+       packet is discarded.
    * - ``known-fail:link_down``
      - When ``link_up`` of an output port falls in mid-packet, its branch is
        not closed and the rest of the packet is sent as a new packet after

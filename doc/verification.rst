@@ -23,6 +23,16 @@ also checks the three packet invariants of the interface specification
 (order and wholeness per input VC and output VC, no interleaving on an output
 VC, every accepted byte once per branch or spilled with EEP).
 
+The model routes a packet when its first word is accepted. Two cases need
+help from the test, because the model does not see when a connection is
+made. When a commit makes the lookup of a waiting packet stale, the test
+names the input VC and the model routes its oldest undelivered packet again
+with the live tables, in its place in the order. Around a link loss in random
+traffic the switch may or may not deliver the branches to that port, so
+those branches, and packets routed to the port while the link changes, are
+optional: they are checked when they arrive and not missed when they do
+not.
+
 The model and the top-level tests are written from the interface
 specification alone. Unit testbenches exist for the hardest units and for the
 units whose behaviour is not fully visible at the pins. Each compares the unit
@@ -33,6 +43,10 @@ simulation.
 Every test runs on a fixed seed, has a cycle watchdog and ends with
 ``TEST PASSED`` only when every check held. ``make test`` runs them all and
 counts the tests listed as known failures in the known-issues list apart.
+A line ``NAME:N`` of ``dv/tests/top_tests.txt`` runs test NAME on seed N, and
+each random top-level test runs on seeds 1, 2 and 3. A known failure listed
+as NAME covers every seed of the test, and one listed as NAME:N that seed
+only.
 
 Unit Tests
 ==========
@@ -96,13 +110,14 @@ The top-level tests are listed in the following table.
    * - ``several_vns``
      - Eight VNs interleaving on every port
    * - ``back_to_back``
-     - Back-to-back packets on one VC to two outputs, one starved of credit
-       (DR-2)
+     - Back-to-back packets on one VC to two outputs, one starved of credit,
+       and behind a multicast with a starved branch (DR-2)
    * - ``one_credit``
      - Codec with one credit per VC, deleted packets of one, two and three
        words (DR-4)
    * - ``random_traffic``
-     - Random unicast on all VNs with random backpressure
+     - Random unicast between all nine codec ports on random VN maps with
+       random backpressure, three seeds
    * - ``reset_mid_traffic``
      - ``rst_n`` alone in mid-traffic, then an APB access and a packet in the
        first cycle after reset (DR-7)
@@ -115,7 +130,33 @@ The top-level tests are listed in the following table.
      - Sustained rate of back-to-back short packets on one VC (DR-11)
    * - ``multicast_group``
      - Overlapping multicasts with mixed deletion and group-adaptive sets
-       under random backpressure
+       under random backpressure, three seeds
+   * - ``mixed_traffic``
+     - Random unicast, multicast and group-adaptive traffic between all nine
+       codec ports on random VN maps, with random backpressure and link
+       losses, three seeds
+   * - ``mcast_overlap``
+     - Two multicasts with overlapping sets arriving together, alone and
+       against unicast streams, every branch within the wait bound W
+   * - ``ga_tie``
+     - Two group-adaptive ports freeing in the same cycle, then used in turn
+   * - ``vn_remap_open``
+     - Input and output VC remapped and committed while a wormhole on them
+       is open
+   * - ``mcast_route_commit``
+     - Route change committed while a multicast holds a reservation, then
+       unicast to the old branches (DR-8)
+   * - ``mcast_eep``
+     - EEP in a multicast as end marker at every position, from a framing
+       error and from an input link loss
+   * - ``spill_back_to_back``
+     - Packets spilled at their lookup between delivered packets of one
+       input VC
+   * - ``address_only``
+     - Address-only packets on deleting and keeping branches of every mode
+   * - ``deleted_handover``
+     - Deleted packets of every end-marker position on a busy port, the
+       output VC handed at once to a whole packet and back (DR-3)
    * - ``framing_errors``
      - Every framing error and a credit error, each followed by a good packet
        on the same VC (SR-3)
@@ -130,6 +171,43 @@ The top-level tests are listed in the following table.
    * - ``regs_reset_apb``
      - Reset in the middle of APB traffic and an access in the first cycle
        after reset
+
+Performance Figures
+===================
+
+The performance targets of the interface specification are measured by the
+make targets in the following table. Each prints its figures and fails when
+the target is missed. They run outside ``make test`` because of their length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Measurement
+   * - ``make rate``
+     - One VC of 160 back-to-back packets of one size, whole and deleted,
+       from an unpaced codec. The rate is input words per cycle over the
+       output span of the last 144 packets, against the line rate of that
+       size. The one-word, 16-byte and 24-byte figures are printed apart.
+   * - ``make throughput``
+     - Every link port paced at line rate with packets of 16 to 2,048 bytes
+       to uniform link ports and VCs, codecs never stalling. Over 200,000
+       cycles after 10,000 cycles of warm-up, the offered load of an output
+       is the words each input sent it, scaled up by that input's shortfall
+       from line rate. Every output must deliver 99 % of it.
+   * - ``make isolation``
+     - The same traffic at 90 % of line rate, each input VC fed on a
+       schedule of its own, run twice from one seed: once free and once
+       with VN 0 stalled at port 1 (the codec returns no credit). The words
+       delivered per VN over 100,000 cycles must change by less than 1 %
+       for every other VN.
+   * - ``make min_packet``
+     - Every link port sends packets of one size to the next link port on
+       its VCs in turn, for every size from 16 to 40 bytes. A size holds
+       line rate when every input is accepted at 99 % of line rate or more
+       over 5,000 cycles. The figure is the smallest size from which every
+       larger size of the sweep holds, against 24 bytes.
 
 Planned Tests
 =============
@@ -157,16 +235,7 @@ the case it covers.
      - PORT_CTRL disable and enable in mid-packet, and a forced integrity
        flush, each followed by traffic and an APB access (DR-7)
    * - ``mcast_reservation``
-     - Two multicasts with overlapping sets arriving together, a route
-       change committed while a multicast holds a reservation followed by
-       unicast to the old branches (DR-8), and the two-pair starvation case
-       (SR-5)
-   * - ``group_adaptive_tie``
-     - Two group-adaptive ports freeing in the same cycle
-   * - ``vn_remap_open``
-     - A VN remap committed while a wormhole on that VC is open
-   * - ``mcast_eep``
-     - An EEP arriving mid-packet on a multicast
+     - The two-pair starvation case (SR-5)
    * - ``broadcast``
      - Forwarding on every mask, a message delivered on two ports in quick
        succession (DR-9), a late echo behind the last sequence (SR-6),
@@ -181,5 +250,3 @@ the case it covers.
    * - ``scrub``
      - A flipped live-table bit restored from a clean shadow entry, and one
        invalidated
-   * - ``throughput``, ``isolation``
-     - The throughput and isolation targets

@@ -52,10 +52,16 @@ are not built yet are listed in `doc/known_issues.rst`.
 |---|---|---|---|
 | Latency, unicast without deletion | within 10 cycles | 8 cycles | `make latency` |
 | Latency, unicast with deletion | within 10 cycles | 9 cycles | `make latency` |
-| Sustained rate, one VC of one-word packets | line rate (0.814 words per cycle) | 0.335 words per cycle, missed | `make test` (`rate_one_vc`) |
+| Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | 0.335 words per cycle, missed | `make rate` |
+| Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 1.000 words per cycle, whole and deleted | `make rate` |
+| Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | 1.000 words per cycle, whole and deleted | `make rate` |
+| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 96.0 % on the worst output, missed | `make throughput` |
+| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 0.84 % | `make isolation` |
+| Smallest packet at line rate on all eight link ports | 24 bytes | none up to 64 bytes, missed | `make min_packet` |
 
-Throughput, isolation and release are not measured yet. The known-issues list
-gives every failing test and missed target.
+The one-VC rates are measured from an unpaced codec, so they can exceed line
+rate. The release target is not measured yet. The known-issues list gives
+every failing test and missed target.
 
 ## Use
 
@@ -67,6 +73,7 @@ The test command is `make lint test elab mutants`, which CI runs through `.ci/ru
 | `make test` | unit testbenches and top-level tests on fixed seeds, with assertions on |
 | `make elab` | Yosys elaboration: no latch or combinational loop (undriven and multiply driven nets are caught by the lint) |
 | `make latency` | measures the unloaded latency |
+| `make rate`, `make throughput`, `make isolation`, `make min_packet` | measure the performance figures (outside CI, each fails when its target is missed) |
 | `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` |
 | `make synth` | synthesis with the OpenROAD flow and corner timing (outside CI) |
 
