@@ -36,9 +36,9 @@ registers they own read as stated.
      - No scrubber runs. SCRUB_INFO reads 0 and ERROR bits 4 and 6 are
        never set.
    * - Multicast reservation
-     - Reservations after MCAST_WAIT are in the connection allocator and
-       occur in the matcher unit test, but no top-level test checks them.
-       The allocator awards one reservation per cycle across all inputs,
+     - Reservations after MCAST_WAIT are in the connection allocator. The
+       top-level tests ``mcast_overlap`` and ``mcast_route_commit`` pass,
+       with the wait bound of the specification held. The allocator awards one reservation per cycle across all inputs,
        because the lookup result does not carry the VN, so the rule of one
        reservation per VN in round-robin order is not built and the
        two-pair starvation case of the design review may still occur.
