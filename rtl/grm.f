@@ -22,5 +22,6 @@ rtl/grm_xsch_iter.sv
 rtl/grm_xsch.sv
 rtl/grm_xbar.sv
 rtl/grm_txp.sv
+rtl/grm_bcst.sv
 rtl/grm_stat.sv
 rtl/grm_top.sv

@@ -14,3 +14,5 @@ rtl/chk/grm_hdr_chk.sv
 rtl/chk/grm_hdr_bind.sv
 rtl/chk/grm_txp_chk.sv
 rtl/chk/grm_txp_bind.sv
+rtl/chk/grm_bcst_chk.sv
+rtl/chk/grm_bcst_bind.sv

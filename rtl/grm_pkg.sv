@@ -81,6 +81,16 @@ package grm_pkg;
   localparam int unsigned BC_MSG_W = 80;
   typedef logic [BC_MSG_W-1:0] bc_msg_t;
 
+  // Broadcast message fields, byte 0 (channel) in the low bits
+  localparam int unsigned BC_CHAN_W    = $clog2(NUM_BC_CHANS);
+  localparam int unsigned BC_PAYLOAD_W = 64;
+  localparam int unsigned BC_QUIET_W   = 16;
+  typedef struct packed {
+    logic [BC_PAYLOAD_W-1:0] payload;
+    logic [7:0]              seq;
+    logic [7:0]              chan;
+  } bc_fields_t;
+
   // --------------------------------------------------------------------------
   // Routing modes and lookup errors
   // --------------------------------------------------------------------------
