@@ -34,6 +34,16 @@ module grm_cfg
     output logic           [ MCAST_WAIT_W-1:0]              cfg_mcast_wait,
     output logic           [              4:0]              cfg_time_chan,
 
+    // Broadcast registers
+    output logic                                            cfg_bcst_time_enable,
+    output logic           [   BC_QUIET_W-1:0]              cfg_bcst_quiet,
+    output logic                                            cfg_bcst_send,
+    output bc_msg_t                                         cfg_bcst_send_msg,
+    output logic           [    NUM_PORTS-1:0]              cfg_bcst_babble_clear,
+    input  logic           [    NUM_PORTS-1:0]              bcst_cfg_babble,
+    input  logic           [ BC_PAYLOAD_W-1:0]              bcst_cfg_time,
+    input  bc_msg_t                                         bcst_cfg_rx_msg,
+
     // Port state and buffer integrity errors
     input logic [NUM_PORTS-1:0] port_up,
     input logic [NUM_PORTS-1:0] ibuf_cfg_integrity_err,
@@ -95,7 +105,7 @@ module grm_cfg
   logic [MCAST_WAIT_W-1:0] mcast_wait;
   logic [             4:0] time_chan;
   logic                    time_enable;
-  logic [            15:0] bc_quiet;
+  logic [  BC_QUIET_W-1:0] bc_quiet;
   logic [            31:0] bc_tx0;
   logic [            31:0] bc_tx1;
   logic [            15:0] bc_tx2;
@@ -163,10 +173,28 @@ module grm_cfg
           ctrl_rdata[4:0] = time_chan;
           ctrl_rdata[8]   = time_enable;
         end
-        REG_TIME_LO, REG_TIME_HI, REG_SCRUB_INFO, REG_BC_RX0, REG_BC_RX1, REG_BC_RX2: begin
-          read_only = 1'b1;
+        REG_TIME_LO: begin
+          read_only  = 1'b1;
+          ctrl_rdata = bcst_cfg_time[31:0];
         end
-        REG_BABBLE:                   ;
+        REG_TIME_HI: begin
+          read_only  = 1'b1;
+          ctrl_rdata = bcst_cfg_time[63:32];
+        end
+        REG_SCRUB_INFO:               read_only = 1'b1;
+        REG_BC_RX0: begin
+          read_only  = 1'b1;
+          ctrl_rdata = bcst_cfg_rx_msg[31:0];
+        end
+        REG_BC_RX1: begin
+          read_only  = 1'b1;
+          ctrl_rdata = bcst_cfg_rx_msg[63:32];
+        end
+        REG_BC_RX2: begin
+          read_only  = 1'b1;
+          ctrl_rdata = 32'(bcst_cfg_rx_msg[79:64]);
+        end
+        REG_BABBLE:                   ctrl_rdata = 32'(bcst_cfg_babble);
         REG_BC_QUIET:                 ctrl_rdata = 32'(bc_quiet);
         REG_BC_TX0:                   ctrl_rdata = bc_tx0;
         REG_BC_TX1:                   ctrl_rdata = bc_tx1;
@@ -267,7 +295,7 @@ module grm_cfg
     if (!rst_n) begin
       bc_quiet <= '0;
     end else if (local_write && word_addr == REG_BC_QUIET) begin
-      bc_quiet <= ctrl_wdata[15:0];
+      bc_quiet <= ctrl_wdata[BC_QUIET_W-1:0];
     end
   end
 
@@ -282,6 +310,13 @@ module grm_cfg
       if (word_addr == REG_BC_TX2) bc_tx2 <= ctrl_wdata[15:0];
     end
   end
+
+  // A write to BC_TX2 sends the message, which the broadcast unit reads from
+  // these registers in the next cycle. BABBLE bits clear by writing 1.
+  assign cfg_bcst_send         = local_write && word_addr == REG_BC_TX2;
+  assign cfg_bcst_send_msg     = {bc_tx2, bc_tx1, bc_tx0};
+  assign cfg_bcst_babble_clear = (local_write && word_addr == REG_BABBLE) ?
+                                 pwdata[NUM_PORTS-1:0] & lane_mask[NUM_PORTS-1:0] : '0;
 
   // ==========================================================================
   // Error status
@@ -364,5 +399,7 @@ module grm_cfg
   assign cfg_commit_cnt = commit_cnt;
   assign cfg_mcast_wait = mcast_wait;
   assign cfg_time_chan  = time_chan;
+  assign cfg_bcst_time_enable = time_enable;
+  assign cfg_bcst_quiet = bc_quiet;
 
 endmodule

@@ -75,6 +75,13 @@ module grm_top
   logic [COMMIT_CNT_W-1:0]                     cfg_commit_cnt;
   logic [MCAST_WAIT_W-1:0]                     cfg_mcast_wait;
   logic [4:0]                                  cfg_time_chan;
+  logic                                        cfg_bcst_time_enable;
+  logic [BC_QUIET_W-1:0]                       cfg_bcst_quiet;
+  logic                                        cfg_bcst_send;
+  bc_msg_t                                     cfg_bcst_send_msg;
+  logic [NUM_PORTS-1:0]                        cfg_bcst_babble_clear;
+  logic [NUM_PORTS-1:0]                        bcst_cfg_babble;
+  bc_msg_t                                     bcst_cfg_rx_msg;
   logic [NUM_PORTS-1:0]                        ibuf_cfg_integrity_err;
   logic [NUM_PORTS-1:0]                        port_up;
 
@@ -111,6 +118,14 @@ module grm_top
     .cfg_commit_cnt      (cfg_commit_cnt),
     .cfg_mcast_wait      (cfg_mcast_wait),
     .cfg_time_chan       (cfg_time_chan),
+    .cfg_bcst_time_enable(cfg_bcst_time_enable),
+    .cfg_bcst_quiet      (cfg_bcst_quiet),
+    .cfg_bcst_send       (cfg_bcst_send),
+    .cfg_bcst_send_msg   (cfg_bcst_send_msg),
+    .cfg_bcst_babble_clear(cfg_bcst_babble_clear),
+    .bcst_cfg_babble     (bcst_cfg_babble),
+    .bcst_cfg_time       (time_value),
+    .bcst_cfg_rx_msg     (bcst_cfg_rx_msg),
     .port_up             (port_up),
     .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err),
     .cfg_stat_req        (cfg_stat_req),
@@ -317,19 +332,49 @@ module grm_top
   end
 
   // ==========================================================================
+  // Broadcast and time
+  // ==========================================================================
+  logic                 bcst_stat_babble_event;
+  logic                 bcst_stat_time_event;
+  logic                 bcst_stat_rx_event;
+  logic [NUM_PORTS-1:0] bcst_stat_drop_event;
+  logic [NUM_PORTS-1:0] bcst_stat_full_event;
+
+  grm_bcst u_bcst (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .codec_bcst_valid      (bc_rx_valid),
+    .codec_bcst_msg        (bc_rx_msg),
+    .bcst_codec_ready      (bc_rx_ready),
+    .bcst_codec_valid      (bc_tx_valid),
+    .bcst_codec_msg        (bc_tx_msg),
+    .codec_bcst_ready      (bc_tx_ready),
+    .port_up               (port_up[NUM_PORTS-1:1]),
+    .cfg_bcst_table        (cfg_bcast),
+    .cfg_bcst_time_chan    (cfg_time_chan),
+    .cfg_bcst_time_enable  (cfg_bcst_time_enable),
+    .cfg_bcst_quiet        (cfg_bcst_quiet),
+    .cfg_bcst_send         (cfg_bcst_send),
+    .cfg_bcst_send_msg     (cfg_bcst_send_msg),
+    .cfg_bcst_babble_clear (cfg_bcst_babble_clear),
+    .bcst_cfg_babble       (bcst_cfg_babble),
+    .bcst_cfg_rx_msg       (bcst_cfg_rx_msg),
+    .bcst_time_value       (time_value),
+    .bcst_time_strobe      (time_strobe),
+    .bcst_stat_babble_event(bcst_stat_babble_event),
+    .bcst_stat_time_event  (bcst_stat_time_event),
+    .bcst_stat_rx_event    (bcst_stat_rx_event),
+    .bcst_stat_drop_event  (bcst_stat_drop_event),
+    .bcst_stat_full_event  (bcst_stat_full_event)
+  );
+
+  // ==========================================================================
   // Statistics and interrupts
   // ==========================================================================
   port_events_t [NUM_PORTS-1:0] conn_stat_events;
-  logic                         bcst_stat_babble_event;
-  logic                         bcst_stat_time_event;
-  logic                         bcst_stat_rx_event;
 
-  // Routing-error and spill events come with grm_tmo, the broadcast events
-  // with grm_bcst
-  assign conn_stat_events       = '0;
-  assign bcst_stat_babble_event = 1'b0;
-  assign bcst_stat_time_event   = 1'b0;
-  assign bcst_stat_rx_event     = 1'b0;
+  // Routing-error and spill events come with grm_tmo
+  assign conn_stat_events = '0;
 
   grm_stat u_stat (
     .clk                   (clk),
@@ -342,6 +387,8 @@ module grm_top
     .bcst_stat_babble_event(bcst_stat_babble_event),
     .bcst_stat_time_event  (bcst_stat_time_event),
     .bcst_stat_rx_event    (bcst_stat_rx_event),
+    .bcst_stat_drop_event  (bcst_stat_drop_event),
+    .bcst_stat_full_event  (bcst_stat_full_event),
     .cfg_stat_req          (cfg_stat_req),
     .cfg_stat_write        (cfg_stat_write),
     .cfg_stat_addr         (cfg_stat_addr),
@@ -354,17 +401,11 @@ module grm_top
   );
 
   // ==========================================================================
-  // Units not yet built: broadcast, time and timeouts
+  // Units not yet built: timeouts
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_later;
-  assign unused_later = ^{bc_rx_valid, bc_rx_msg, bc_tx_ready, cfg_timeout, cfg_bcast,
-                          cfg_time_chan};
+  assign unused_later = ^cfg_timeout;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign bc_rx_ready = '0;
-  assign bc_tx_valid = '0;
-  assign bc_tx_msg   = '0;
-  assign time_value  = '0;
-  assign time_strobe = 1'b0;
 
 endmodule

@@ -38,6 +38,15 @@ module tb_cfg;
   logic           [              4:0]              cfg_time_chan;
   logic           [    NUM_PORTS-1:0]              ibuf_cfg_integrity_err;
 
+  logic                                            cfg_bcst_time_enable;
+  logic           [   BC_QUIET_W-1:0]              cfg_bcst_quiet;
+  logic                                            cfg_bcst_send;
+  bc_msg_t                                         cfg_bcst_send_msg;
+  logic           [    NUM_PORTS-1:0]              cfg_bcst_babble_clear;
+  logic           [    NUM_PORTS-1:0]              bcst_cfg_babble;
+  logic           [ BC_PAYLOAD_W-1:0]              bcst_cfg_time;
+  bc_msg_t                                         bcst_cfg_rx_msg;
+
   logic                                            cfg_stat_req;
   logic                                            cfg_stat_write;
   logic           [   APB_ADDR_W-1:0]              cfg_stat_addr;
@@ -68,6 +77,14 @@ module tb_cfg;
       .cfg_commit_cnt        (cfg_commit_cnt),
       .cfg_mcast_wait        (cfg_mcast_wait),
       .cfg_time_chan         (cfg_time_chan),
+      .cfg_bcst_time_enable  (cfg_bcst_time_enable),
+      .cfg_bcst_quiet        (cfg_bcst_quiet),
+      .cfg_bcst_send         (cfg_bcst_send),
+      .cfg_bcst_send_msg     (cfg_bcst_send_msg),
+      .cfg_bcst_babble_clear (cfg_bcst_babble_clear),
+      .bcst_cfg_babble       (bcst_cfg_babble),
+      .bcst_cfg_time         (bcst_cfg_time),
+      .bcst_cfg_rx_msg       (bcst_cfg_rx_msg),
       .port_up               ('0),
       .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err),
       .cfg_stat_req          (cfg_stat_req),
@@ -321,8 +338,28 @@ module tb_cfg;
           rdata = m_time_chan;
           mask  = 32'h011F;
         end
-        16'h0028, 16'h002C, 16'h0030, 16'h0050, 16'h0054, 16'h0058: read_only = 1'b1;
-        16'h0034:                                                   ;
+        16'h0030:                                                   read_only = 1'b1;
+        16'h0028: begin
+          read_only = 1'b1;
+          rdata     = bcst_cfg_time[31:0];
+        end
+        16'h002C: begin
+          read_only = 1'b1;
+          rdata     = bcst_cfg_time[63:32];
+        end
+        16'h0050: begin
+          read_only = 1'b1;
+          rdata     = bcst_cfg_rx_msg[31:0];
+        end
+        16'h0054: begin
+          read_only = 1'b1;
+          rdata     = bcst_cfg_rx_msg[63:32];
+        end
+        16'h0058: begin
+          read_only = 1'b1;
+          rdata     = 32'(bcst_cfg_rx_msg[79:64]);
+        end
+        16'h0034:                                                   rdata = 32'(bcst_cfg_babble);
         16'h0038: begin
           rdata = m_bc_quiet;
           mask  = 32'hFFFF;
@@ -457,8 +494,16 @@ module tb_cfg;
     if (cfg_mcast_wait !== m_mcast_wait[15:0]) begin
       $fatal(1, "%s: MCAST_WAIT output %h, expected %h", where, cfg_mcast_wait, m_mcast_wait);
     end
-    if (cfg_time_chan !== m_time_chan[4:0]) begin
-      $fatal(1, "%s: TIME_CHAN output %h, expected %h", where, cfg_time_chan, m_time_chan);
+    if (cfg_time_chan !== m_time_chan[4:0] || cfg_bcst_time_enable !== m_time_chan[8]) begin
+      $fatal(1, "%s: TIME_CHAN output %b %h, expected %h", where, cfg_bcst_time_enable,
+             cfg_time_chan, m_time_chan);
+    end
+    if (cfg_bcst_quiet !== m_bc_quiet[15:0]) begin
+      $fatal(1, "%s: BC_QUIET output %h, expected %h", where, cfg_bcst_quiet, m_bc_quiet);
+    end
+    if (cfg_bcst_send_msg !== {m_bc_tx[2][15:0], m_bc_tx[1], m_bc_tx[0]}) begin
+      $fatal(1, "%s: BC_TX message %h, expected %h %h %h", where, cfg_bcst_send_msg, m_bc_tx[2],
+             m_bc_tx[1], m_bc_tx[0]);
     end
     live_checks++;
   endtask
@@ -472,6 +517,37 @@ module tb_cfg;
   bit                 expect_stat = 1'b0;
   bit                 last_err;
   bit          [31:0] last_rdata;
+
+  // Send and flag-clear pulses of the broadcast registers, expected only in
+  // the last cycle of an accepted write to BC_TX2 or BABBLE
+  bit          [15:0] cur_addr;
+  bit                 cur_write;
+  bit          [31:0] cur_wdata;
+  bit          [ 3:0] cur_strb;
+  bit                 cur_err;
+  int unsigned        sends_seen = 0;
+  int unsigned        clears_seen = 0;
+
+  always @(negedge clk) begin
+    bit                 done;
+    bit                 exp_send;
+    bit [NUM_PORTS-1:0] exp_clear;
+
+    done      = rst_n && psel && penable && pready && cur_write && !cur_err;
+    exp_send  = done && {cur_addr[15:2], 2'b00} == 16'h0048;
+    exp_clear = (done && {cur_addr[15:2], 2'b00} == 16'h0034) ?
+                cur_wdata[NUM_PORTS-1:0] & lanes(cur_strb) : '0;
+    if (cfg_bcst_send !== exp_send) begin
+      $fatal(1, "BC_TX send pulse %b, expected %b (address %h)", cfg_bcst_send, exp_send,
+             cur_addr);
+    end
+    if (cfg_bcst_babble_clear !== exp_clear) begin
+      $fatal(1, "BABBLE clear %b, expected %b (address %h)", cfg_bcst_babble_clear, exp_clear,
+             cur_addr);
+    end
+    if (exp_send) sends_seen++;
+    if (exp_clear != '0) clears_seen++;
+  end
 
   // Only the access phase of a forwarded access may reach the counter unit
   always @(negedge clk) begin
@@ -493,7 +569,17 @@ module tb_cfg;
     int unsigned        waited = 0;
     bit                 stat_err = $urandom_range(0, 1) == 1;
 
+    // Broadcast unit stand-in, stable for the access
+    bcst_cfg_babble = NUM_PORTS'($urandom());
+    bcst_cfg_time   = {$urandom(), $urandom()};
+    bcst_cfg_rx_msg = {16'($urandom()), $urandom(), $urandom()};
+
     model_access(write, addr, wdata, strb, stat_err, exp_rdata, exp_err);
+    cur_addr  = addr;
+    cur_write = write;
+    cur_wdata = wdata;
+    cur_strb  = strb;
+    cur_err   = exp_err;
 
     @(posedge clk);
     psel           <= 1'b1;
@@ -890,6 +976,32 @@ module tb_cfg;
     sweep_reads(16'h1000, 16'h19FC);
   endtask
 
+  // Message registers, send pulse, flag clears by lane and read back
+  task automatic test_broadcast_regs();
+    apb(1'b1, 16'h0040, 32'h0302_0107, 4'hF);
+    apb(1'b1, 16'h0044, 32'h0706_0504, 4'hF);
+    apb(1'b1, 16'h0048, 32'hFFFF_0908, 4'hF);
+    check_live("BC_TX2 write");
+    apb(1'b1, 16'h0048, 32'h0000_AA55, 4'b0001);
+    check_live("BC_TX2 partial write");
+    apb(1'b1, 16'h0034, 32'hFFFF_FFFF, 4'hF);
+    apb(1'b1, 16'h0034, 32'h0000_0300, 4'b0001);
+    apb(1'b1, 16'h0034, 32'h0000_0300, 4'b0010);
+    apb(1'b1, 16'h0028, 32'h0000_0001, 4'hF);
+    repeat (8) begin
+      apb(1'b0, 16'h0028, '0, 4'h0);
+      apb(1'b0, 16'h002C, '0, 4'h0);
+      apb(1'b0, 16'h0034, '0, 4'h0);
+      apb(1'b0, 16'h0050, '0, 4'h0);
+      apb(1'b0, 16'h0054, '0, 4'h0);
+      apb(1'b0, 16'h0058, '0, 4'h0);
+    end
+    if (sends_seen == 0 || clears_seen == 0) begin
+      $fatal(1, "no BC_TX send (%0d) or BABBLE clear (%0d) was seen", sends_seen, clears_seen);
+    end
+    $display("broadcast sends %0d, BABBLE clears %0d", sends_seen, clears_seen);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -932,6 +1044,7 @@ module tb_cfg;
     test_integrity();
     test_reset_in_access();
     test_random();
+    test_broadcast_regs();
 
     $display("accesses %0d, live table checks %0d", accesses, live_checks);
     $display("TEST PASSED");
