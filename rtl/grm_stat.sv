@@ -17,6 +17,8 @@ module grm_stat
     input logic                         bcst_stat_babble_event,
     input logic                         bcst_stat_time_event,
     input logic                         bcst_stat_rx_event,
+    input logic         [NUM_PORTS-1:0] bcst_stat_drop_event,
+    input logic         [NUM_PORTS-1:0] bcst_stat_full_event,
 
     // Register access
     input  logic                  cfg_stat_req,
@@ -48,7 +50,9 @@ module grm_stat
   localparam int unsigned BASE_TX_EEP = 3 * NUM_IN_VCS;
   localparam int unsigned BASE_SPILL = 4 * NUM_IN_VCS;
   localparam int unsigned BASE_PORT_ERROR = 5 * NUM_IN_VCS;
-  localparam int unsigned NUM_COUNTERS = BASE_PORT_ERROR + NUM_PORT_ERRORS * NUM_PORTS;
+  localparam int unsigned NUM_BCAST_COUNTS = 2;
+  localparam int unsigned BASE_BCAST = BASE_PORT_ERROR + NUM_PORT_ERRORS * NUM_PORTS;
+  localparam int unsigned NUM_COUNTERS = BASE_BCAST + NUM_BCAST_COUNTS * NUM_PORTS;
 
   localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
   localparam int unsigned RAM_WORDS = 512;
@@ -56,7 +60,7 @@ module grm_stat
   localparam int unsigned WINDOW_INDEX_W = 10;
 
   // Every cycle flushes one accumulator into the RAM, and a counter read takes
-  // at most one slot in five, so a counter waits at most 460 + 115 = 575
+  // at most one slot in five, so a counter waits at most 480 + 120 = 600
   // cycles between flushes and holds at most that many events. 10 bits hold
   // 1023, and a 9-bit accumulator would overflow under back-to-back reads.
   localparam int unsigned MAX_FLUSH_GAP = NUM_COUNTERS + (NUM_COUNTERS + 3) / 4;
@@ -102,6 +106,10 @@ module grm_stat
     assign event_hit[ERROR_BASE+COUNT_ECC_DOUBLE] = ibuf_stat_events[p].err_ecc_double;
     assign event_hit[ERROR_BASE+COUNT_ROUTE] = conn_stat_events[p].err_route;
     assign event_hit[ERROR_BASE+COUNT_INBAND] = inband_error;
+
+    // Broadcast drops by rule at the source port, and for a full buffer
+    assign event_hit[BASE_BCAST+NUM_BCAST_COUNTS*p] = bcst_stat_drop_event[p];
+    assign event_hit[BASE_BCAST+NUM_BCAST_COUNTS*p+1] = bcst_stat_full_event[p];
   end
 
   // Fields owned by other units

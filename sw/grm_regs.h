@@ -14,7 +14,7 @@
 #define GRM_NUM_BC_CHANS        32u
 #define GRM_FIRST_LOG_ADDR      32u
 #define GRM_NUM_LOG_ADDRS       256u
-#define GRM_NUM_COUNTERS        460u
+#define GRM_NUM_COUNTERS        480u
 
 /* ============================================================================
  * Control and status registers
@@ -106,6 +106,10 @@
 #define GRM_ROUTE(a)            (GRM_ROUTE_BASE + 4u * (a))
 #define GRM_VN_INV(p, n)        (GRM_VN_INV_BASE + 4u * ((p) * 64u + (n)))
 #define GRM_COUNTER(i)          (GRM_COUNTER_BASE + 4u * (i))
+
+/* Broadcast drop counters of port p */
+#define GRM_COUNT_BC_DROP(p)    (460u + 2u * (p))
+#define GRM_COUNT_BC_FULL(p)    (461u + 2u * (p))
 
 /* PORT_CTRL */
 #define GRM_PORT_CTRL_ENABLE        0x00000001u

@@ -155,7 +155,7 @@ class grm_regs_model;
       mask = 32'h0000_0107;
       return REGS_RO;
     end
-    if (addr >= 16'h2000 && addr < 16'h2730) return REGS_RO;
+    if (addr >= 16'h2000 && addr < 16'h2780) return REGS_RO;
     return REGS_UNMAPPED;
   endfunction
 
@@ -188,7 +188,7 @@ class grm_regs_model;
     if (addr >= 16'h0800 && addr < 16'h0880) return "ROUTE[0..31]";
     if (addr >= 16'h0880 && addr < 16'h0C00) return "ROUTE";
     if (addr >= 16'h1000 && addr < 16'h1A00) return "VN_INV";
-    if (addr >= 16'h2000 && addr < 16'h2730) return "counters";
+    if (addr >= 16'h2000 && addr < 16'h2780) return "counters";
     return "unmapped";
   endfunction
 

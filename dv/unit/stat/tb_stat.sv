@@ -8,7 +8,8 @@ module tb_stat;
   // ==========================================================================
   // Sizes and limits
   // ==========================================================================
-  localparam int unsigned NUM_COUNTERS = 5 * NUM_IN_VCS + 6 * NUM_PORTS;
+  localparam int unsigned NUM_COUNTERS = 5 * NUM_IN_VCS + 8 * NUM_PORTS;
+  localparam int unsigned BCAST_BASE = 5 * NUM_IN_VCS + 6 * NUM_PORTS;
   localparam int unsigned WINDOW_WORDS = 1024;
   localparam int unsigned HISTORY = 8;
   localparam int unsigned READ_LATENCY = 4;
@@ -42,6 +43,8 @@ module tb_stat;
   logic                          babble_event;
   logic                          time_event;
   logic                          bc_rx_event;
+  logic         [ NUM_PORTS-1:0] bc_drop_event;
+  logic         [ NUM_PORTS-1:0] bc_full_event;
   logic                          req;
   logic                          write;
   logic         [APB_ADDR_W-1:0] addr;
@@ -62,6 +65,8 @@ module tb_stat;
       .bcst_stat_babble_event(babble_event),
       .bcst_stat_time_event  (time_event),
       .bcst_stat_rx_event    (bc_rx_event),
+      .bcst_stat_drop_event  (bc_drop_event),
+      .bcst_stat_full_event  (bc_full_event),
       .cfg_stat_req          (req),
       .cfg_stat_write        (write),
       .cfg_stat_addr         (addr),
@@ -159,6 +164,8 @@ module tb_stat;
     ibuf_events[port] <= buf_vector;
     txp_events[port]  <= tx_vector;
     conn_events[port] <= conn_vector;
+    bc_drop_event[port] <= chance(density / 2);
+    bc_full_event[port] <= chance(density / 2);
   endtask
 
   // One-word packets on every port and every cycle, each port walking its VCs
@@ -193,6 +200,8 @@ module tb_stat;
     ibuf_events[port] <= buf_vector;
     txp_events[port]  <= tx_vector;
     conn_events[port] <= conn_vector;
+    bc_drop_event[port] <= 1'b1;
+    bc_full_event[port] <= ((cycle + port) % 2) == 0;
   endtask
 
   // Every counter of one VC per port takes an event in every cycle
@@ -207,6 +216,8 @@ module tb_stat;
     ibuf_events[port] <= vector;
     txp_events[port]  <= vector;
     conn_events[port] <= vector;
+    bc_drop_event[port] <= 1'b1;
+    bc_full_event[port] <= 1'b1;
   endtask
 
   always @(posedge clk) begin : stimulus
@@ -220,6 +231,8 @@ module tb_stat;
           ibuf_events[port] <= '0;
           txp_events[port]  <= '0;
           conn_events[port] <= '0;
+          bc_drop_event[port] <= 1'b0;
+          bc_full_event[port] <= 1'b0;
         end
       endcase
     end
@@ -338,6 +351,8 @@ module tb_stat;
           txp_events[port].err_inband || conn_events[port].err_inband) begin
         count[port_index(port, 5)]++;
       end
+      if (bc_drop_event[port]) count[BCAST_BASE+2*port]++;
+      if (bc_full_event[port]) count[BCAST_BASE+2*port+1]++;
     end
   endtask
 
@@ -529,6 +544,8 @@ module tb_stat;
     babble_event    = 1'b0;
     time_event      = 1'b0;
     bc_rx_event     = 1'b0;
+    bc_drop_event   = '0;
+    bc_full_event   = '0;
 
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
