@@ -127,7 +127,7 @@ The findings of the review are listed in the following table.
        rate state alone.
      - Top-level broadcast test delivering every message on two ports in
        quick succession
-     - Not built
+     - bcst unit test passes, top-level test not built
    * - DR-10
      - A multicast's last word reached one branch and not yet another,
        which has no credit, and the source stops. The source timer never
@@ -231,4 +231,4 @@ more faults. They are listed in the following table.
        sequence is forgotten after ``BC_QUIET``.
      - Top-level broadcast test on a ring with delayed echoes and a
        restarted source
-     - Not built
+     - bcst unit test passes, top-level test not built

@@ -642,8 +642,17 @@ laid out in the following table.
 Forwarding
 ----------
 
-A message from port p on channel c is handled by the steps below, in order.
-The first step that applies decides the outcome.
+The block takes at most one broadcast message per cycle over all ports, and
+the cycle in which a message is taken is its arrival cycle. Port 0 is taken
+in the cycle after its ``BC_TX2`` write, ahead of the pins. Among ports 1 to 9
+a round-robin pointer picks one offering port for the next cycle, so
+``bc_rx_ready`` rises one cycle after ``bc_rx_valid`` at the earliest and a
+port that keeps offering is taken at most every other cycle. No port waits
+more than 20 cycles for its message to be taken.
+
+A message from port p on channel c is handled by the steps below, in order,
+against the state left by the messages that arrived before it. The first step
+that applies decides the outcome.
 
 #. A channel above 31, a channel whose ``BCAST[c].enable`` is 0, a source port
    outside ``BCAST[c].mask`` and a source port whose ``BABBLE`` flag is set
@@ -661,9 +670,36 @@ The first step that applies decides the outcome.
 
 A channel forgets its last sequence when ``BC_QUIET`` x 64 cycles pass
 without an accepted message on it, so a restarted source is accepted.
-``BC_QUIET`` = 0 never forgets. After reset no channel has a last sequence.
-Each output port has a buffer of two messages, and a message for a full buffer
-is dropped for that port only, so a stalled codec never blocks the others.
+``BC_QUIET`` = 0 never forgets. After reset no channel has a last sequence
+and no last accepted message, so the first message of every channel passes
+the rate check.
+
+Each of ports 1 to 9 has an output buffer of two messages and sends its
+messages in the order in which they arrived. A message is dropped for a port
+whose buffer still holds two messages after that cycle's transfer to the
+codec, and for that port only, so a stalled codec never blocks the others.
+Port 0 counts as up and has no buffer.
+
+The timing of a message that arrives in cycle t is given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - t
+     - Transferred on the pins, or taken from port 0 after a ``BC_TX2`` write
+       completed in cycle t-1
+   * - t+1
+     - Steps of the forwarding rule applied
+   * - t+2
+     - A ``BABBLE`` bit set by the message reads 1. An accepted message is
+       written into the output buffers of its destinations that are up.
+   * - t+3
+     - Offered on ``bc_tx_valid``, latched in ``BC_RX0`` to ``BC_RX2`` and
+       driven on ``time_value`` with ``time_strobe`` high
 
 Port 0 and time
 ---------------
@@ -677,7 +713,9 @@ When ``TIME_CHAN.enable`` is set, every message accepted on channel
 ``TIME_CHAN.chan`` is also a time message. Its payload is the 64-bit time value
 with byte 2 least significant. It is driven on ``time_value`` with a one-cycle
 ``time_strobe``, latched in ``TIME_LO`` and ``TIME_HI``, and raises the time
-interrupt.
+interrupt. ``TIME_LO`` and ``TIME_HI`` are read separately, so software that
+needs one consistent value reads ``TIME_HI`` again after ``TIME_LO`` and
+repeats the pair when it has changed.
 
 Configuration
 =============
@@ -839,11 +877,11 @@ writing 1. Addresses not listed are unmapped.
      - 0x2000 + 4i
      - RO
      - 0
-     - Statistics, i = 0 to 459
+     - Statistics, i = 0 to 479
 
 ``ROUTE[0]`` to ``ROUTE[31]`` (0x0800 to 0x087C) read 0 and reject writes as
 unmapped. Addresses past the last entry of a window (``VN_MAP`` from 0x0540,
-``VN_INV`` from 0x1A00, counters from 0x2730 up to 0x2FFF) are unmapped.
+``VN_INV`` from 0x1A00, counters from 0x2780 up to 0x2FFF) are unmapped.
 
 Control register fields
 -----------------------
@@ -1181,6 +1219,12 @@ port, v the VC).
      - Routing errors of packets received on port p
    * - 405 + 6p
      - In-band errors (port 0 only)
+   * - 460 + 2p
+     - Broadcast messages from port p dropped at step 1 or 3 of the
+       forwarding rule
+   * - 461 + 2p
+     - Broadcast messages dropped for a full output buffer of port p (0 for
+       port 0)
 
 A packet is received when its end marker is written into the buffer, so packets
 that the router ends itself with EEP are counted as received and as EEP, and a
@@ -1189,7 +1233,7 @@ the output VC, an owed EEP included.
 
 A counter read returns every event up to the first cycle of its access phase,
 with ``PREADY`` low for four cycles. After reset the counters are cleared by a
-walk of 460 cycles, during which a counter read waits with ``PREADY`` low.
+walk of 480 cycles, during which a counter read waits with ``PREADY`` low.
 
 Interrupts
 ----------
@@ -1326,14 +1370,18 @@ credits and are not checked for framing.
    * - ``VN_MAP`` write breaking the one-VC-per-VN rule
      - ``pslverr``, no effect, ``ERROR.VN_MAP``, ``ERROR_ADDR``
      - none
-   * - Broadcast message dropped by the forwarding rule or for a full
-       output buffer
+   * - Broadcast message dropped at step 1 or 3 of the forwarding rule
+     - Dropped (section `Forwarding`_)
+     - Broadcast drop
+   * - Broadcast repeat
      - Dropped (section `Forwarding`_)
      - none
+   * - Broadcast message for a full output buffer
+     - Dropped for that port
+     - Broadcast full
 
 When one access breaks several rules, the address check comes first, then
-the strobe check, then the value rules, and only the first is reported. The
-broadcast drops have no counter.
+the strobe check, then the value rules, and only the first is reported.
 
 Contention
 ==========
@@ -1387,9 +1435,10 @@ every order.
      - The bit stays set
    * - Counter event and a read of that counter
      - The read returns the value before or after the event, free
-   * - Two broadcast messages on one channel in one cycle
-     - Handled one after the other in a free order, the second seeing the
-       state left by the first
+   * - Broadcast messages offered on several ports in one cycle
+     - One message is taken per cycle, port 0 first and then ports 1 to 9 in
+       round robin. The later message sees the state left by the earlier
+       one, and each output sends them in the order taken.
    * - Link down and integrity flush on one port together
      - One flush with the actions of section `Link state`_
 

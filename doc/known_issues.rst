@@ -21,11 +21,6 @@ registers they own read as stated.
 
    * - Feature
      - State today
-   * - Broadcast and time (``grm_bcst``)
-     - ``bc_rx_ready``, ``bc_tx_valid``, ``bc_tx_msg``, ``time_value`` and
-       ``time_strobe`` are driven low. ``bc_rx_valid``, ``bc_rx_msg`` and
-       ``bc_tx_ready`` are ignored. BCAST, TIME_CHAN, BC_QUIET and BC_TX are
-       stored. TIME_LO, TIME_HI, BABBLE and BC_RX read 0.
    * - Timeouts and spilling (``grm_tmo``)
      - TIMEOUT is stored and has no effect. No source-stall or sink-stall
        timer runs, so a stalled wormhole is never released, and routing

@@ -76,6 +76,14 @@ The unit testbenches are listed in the following table.
      - Random event streams, one-word-packet storms on every port through
        every VC (DR-12), counter reads at random times, interrupt set, mask
        and clear, reset in mid-traffic
+   * - ``unit_bcst``
+     - Random messages on every port and from port 0 against a model of the
+       forwarding rule, with echoes and old sequences, rate limits, sequence
+       memory that runs out, port-down events, random backpressure and a
+       stalled codec, babbling flags cleared at random and in the cycle of a
+       new detection, every message copy delivered to two ports in quick
+       succession with late echoes (DR-9, SR-6), time and port 0 delivery,
+       reset in mid-traffic
 
 Top-Level Tests
 ===============

@@ -44,7 +44,8 @@ are not built yet are listed in `doc/known_issues.rst`.
 | Multicast all-or-none and group adaptive routing | built, top-level test |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
 | Statistics counters and interrupt registers | built, unit test |
-| Timeouts, spilling, broadcast, time, in-band configuration, scrubbing | not built |
+| Broadcast with repeat suppression and babbling protection, time distribution | built, unit test |
+| Timeouts, spilling, in-band configuration, scrubbing | not built |
 
 ## Measured results
 
