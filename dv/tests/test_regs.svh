@@ -62,6 +62,12 @@ class grm_regs_model;
   bit          inv_valid   [REGS_PORTS][REGS_VNS];
   logic [2:0]  inv_vc      [REGS_PORTS][REGS_VNS];
 
+  // A BC_TX2 write sends a message from port 0. On a channel above 31 it is
+  // dropped by rule and counted, on another channel the outcome depends on
+  // the live BCAST table, which this model does not keep.
+  int unsigned bc_drops;
+  bit          bc_drops_known;
+
   // Counter reads wait four cycles, longer during the clearing walk after reset
   bit          check_counter_wait = 1'b1;
 
@@ -215,6 +221,8 @@ class grm_regs_model;
     error_addr      = '0;
     irq_error       = 1'b0;
     irq_error_known = 1'b1;
+    bc_drops        = 0;
+    bc_drops_known  = 1'b1;
   endfunction
 
   function void reject(input int unsigned error_bit, input logic [15:0] addr);
@@ -272,6 +280,10 @@ class grm_regs_model;
 
       REGS_RW: begin
         store[word] = (store[word] & ~(lanes & mask)) | (value & lanes);
+        if (addr == 16'h0048) begin
+          if (store[REGS_BC_TX0>>2][7:0] > 8'd31) bc_drops++;
+          else bc_drops_known = 1'b0;
+        end
         return 1'b0;
       end
 
@@ -364,6 +376,10 @@ class grm_regs_model;
         if (addr == REGS_ID) data = 32'h4752_0100;
         else if (addr == REGS_COMMIT_CNT) data = {16'h0, commit_cnt};
         else if (addr == REGS_ERROR_ADDR) data = {16'h0, error_addr};
+        else if (addr == REGS_COUNTERS + 16'(4 * 460)) begin
+          data = bc_drops;
+          if (!bc_drops_known) care = '0;
+        end
         else if (addr == REGS_STATUS) begin
           // port_up bits follow the link pins, which this test does not drive
           data = {15'h0, dirty, 16'h0};
