@@ -172,14 +172,14 @@ module grm_bcst
   assign entry_s1      = cfg_bcst_table[chan_s1];
   assign src_onehot_s1 = NUM_PORTS'(1) << in_port_s1;
   assign units_s1      = elapsed_q[chan_s1][ELAPSED_W-1:UNIT_W];
-  assign seq_behind_s1 = 8'(seq_last_q[chan_s1] - in_msg_s1.seq) >= 8'd128;
 
   // Channel range, enable, mask and babbling source
   assign admit_s1 = in_valid_s1 && (in_msg_s1.chan[7:BC_CHAN_W] == '0) && entry_s1.enable &&
                     |(entry_s1.port_mask & src_onehot_s1) && !(|(babble_q & src_onehot_s1));
 
   // Equal or up to 127 behind the last sequence is an echo
-  assign repeat_s1 = seq_known_q[chan_s1] && !quiet_over[chan_s1] && !seq_behind_s1;
+  assign seq_behind_s1 = 8'(seq_last_q[chan_s1] - in_msg_s1.seq) >= 8'd128;
+  assign repeat_s1     = seq_known_q[chan_s1] && !quiet_over[chan_s1] && !seq_behind_s1;
 
   // Fewer than RATE x 64 cycles since the last accepted message
   assign too_soon_s1 = units_s1 < UNITS_W'(entry_s1.rate);

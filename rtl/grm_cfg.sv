@@ -35,14 +35,14 @@ module grm_cfg
     output logic           [              4:0]              cfg_time_chan,
 
     // Broadcast registers
-    output logic                                            cfg_bcst_time_enable,
-    output logic           [   BC_QUIET_W-1:0]              cfg_bcst_quiet,
-    output logic                                            cfg_bcst_send,
-    output bc_msg_t                                         cfg_bcst_send_msg,
-    output logic           [    NUM_PORTS-1:0]              cfg_bcst_babble_clear,
-    input  logic           [    NUM_PORTS-1:0]              bcst_cfg_babble,
-    input  logic           [ BC_PAYLOAD_W-1:0]              bcst_cfg_time,
-    input  bc_msg_t                                         bcst_cfg_rx_msg,
+    output logic                       cfg_bcst_time_enable,
+    output logic    [  BC_QUIET_W-1:0] cfg_bcst_quiet,
+    output logic                       cfg_bcst_send,
+    output bc_msg_t                    cfg_bcst_send_msg,
+    output logic    [   NUM_PORTS-1:0] cfg_bcst_babble_clear,
+    input  logic    [   NUM_PORTS-1:0] bcst_cfg_babble,
+    input  logic    [BC_PAYLOAD_W-1:0] bcst_cfg_time,
+    input  bc_msg_t                    bcst_cfg_rx_msg,
 
     // Port state and buffer integrity errors
     input logic [NUM_PORTS-1:0] port_up,
@@ -399,7 +399,8 @@ module grm_cfg
   assign cfg_commit_cnt = commit_cnt;
   assign cfg_mcast_wait = mcast_wait;
   assign cfg_time_chan  = time_chan;
+
   assign cfg_bcst_time_enable = time_enable;
-  assign cfg_bcst_quiet = bc_quiet;
+  assign cfg_bcst_quiet       = bc_quiet;
 
 endmodule

@@ -23,13 +23,13 @@ module grm_bcst_chk
     input logic [NUM_PORTS-1:0] take,
 
     // Forwarding rule and channel state
-    input logic                                 in_valid_s1,
-    input logic [   PORT_W-1:0]                 in_port_s1,
-    input logic [BC_CHAN_W-1:0]                 chan_s1,
-    input logic                                 accept_s1,
-    input logic                                 babble_s1,
-    input logic [NUM_BC_CHANS-1:0][        7:0] seq_last_q,
-    input logic [   NUM_PORTS-1:0]              babble_q,
+    input logic                         in_valid_s1,
+    input logic [      PORT_W-1:0]      in_port_s1,
+    input logic [   BC_CHAN_W-1:0]      chan_s1,
+    input logic                         accept_s1,
+    input logic                         babble_s1,
+    input logic [NUM_BC_CHANS-1:0][7:0] seq_last_q,
+    input logic [   NUM_PORTS-1:0]      babble_q,
 
     // Output buffers
     input logic [NUM_PORTS-1:0] deliver_s2,
@@ -83,13 +83,17 @@ module grm_bcst_chk
     a_codec_holds_offer :
     assert property (@(posedge clk) disable iff (!rst_n)
       codec_bcst_valid[p] && !bcst_codec_ready[p] && port_up[p] ##1 port_up[p] |->
-        codec_bcst_valid[p] && $stable(codec_bcst_msg[p]))
+        codec_bcst_valid[p] && $stable(
+        codec_bcst_msg[p]
+    ))
     else $error("codec on port %0d withdrew or changed an offered message", p);
 
     a_router_holds_offer :
     assert property (@(posedge clk) disable iff (!rst_n)
       bcst_codec_valid[p] && !codec_bcst_ready[p] ##1 port_up[p] |->
-        bcst_codec_valid[p] && $stable(bcst_codec_msg[p]))
+        bcst_codec_valid[p] && $stable(
+        bcst_codec_msg[p]
+    ))
     else $error("port %0d withdrew or changed an offered message", p);
 
     // Every offer is served within the round-robin bound
@@ -157,15 +161,21 @@ module grm_bcst_chk
 
   for (genvar c = 0; c < NUM_BC_CHANS; c++) begin : g_chan
     a_seq_only_on_accept :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable(seq_last_q[c]) |-> $past(accept_s1 && chan_s1 == BC_CHAN_W'(c)))
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+        seq_last_q[c]
+    ) |-> $past(
+        accept_s1 && chan_s1 == BC_CHAN_W'(c)
+    ))
     else $error("channel %0d sequence changed without an accepted message", c);
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_babble
     a_babble_on_detect :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(babble_q[p]) |-> $past(babble_s1 && in_port_s1 == PORT_W'(p)))
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        babble_q[p]
+    ) |-> $past(
+        babble_s1 && in_port_s1 == PORT_W'(p)
+    ))
     else $error("port %0d flagged as babbling without a detection", p);
   end
 

@@ -19,31 +19,31 @@ module tb_bcst;
 
   always #5 clk = ~clk;
 
-  logic         [NP-1:1]              rx_valid;
-  bc_msg_t      [NP-1:1]              rx_msg;
-  logic         [NP-1:1]              rx_ready;
-  logic         [NP-1:1]              tx_valid;
-  bc_msg_t      [NP-1:1]              tx_msg;
-  logic         [NP-1:1]              tx_ready;
-  logic         [NP-1:1]              port_up;
+  logic         [          NP-1:1] rx_valid;
+  bc_msg_t      [          NP-1:1] rx_msg;
+  logic         [          NP-1:1] rx_ready;
+  logic         [          NP-1:1] tx_valid;
+  bc_msg_t      [          NP-1:1] tx_msg;
+  logic         [          NP-1:1] tx_ready;
+  logic         [          NP-1:1] port_up;
 
-  bcast_entry_t [NC-1:0]              table_cfg;
-  logic         [BC_CHAN_W-1:0]       time_chan;
-  logic                               time_enable;
-  logic         [BC_QUIET_W-1:0]      quiet;
-  logic                               send;
-  bc_msg_t                            send_msg;
-  logic         [NP-1:0]              babble_clear;
+  bcast_entry_t [          NC-1:0] table_cfg;
+  logic         [   BC_CHAN_W-1:0] time_chan;
+  logic                            time_enable;
+  logic         [  BC_QUIET_W-1:0] quiet;
+  logic                            send;
+  bc_msg_t                         send_msg;
+  logic         [          NP-1:0] babble_clear;
 
-  logic         [NP-1:0]              babble;
-  bc_msg_t                            rx_latched;
-  logic         [BC_PAYLOAD_W-1:0]    time_value;
-  logic                               time_strobe;
-  logic                               babble_event;
-  logic                               time_event;
-  logic                               rx_event;
-  logic         [NP-1:0]              drop_event;
-  logic         [NP-1:0]              full_event;
+  logic         [          NP-1:0] babble;
+  bc_msg_t                         rx_latched;
+  logic         [BC_PAYLOAD_W-1:0] time_value;
+  logic                            time_strobe;
+  logic                            babble_event;
+  logic                            time_event;
+  logic                            rx_event;
+  logic         [          NP-1:0] drop_event;
+  logic         [          NP-1:0] full_event;
 
   grm_bcst u_dut (
       .clk                   (clk),
@@ -76,29 +76,29 @@ module tb_bcst;
   // ==========================================================================
   // Test controls
   // ==========================================================================
-  longint unsigned cycle = 0;
-  bit              quiesce = 1'b1;
-  int unsigned     offer_pct = 30;
-  int unsigned     ready_pct = 80;
-  int unsigned     send_pct = 3;
-  int unsigned     clear_pct = 1;
-  int unsigned     down_pct = 0;
-  int unsigned     bad_chan_pct = 5;
-  int unsigned     echo_pct = 30;
-  int unsigned     stalled_port = 0;
-  int unsigned     chan_span = 8;
+  longint unsigned       cycle = 0;
+  bit                    quiesce = 1'b1;
+  int unsigned           offer_pct = 30;
+  int unsigned           ready_pct = 80;
+  int unsigned           send_pct = 3;
+  int unsigned           clear_pct = 1;
+  int unsigned           down_pct = 0;
+  int unsigned           bad_chan_pct = 5;
+  int unsigned           echo_pct = 30;
+  int unsigned           stalled_port = 0;
+  int unsigned           chan_span = 8;
 
   // Per-channel sequence of the simulated network, and recent messages kept
   // for echoes and the two-link case
-  logic [7:0]      net_seq     [NC];
-  bc_msg_t         recent      [$];
+  logic            [7:0] net_seq          [NC];
+  bc_msg_t               recent           [ $];
 
   function automatic bit chance(int unsigned percent);
     return ($urandom() % 100) < percent;
   endfunction
 
   function automatic bc_msg_t make_msg();
-    bc_fields_t fields;
+    bc_fields_t  fields;
     int unsigned pick;
 
     fields.payload = {$urandom(), $urandom()};
@@ -108,7 +108,7 @@ module tb_bcst;
       return bc_msg_t'(fields);
     end
     if (recent.size() != 0 && chance(echo_pct)) begin
-      return recent[$urandom_range(0, recent.size() - 1)];
+      return recent[$urandom_range(0, recent.size()-1)];
     end
     fields.chan = 8'($urandom_range(0, chan_span - 1));
     pick = $urandom_range(0, 9);
@@ -129,8 +129,8 @@ module tb_bcst;
   // ==========================================================================
   // Codec models, ports 1 and up
   // ==========================================================================
-  bc_msg_t     offered_q   [NP];
-  int unsigned down_left   [NP];
+  bc_msg_t     offered_q[NP];
+  int unsigned down_left[NP];
 
   always @(posedge clk) begin : codec
     cycle <= cycle + 1;
@@ -185,40 +185,40 @@ module tb_bcst;
   } arrival_t;
 
   typedef struct {
-    bit            valid;
-    bc_msg_t       msg;
-    bit [NP-1:0]   dest;
-    bit            time_msg;
+    bit          valid;
+    bc_msg_t     msg;
+    bit [NP-1:0] dest;
+    bit          time_msg;
   } delivery_t;
 
-  bit              m_known     [NC];
-  bit [7:0]        m_seq       [NC];
-  longint          m_accept_at [NC];
-  bit [NP-1:0]     m_babble;
-  bc_msg_t         m_obuf      [NP][$];
-  bc_msg_t         m_rx;
-  bit [63:0]       m_time;
-  arrival_t        m_arrival;
-  delivery_t       m_delivery;
-  bit              m_send_prev;
+  bit                   m_known        [NC];
+  bit          [   7:0] m_seq          [NC];
+  longint               m_accept_at    [NC];
+  bit          [NP-1:0] m_babble;
+  bc_msg_t              m_obuf         [NP] [$];
+  bc_msg_t              m_rx;
+  bit          [  63:0] m_time;
+  arrival_t             m_arrival;
+  delivery_t            m_delivery;
+  bit                   m_send_prev;
 
-  bit              e_babble_event;
-  bit              e_time_strobe;
-  bit              e_rx_event;
-  bit [NP-1:0]     e_drop;
-  bit [NP-1:0]     e_full;
+  bit                   e_babble_event;
+  bit                   e_time_strobe;
+  bit                   e_rx_event;
+  bit          [NP-1:0] e_drop;
+  bit          [NP-1:0] e_full;
 
-  int unsigned     n_taken;
-  int unsigned     n_accepted;
-  int unsigned     n_repeat;
-  int unsigned     n_babble;
-  int unsigned     n_rule_drop;
-  int unsigned     n_full_drop;
-  int unsigned     n_time;
-  int unsigned     n_rx;
-  int unsigned     n_sent;
-  int unsigned     n_port0;
-  int unsigned     n_forget;
+  int unsigned          n_taken;
+  int unsigned          n_accepted;
+  int unsigned          n_repeat;
+  int unsigned          n_babble;
+  int unsigned          n_rule_drop;
+  int unsigned          n_full_drop;
+  int unsigned          n_time;
+  int unsigned          n_rx;
+  int unsigned          n_sent;
+  int unsigned          n_port0;
+  int unsigned          n_forget;
 
   function automatic void model_reset();
     for (int c = 0; c < NC; c++) begin
@@ -260,8 +260,8 @@ module tb_bcst;
     if (babble !== m_babble) fail($sformatf("BABBLE %b, expected %b", babble, m_babble));
     if (time_value !== m_time) fail($sformatf("time %h, expected %h", time_value, m_time));
     if (time_strobe !== e_time_strobe || time_event !== e_time_strobe) begin
-      fail($sformatf("time strobe %b event %b, expected %b", time_strobe, time_event,
-                     e_time_strobe));
+      fail($sformatf("time strobe %b event %b, expected %b", time_strobe, time_event, e_time_strobe
+           ));
     end
     if (rx_latched !== m_rx) fail($sformatf("BC_RX %h, expected %h", rx_latched, m_rx));
     if (rx_event !== e_rx_event) fail($sformatf("rx event %b, expected %b", rx_event, e_rx_event));
@@ -273,10 +273,10 @@ module tb_bcst;
   endfunction
 
   function automatic void model_step();
-    bit [NP-1:0] babble_set;
-    arrival_t    arrival;
-    delivery_t   delivery;
-    int          takes;
+    bit        [NP-1:0] babble_set;
+    arrival_t           arrival;
+    delivery_t          delivery;
+    int                 takes;
 
     e_babble_event = 1'b0;
     e_time_strobe  = 1'b0;
@@ -321,14 +321,14 @@ module tb_bcst;
     babble_set = '0;
     delivery   = '{valid: 1'b0, msg: '0, dest: '0, time_msg: 1'b0};
     if (m_arrival.valid) begin
-      bc_fields_t   fields;
-      bcast_entry_t entry;
-      int           src;
-      int           chan;
-      longint       arrived;
-      longint       since;
-      bit           known;
-      bit [7:0]     behind;
+      bc_fields_t         fields;
+      bcast_entry_t       entry;
+      int                 src;
+      int                 chan;
+      longint             arrived;
+      longint             since;
+      bit                 known;
+      bit           [7:0] behind;
 
       fields  = bc_fields_t'(m_arrival.msg);
       src     = m_arrival.port;
@@ -464,17 +464,17 @@ module tb_bcst;
     quiet <= '0;
     clear_flags('1);
     for (int n = 0; n < 12; n++) begin
-      fields.chan         = 8'(16 + n % 3);
-      net_seq[16 + n % 3] = net_seq[16 + n % 3] + 8'd1;
-      fields.seq          = net_seq[16 + n % 3];
-      fields.payload = {$urandom(), $urandom()};
+      fields.chan     = 8'(16 + n % 3);
+      net_seq[16+n%3] = net_seq[16+n%3] + 8'd1;
+      fields.seq      = net_seq[16+n%3];
+      fields.payload  = {$urandom(), $urandom()};
       rx_valid[1] <= 1'b1;
       rx_msg[1]   <= bc_msg_t'(fields);
       rx_valid[2] <= 1'b1;
       rx_msg[2]   <= bc_msg_t'(fields);
       do @(posedge clk); while (rx_valid[1] || rx_valid[2]);
       // Late echo, 1 to 127 behind
-      fields.seq  = fields.seq - 8'($urandom_range(1, 127));
+      fields.seq = fields.seq - 8'($urandom_range(1, 127));
       rx_valid[3] <= 1'b1;
       rx_msg[3]   <= bc_msg_t'(fields);
       do @(posedge clk); while (rx_valid[3]);
@@ -521,7 +521,7 @@ module tb_bcst;
   task automatic stalled_codec();
     settle();
     for (int c = 0; c < NC; c++) table_cfg[c] <= '{rate: 8'd0, port_mask: '1, enable: 1'b1};
-    quiet        <= '0;
+    quiet <= '0;
     stalled_port = 6;
     echo_pct     = 0;
     offer_pct    = 40;
