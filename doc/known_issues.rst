@@ -88,8 +88,9 @@ Deliberate Test Faults
 ======================
 
 The mutant table holds 18 of the 30 rows. The remaining rows are drawn
-later from the connection allocator, the matcher and the units not yet
-built, because those sources were still changing when the table was drawn.
+later from the connection allocator, the matcher, the broadcast unit and the
+units not yet built, because those sources were still changing when the table
+was drawn.
 
 Checks Not Yet in CI
 ====================

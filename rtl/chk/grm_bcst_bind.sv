@@ -22,6 +22,6 @@ bind grm_bcst grm_bcst_chk u_bcst_chk (
     .babble_s1       (babble_s1),
     .seq_last_q      (seq_last_q),
     .babble_q        (babble_q),
-    .deliver_s2      (deliver_s2),
-    .full_drop_s2    (full_drop_s2)
+    .deliver_s2      (deliver_s2[NUM_PORTS-1:1]),
+    .full_drop_s2    (full_drop_s2[NUM_PORTS-1:1])
 );

@@ -32,8 +32,8 @@ module grm_bcst_chk
     input logic [   NUM_PORTS-1:0]      babble_q,
 
     // Output buffers
-    input logic [NUM_PORTS-1:0] deliver_s2,
-    input logic [NUM_PORTS-1:0] full_drop_s2
+    input logic [NUM_PORTS-1:1] deliver_s2,
+    input logic [NUM_PORTS-1:1] full_drop_s2
 );
 
   localparam int unsigned OBUF_DEPTH = 2;
