@@ -698,8 +698,9 @@ table.
      - A ``BABBLE`` bit set by the message reads 1. An accepted message is
        written into the output buffers of its destinations that are up.
    * - t+3
-     - Offered on ``bc_tx_valid``, latched in ``BC_RX0`` to ``BC_RX2`` and
-       driven on ``time_value`` with ``time_strobe`` high
+     - Offered on ``bc_tx_valid``, latched in ``BC_RX0`` to ``BC_RX2`` when
+       port 0 is a destination, and driven on ``time_value`` with
+       ``time_strobe`` high when it is a time message
 
 Port 0 and time
 ---------------
