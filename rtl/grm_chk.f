@@ -16,3 +16,5 @@ rtl/chk/grm_txp_chk.sv
 rtl/chk/grm_txp_bind.sv
 rtl/chk/grm_tmo_chk.sv
 rtl/chk/grm_tmo_bind.sv
+rtl/chk/grm_bcst_chk.sv
+rtl/chk/grm_bcst_bind.sv

@@ -46,7 +46,8 @@ are not built yet are listed in `doc/known_issues.rst`.
 | Statistics counters and interrupt registers | built, unit test |
 | Source-stall and sink-stall timers | built, unit test, not yet driven by the matcher |
 | Spilling of buffered and arriving words, one count per spilled packet | built, unit test |
-| Broadcast, time, in-band configuration, scrubbing | not built |
+| Broadcast with repeat suppression and babbling protection, time distribution | built, unit test |
+| In-band configuration, scrubbing | not built |
 
 ## Measured results
 
