@@ -6,6 +6,7 @@ module grm_tb_top;
 
   import grm_pkg::*;
   import grm_tb_pkg::*;
+  import grm_bc_pkg::*;
 
   localparam realtime CLK_PERIOD = 10.416ns;
 
@@ -38,10 +39,6 @@ module grm_tb_top;
   logic [63:0]                        time_value;
   logic                               time_strobe;
   logic                               irq;
-
-  assign bc_rx_valid = '0;
-  assign bc_rx_msg   = '0;
-  assign bc_tx_ready = '1;
 
   grm_apb_if apb (.clk(clk));
 
@@ -107,6 +104,26 @@ module grm_tb_top;
       .tx_credit (tx_credit[p]),
       .link_up   (link_up[p]),
       .port_ready(port_ready[p])
+    );
+  end
+
+  // ==========================================================================
+  // Broadcast models, ports 1 and up
+  // ==========================================================================
+  for (genvar p = 1; p < NUM_PORTS; p++) begin : g_bc
+    grm_bc_bfm #(
+      .PORT(p)
+    ) bc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .link_up    (link_up[p]),
+      .port_ready (port_ready[p]),
+      .bc_rx_valid(bc_rx_valid[p]),
+      .bc_rx_msg  (bc_rx_msg[p]),
+      .bc_rx_ready(bc_rx_ready[p]),
+      .bc_tx_valid(bc_tx_valid[p]),
+      .bc_tx_msg  (bc_tx_msg[p]),
+      .bc_tx_ready(bc_tx_ready[p])
     );
   end
 
@@ -209,6 +226,9 @@ module grm_tb_top;
   // ==========================================================================
   `include "test_packets.svh"
   `include "test_regs.svh"
+  `include "test_bcst.svh"
+  `include "test_stat.svh"
+  `include "test_inband.svh"
 
   initial begin
     string test_name;
@@ -229,6 +249,9 @@ module grm_tb_top;
     handled = 1'b0;
     run_packet_test(test_name, handled);
     if (!handled) run_reg_test(test_name, handled);
+    if (!handled) run_bcst_test(test_name, handled);
+    if (!handled) run_stat_test(test_name, handled);
+    if (!handled) run_inband_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();
