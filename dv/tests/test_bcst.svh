@@ -1,0 +1,513 @@
+// ============================================================================
+// test_bcst.svh : broadcast forwarding and time distribution tests
+// ============================================================================
+
+// Included in grm_tb_top.
+
+localparam int unsigned BC_ALL_PORTS = (1 << NUM_PORTS) - 1;
+localparam int unsigned BC_TAKE_WAIT = 2000;
+
+// ============================================================================
+// Model pump
+// ============================================================================
+// Transfers of a cycle are handed to the model at the falling edge, inputs
+// first and in port order, so the model sees the order the rule defines.
+bit          bc_manual = 1'b0;
+bit          time_strobe_prev = 1'b0;
+logic [63:0] time_value_prev = '0;
+longint      time_strobes = 0;
+longint unsigned time_seen[$];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (time_strobe === 1'b1) begin
+      time_seen.push_back(time_value);
+      time_strobes++;
+      if (time_strobe_prev) sb.error("time_strobe high for more than one cycle");
+    end else if (time_value !== time_value_prev) begin
+      sb.error($sformatf("time_value changed to %016h without time_strobe", time_value));
+    end
+    time_strobe_prev = time_strobe === 1'b1;
+    time_value_prev  = time_value;
+  end
+end
+
+bc_event_t bc_held[$];
+bc_event_t bc_held_out[$];
+
+always @(negedge clk) bc_pump();
+
+function automatic void bc_pump();
+  bc_event_t ordered[$];
+
+  for (int p = 0; p < NUM_PORTS; p++)
+    foreach (arrivals[i]) if (arrivals[i].port == p) ordered.push_back(arrivals[i]);
+  arrivals.delete();
+  if (!bc_manual)
+    foreach (ordered[i])
+      void'(bc_model_arrive(ordered[i].port, ordered[i].msg[63:0], int'(ordered[i].msg[79:64]),
+                            ordered[i].cycle));
+  else
+    foreach (ordered[i]) bc_held.push_back(ordered[i]);
+
+  foreach (deliveries[i]) begin
+    if (bc_manual) begin
+      bc_held_out.push_back(deliveries[i]);
+      continue;
+    end
+    if (bc_model_check_output(deliveries[i].port, deliveries[i].msg[63:0],
+                              int'(deliveries[i].msg[79:64])) != 0)
+      sb.error($sformatf("broadcast: %s", bc_model_message()));
+  end
+  deliveries.delete();
+
+  foreach (time_seen[i])
+    if (bc_model_check_time(time_seen[i]) != 0) sb.error($sformatf("time: %s", bc_model_message()));
+  time_seen.delete();
+endfunction
+
+// ============================================================================
+// Helpers
+// ============================================================================
+function automatic int bc_chan_value(bit enable, int rate, int mask);
+  return {6'd0, 10'(mask), 8'(rate), 7'd0, enable};
+endfunction
+
+task automatic bc_set_chan(input int chan, input bit enable, input int rate, input int mask);
+  int value;
+  value = bc_chan_value(enable, rate, mask);
+  bc_model_set_bcast(chan, value);
+  apb_write(WIN_BCAST + 16'(4 * chan), value);
+endtask
+
+task automatic bc_commit();
+  bc_model_commit();
+  cfg_commit();
+endtask
+
+task automatic bc_set_quiet(input int quiet);
+  bc_model_set_quiet(quiet);
+  apb_write(REG_BC_QUIET, quiet);
+endtask
+
+task automatic bc_set_time_chan(input int value);
+  bc_model_set_time_chan(value);
+  apb_write(REG_TIME_CHAN, value);
+endtask
+
+task automatic bc_withhold(input int unsigned pct);
+  for (int p = 1; p < NUM_PORTS; p++) bc_ctl(p).withhold_pct = pct;
+endtask
+
+// Offer a message on a link port and wait until the switch takes it
+task automatic bc_send(input int port, input bc_msg_t msg, input longint not_before = 0);
+  int unsigned taken_count;
+  taken_count = bc_ctl(port).taken.size();
+  bc_ctl(port).send(msg, not_before);
+  for (int unsigned c = 0; c < BC_TAKE_WAIT; c++) begin
+    @(posedge clk);
+    if (bc_ctl(port).taken.size() > taken_count) begin
+      @(negedge clk);
+      return;
+    end
+  end
+  sb.error($sformatf("port %0d: broadcast channel %0d sequence %0d not taken in %0d cycles",
+                     port, msg[7:0], msg[15:8], BC_TAKE_WAIT));
+endtask
+
+// Send from port 0 through BC_TX0 to BC_TX2
+task automatic bc_send_port0(input bc_msg_t msg);
+  bc_event_t ev;
+  apb_write(REG_BC_TX0, msg[31:0]);
+  apb_write(REG_BC_TX1, msg[63:32]);
+  apb_write(REG_BC_TX2, {16'd0, msg[79:64]});
+  ev.port  = 0;
+  ev.msg   = msg;
+  ev.cycle = longint'(tb_cycle);
+  arrivals.push_back(ev);
+endtask
+
+function automatic int bc_pending_total();
+  int n;
+  n = bc_model_time_pending();
+  for (int p = 1; p < NUM_PORTS; p++) n += bc_model_pending(p);
+  return n;
+endfunction
+
+// Wait until every expected message has arrived, then a little longer
+task automatic bc_settle(input string what, input int unsigned timeout = 4000);
+  for (int unsigned c = 0; c < timeout; c++) begin
+    @(posedge clk);
+    if (bc_pending_total() == 0) break;
+  end
+  repeat (60) @(posedge clk);
+  if (bc_pending_total() != 0) begin
+    for (int p = 1; p < NUM_PORTS; p++)
+      if (bc_model_pending(p) != 0)
+        $display("port %0d still owed %0d message(s)", p, bc_model_pending(p));
+    sb.error($sformatf("%s: %0d broadcast or time message(s) never delivered", what,
+                       bc_pending_total()));
+  end
+endtask
+
+task automatic bc_check_babble(input string what);
+  logic [31:0] data;
+  apb_read(REG_BABBLE, data);
+  if (data !== 32'(bc_model_babble()))
+    sb.error($sformatf("%s: BABBLE 0x%03h, expected 0x%03h", what, data, bc_model_babble()));
+endtask
+
+// Broadcast, time and babble interrupt bits against the model
+task automatic bc_check_irq(input string what);
+  logic [31:0] data;
+  int unsigned bits;
+  bits = (1 << IRQ_BABBLE) | (1 << IRQ_TIME) | (1 << IRQ_BC_RX);
+  apb_read(REG_IRQ_STATUS, data);
+  if ((data & bits) !== (bc_model_irq() & bits))
+    sb.error($sformatf("%s: IRQ_STATUS 0x%02h, expected bits 0x%02h of 0x%02h", what, data,
+                       bc_model_irq() & bits, bits));
+endtask
+
+task automatic bc_irq_clear(input int unsigned bits);
+  apb_write(REG_IRQ_STATUS, bits);
+  bc_model_clear_irq(bits);
+endtask
+
+// irq follows status and mask within a few cycles
+task automatic bc_expect_irq(input string what, input bit level);
+  repeat (8) @(posedge clk);
+  if (irq !== level) sb.error($sformatf("%s: irq %b, expected %b", what, irq, level));
+endtask
+
+// Raise, mask and clear one interrupt bit that the test has just set
+task automatic bc_irq_cycle(input string what, input int bit_index);
+  logic [31:0] data;
+  apb_read(REG_IRQ_STATUS, data);
+  if (!data[bit_index]) sb.error($sformatf("%s: IRQ_STATUS bit %0d not set", what, bit_index));
+  bc_expect_irq({what, ", masked"}, 1'b0);
+  apb_write(REG_IRQ_MASK, 1 << bit_index);
+  bc_expect_irq({what, ", enabled"}, 1'b1);
+  apb_write(REG_IRQ_MASK, 0);
+  bc_expect_irq({what, ", disabled again"}, 1'b0);
+  apb_write(REG_IRQ_MASK, 1 << bit_index);
+  bc_irq_clear(1 << bit_index);
+  bc_expect_irq({what, ", cleared"}, 1'b0);
+  apb_read(REG_IRQ_STATUS, data);
+  if (data[bit_index]) sb.error($sformatf("%s: IRQ_STATUS bit %0d not cleared", what, bit_index));
+  apb_write(REG_IRQ_MASK, 0);
+endtask
+
+task automatic bc_finish(input string what);
+  logic [31:0] low;
+  logic [31:0] high;
+  bc_settle(what);
+  bc_check_babble(what);
+  bc_check_irq(what);
+  apb_read(REG_TIME_LO, low);
+  apb_read(REG_TIME_HI, high);
+  if ({high, low} !== bc_model_last_time())
+    sb.error($sformatf("%s: TIME_HI/TIME_LO %016h, expected %016h", what, {high, low},
+                       bc_model_last_time()));
+endtask
+
+function automatic longint unsigned bc_payload();
+  return {$urandom(), $urandom()} >> 16;
+endfunction
+
+// ============================================================================
+// bcst_forward
+// ============================================================================
+task automatic test_bcst_forward();
+  int seq[NUM_BC_CHANS];
+  int mask[NUM_BC_CHANS];
+  int chan;
+  int last;
+
+  bc_withhold(30);
+  foreach (seq[c]) seq[c] = $urandom_range(255);
+
+  // every port left out once, then all ports, then random sets
+  for (int round = 0; round < 3; round++) begin
+    for (int c = 0; c < 14; c++) begin
+      if (round == 0 && c < NUM_PORTS) mask[c] = BC_ALL_PORTS & ~(1 << c);
+      else if (round == 0 && c == NUM_PORTS) mask[c] = BC_ALL_PORTS;
+      else mask[c] = $urandom_range(BC_ALL_PORTS);
+      bc_set_chan(c, 1'b1, 0, mask[c]);
+    end
+    bc_set_chan(20, 1'b0, 0, BC_ALL_PORTS);
+    bc_commit();
+
+    // each channel from every link port, in the mask or not
+    for (int c = 0; c < 14; c++)
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        seq[c] = (seq[c] + 1) % 256;
+        bc_send(p, bc_make(c, seq[c], bc_payload()));
+        repeat (20 + $urandom_range(20)) @(posedge clk);
+      end
+
+    // disabled channel, channel above 31 and an old sequence
+    bc_send(1 + $urandom_range(8), bc_make(20, 1, bc_payload()));
+    bc_send(1 + $urandom_range(8), bc_make(32 + $urandom_range(223), 1, bc_payload()));
+    chan = $urandom_range(13);
+    bc_send(1 + $urandom_range(8), bc_make(chan, (seq[chan] + 256 - 3) % 256, bc_payload()));
+    repeat (40) @(posedge clk);
+    bc_settle($sformatf("round %0d", round));
+  end
+
+  // a late echo 127 behind is a repeat, 128 behind is new
+  bc_set_chan(0, 1'b1, 0, BC_ALL_PORTS);
+  bc_commit();
+  last = (seq[0] + 1) % 256;
+  bc_send(1, bc_make(0, last, bc_payload()));
+  repeat (40) @(posedge clk);
+  bc_send(2, bc_make(0, (last + 256 - 127) % 256, bc_payload()));
+  repeat (40) @(posedge clk);
+  bc_send(3, bc_make(0, last, bc_payload()));
+  repeat (40) @(posedge clk);
+  bc_send(4, bc_make(0, (last + 128) % 256, bc_payload()));
+  repeat (40) @(posedge clk);
+  bc_settle("late echo");
+
+  // a quiet channel forgets its sequence after BC_QUIET x 64 cycles
+  bc_set_quiet(4);
+  repeat (300) @(posedge clk);
+  bc_send(5, bc_make(0, 77, bc_payload()));
+  repeat (100) @(posedge clk);
+  bc_send(6, bc_make(0, 77, bc_payload()));
+  repeat (400) @(posedge clk);
+  bc_send(7, bc_make(0, 70, bc_payload()));
+  repeat (40) @(posedge clk);
+  bc_set_quiet(0);
+  repeat (600) @(posedge clk);
+  bc_send(8, bc_make(0, 70, bc_payload()));
+  bc_settle("quiet");
+
+  // a port that is down gets nothing
+  port_ctl(9).link_req = 1'b0;
+  bc_model_set_up(9, 0);
+  repeat (40) @(posedge clk);
+  bc_send(2, bc_make(0, 71, bc_payload()));
+  repeat (100) @(posedge clk);
+  port_ctl(9).link_req = 1'b1;
+  wait_port_up(9);
+  bc_model_set_up(9, 1);
+  bc_send(3, bc_make(0, 72, bc_payload()));
+  bc_finish("bcst_forward");
+endtask
+
+// ============================================================================
+// bcst_babble
+// ============================================================================
+task automatic test_bcst_babble();
+  longint t;
+  bit first_port1;
+  int got1;
+  int got2;
+  bc_msg_t msg;
+
+  bc_withhold(20);
+  bc_set_chan(3, 1'b1, 2, BC_ALL_PORTS);
+  bc_commit();
+
+  // One message reaching the switch on two ports two cycles apart. The
+  // second copy is a repeat and never marks its port babbling.
+  msg = bc_make(3, 10, bc_payload());
+  t = longint'(tb_cycle) + 10;
+  bc_ctl(1).send(msg, t);
+  bc_send(2, msg, t + 2);
+  repeat (20) @(posedge clk);
+  bc_check_babble("same message on two ports");
+  bc_settle("same message on two ports");
+
+  // The same in one cycle, in either order
+  repeat (300) @(posedge clk);
+  bc_settle("before the same-cycle copy");
+  bc_manual = 1'b1;
+  msg = bc_make(3, 11, bc_payload());
+  t = longint'(tb_cycle) + 10;
+  bc_ctl(1).send(msg, t);
+  bc_send(2, msg, t);
+  repeat (200) @(posedge clk);
+  bc_manual = 1'b0;
+  got1 = 0;
+  got2 = 0;
+  foreach (bc_held_out[i]) begin
+    if (bc_held_out[i].msg !== msg)
+      sb.error($sformatf("same cycle: port %0d got %h", bc_held_out[i].port, bc_held_out[i].msg));
+    if (bc_held_out[i].port == 1) got1++;
+    if (bc_held_out[i].port == 2) got2++;
+  end
+  if (got1 + got2 != 1 || bc_held_out.size() != NUM_PORTS - 2)
+    sb.error($sformatf("same cycle: %0d deliveries, %0d to port 1 and %0d to port 2",
+                       bc_held_out.size(), got1, got2));
+  first_port1 = got2 == 1;
+  if (first_port1) begin
+    void'(bc_model_arrive(1, msg[63:0], int'(msg[79:64]), t));
+    void'(bc_model_arrive(2, msg[63:0], int'(msg[79:64]), t));
+  end else begin
+    void'(bc_model_arrive(2, msg[63:0], int'(msg[79:64]), t));
+    void'(bc_model_arrive(1, msg[63:0], int'(msg[79:64]), t));
+  end
+  bc_model_drop_expected();
+  bc_held.delete();
+  bc_held_out.delete();
+  bc_check_babble("same message on two ports in one cycle");
+
+  // A new message inside the rate window marks its port
+  repeat (300) @(posedge clk);
+  bc_send(3, bc_make(3, 12, bc_payload()));
+  repeat (30) @(posedge clk);
+  bc_send(4, bc_make(3, 13, bc_payload()));
+  repeat (20) @(posedge clk);
+  bc_check_babble("babbling port 4");
+  if (bc_model_babble() != (1 << 4)) sb.error("model did not mark port 4 babbling");
+  bc_irq_cycle("babble", IRQ_BABBLE);
+
+  // a babbling port is ignored until its flag is cleared
+  repeat (300) @(posedge clk);
+  bc_send(4, bc_make(3, 14, bc_payload()));
+  repeat (30) @(posedge clk);
+  bc_send(3, bc_make(3, 14, bc_payload()));
+  repeat (30) @(posedge clk);
+  apb_write(REG_BABBLE, 1 << 4);
+  bc_model_clear_babble(1 << 4);
+  bc_check_babble("babble cleared");
+
+  // a repeat inside the window leaves the rate state alone
+  repeat (300) @(posedge clk);
+  bc_send(4, bc_make(3, 15, bc_payload()));
+  repeat (30) @(posedge clk);
+  bc_send(5, bc_make(3, 15, bc_payload()));
+  repeat (110) @(posedge clk);
+  bc_send(6, bc_make(3, 16, bc_payload()));
+  repeat (20) @(posedge clk);
+  bc_check_babble("after the repeat");
+  bc_finish("bcst_babble");
+endtask
+
+// ============================================================================
+// bcst_buffer
+// ============================================================================
+task automatic test_bcst_buffer();
+  logic [31:0] initial_value[460];
+  logic [31:0] data;
+
+  bc_withhold(10);
+  bc_set_chan(5, 1'b1, 0, BC_ALL_PORTS);
+  bc_commit();
+  for (int i = 0; i < 460; i++) apb_read(WIN_COUNTERS + 16'(4 * i), initial_value[i]);
+
+  // port 5 stops taking messages, the others go on
+  bc_ctl(5).stall = 1'b1;
+  bc_model_set_stalled(5, 1);
+  repeat (10) @(posedge clk);
+  for (int s = 0; s < 5; s++) begin
+    bc_send(1 + (s % 3), bc_make(5, 40 + s, bc_payload()));
+    repeat (60) @(posedge clk);
+  end
+  if (bc_ctl(5).received.size() != 0) sb.error("stalled port 5 took a message");
+  for (int p = 1; p < NUM_PORTS; p++)
+    if (p != 5 && bc_model_pending(p) != 0)
+      sb.error($sformatf("port %0d held up by the stalled port 5", p));
+
+  // the two buffered messages follow once port 5 takes again
+  bc_ctl(5).stall = 1'b0;
+  repeat (100) @(posedge clk);
+  bc_model_set_stalled(5, 0);
+  bc_settle("stalled port released");
+  if (bc_ctl(5).received.size() != 2)
+    sb.error($sformatf("port 5 got %0d messages after its stall, expected 2",
+                       bc_ctl(5).received.size()));
+  bc_send(2, bc_make(5, 50, bc_payload()));
+  bc_settle("after the stall");
+
+  // broadcast drops have no counter
+  for (int i = 0; i < 460; i++) begin
+    apb_read(WIN_COUNTERS + 16'(4 * i), data);
+    if (data !== initial_value[i]) sb.error($sformatf("counter %0d moved from %0d to %0d", i, initial_value[i],
+                                               data));
+  end
+  bc_finish("bcst_buffer");
+endtask
+
+// ============================================================================
+// bcst_port0_time
+// ============================================================================
+task automatic test_bcst_port0_time();
+  logic [31:0] data[3];
+  logic [31:0] low;
+  logic [31:0] high;
+  bc_msg_t msg;
+  longint strobes;
+  logic [31:0] model_rx_high;
+
+  bc_withhold(20);
+  bc_set_chan(7, 1'b1, 0, BC_ALL_PORTS);
+  bc_set_chan(8, 1'b1, 0, 10'b0000001111);
+  bc_set_chan(9, 1'b1, 0, 10'b1111110000);
+  bc_commit();
+
+  // from port 0 to ports 1 to 3, and not to a channel without port 0
+  bc_send_port0(bc_make(8, 1, bc_payload()));
+  bc_settle("BC_TX");
+  bc_send_port0(bc_make(9, 1, bc_payload()));
+  bc_settle("BC_TX outside the mask");
+
+  // to port 0, latched in BC_RX with its interrupt
+  msg = bc_make(8, 2, bc_payload());
+  bc_send(2, msg);
+  bc_settle("to port 0");
+  for (int k = 0; k < 3; k++) apb_read(REG_BC_RX0 + 16'(4 * k), data[k]);
+  if ({data[2][15:0], data[1], data[0]} !== msg)
+    sb.error($sformatf("BC_RX %04h%08h%08h, expected %h", data[2][15:0], data[1], data[0], msg));
+  model_rx_high = bc_model_rx_high();
+  if ({model_rx_high[15:0], bc_model_rx_low()} !== msg) sb.error("model missed BC_RX");
+  bc_irq_cycle("bc_rx", IRQ_BC_RX);
+
+  // a message from port 0 is not delivered back to it
+  msg = bc_make(8, 3, bc_payload());
+  bc_send_port0(msg);
+  bc_settle("port 0 to itself");
+  for (int k = 0; k < 3; k++) apb_read(REG_BC_RX0 + 16'(4 * k), data[k]);
+  if ({data[2][15:0], data[1], data[0]} === msg) sb.error("port 0 received its own message");
+
+  // time on channel 7
+  strobes = time_strobes;
+  bc_set_time_chan(32'h100 | 7);
+  bc_send(4, bc_make(7, 1, {$urandom(), $urandom()}));
+  bc_settle("time message");
+  if (time_strobes != strobes + 1) sb.error("no time_strobe for the time message");
+  bc_irq_cycle("time", IRQ_TIME);
+  bc_send(5, bc_make(7, 1, bc_payload()));
+  bc_send(6, bc_make(8, 4, bc_payload()));
+  bc_send_port0(bc_make(7, 2, {$urandom(), $urandom()}));
+  bc_settle("time from port 0");
+  if (time_strobes != strobes + 2) sb.error("time_strobe count wrong after a repeat");
+
+  // time distribution off, and another channel
+  bc_set_time_chan(7);
+  bc_send(3, bc_make(7, 3, bc_payload()));
+  bc_set_time_chan(32'h100 | 9);
+  bc_send(6, bc_make(9, 1, bc_payload()));
+  bc_settle("time channel moved");
+  if (time_strobes != strobes + 3) sb.error("time_strobe count wrong after the channel moved");
+  apb_read(REG_TIME_LO, low);
+  apb_read(REG_TIME_HI, high);
+  if ({high, low} !== time_value) sb.error("TIME_HI/TIME_LO differ from time_value");
+  bc_finish("bcst_port0_time");
+endtask
+
+// ============================================================================
+// Dispatcher
+// ============================================================================
+task automatic run_bcst_test(input string name, output bit handled);
+  handled = 1'b1;
+  bc_model_reset();
+  case (name)
+    "bcst_forward":    test_bcst_forward();
+    "bcst_babble":     test_bcst_babble();
+    "bcst_buffer":     test_bcst_buffer();
+    "bcst_port0_time": test_bcst_port0_time();
+    default:           handled = 1'b0;
+  endcase
+endtask
