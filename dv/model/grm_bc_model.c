@@ -7,6 +7,11 @@
 #include <string.h>
 #include <stdint.h>
 
+/* Built as C++ by the simulator, so every entry point keeps C linkage */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define BC_PORTS      10
 #define BC_CHANS      32
 #define BC_BUFFER     2
@@ -287,3 +292,7 @@ void bc_model_drop_expected(void) {
 }
 
 const char *bc_model_message(void) { return message; }
+
+#ifdef __cplusplus
+}
+#endif

@@ -6,6 +6,11 @@
 #include <string.h>
 #include "grm_model.h"
 
+/* Built as C++ by the simulator, so every entry point keeps C linkage */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 void bc_model_set_bcast(int chan, int value);
 void bc_model_commit(void);
 
@@ -303,3 +308,7 @@ int ib_model_reply_byte(int index) {
 }
 
 const char *ib_model_message(void) { return message; }
+
+#ifdef __cplusplus
+}
+#endif

@@ -5,6 +5,11 @@
 #include <string.h>
 #include "grm_model.h"
 
+/* Built as C++ by the simulator, so every entry point keeps C linkage */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define ST_COUNTERS 460
 #define ST_RX       0
 #define ST_RX_EEP   80
@@ -93,3 +98,7 @@ int stat_model_packet(int port, int vc, int address, int len, int marker, int fr
   if (marker == GRM_CTRL_EEP) counters[ST_TX_EEP + 8 * q + out_vc]++;
   return q;
 }
+
+#ifdef __cplusplus
+}
+#endif
