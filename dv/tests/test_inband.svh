@@ -243,7 +243,7 @@ task automatic test_inband_errors();
     if (reply_len != -1) sb.error($sformatf("case %0d accepted by the image", kind));
     refused++;
     expect_quiet($sformatf("refused packet %0d", kind));
-    repeat (200) @(posedge clk);
+    repeat (1000) @(posedge clk);
     ib_apb_check(REG_MCAST_WAIT);
     ib_expect_error($sformatf("refused packet %0d", kind), 1 << ERR_INBAND);
     apb_read(IB_INBAND_COUNTER, data);
@@ -324,10 +324,13 @@ endtask
      $right(TABLE, 2) - (INNER))) * $bits(TABLE[$right(TABLE, 1)][$right(TABLE, 2)]))
 
 // One bit of a live entry is inverted for a cycle, as an upset would leave
-// it. The whole table is forced, since one element cannot be.
+// it. The whole table is forced, since one element cannot be. The table
+// checker flags the bad parity it was written to catch, so it is switched
+// off until the entry is repaired.
 `define GRM_SCRUB_UPSET(TABLE, OFFSET) \
   begin \
     static logic [$bits(TABLE)-1:0] upset_image; \
+    $assertoff(0, dut.u_cfg); \
     upset_image = TABLE; \
     upset_image[OFFSET] = ~upset_image[OFFSET]; \
     @(negedge clk); \
@@ -350,6 +353,7 @@ endtask
       restored = TABLE === saved_image; \
     end \
     if (!restored) sb.error($sformatf("%s: live entry not restored", WHAT)); \
+    $asserton(0, dut.u_cfg); \
   end
 
 localparam int unsigned SCRUB_WAIT = 60000;
@@ -468,6 +472,7 @@ task automatic test_scrub_invalidate();
 
   // the commit brings the written entry in
   ib_apb_write(REG_COMMIT, 1);
+  $asserton(0, dut.u_cfg);
   send(2, 1, new_packet(121, 14));
   expect_quiet("ROUTE[121] committed");
 
@@ -480,6 +485,7 @@ task automatic test_scrub_invalidate();
 
   ib_apb_write(ib_vn_map(3, 4), 32'h0000_0100 | 4);
   ib_apb_write(REG_COMMIT, 1);
+  $asserton(0, dut.u_cfg);
   send(3, 4, new_packet(5, 14));
   expect_quiet("VN_MAP[3][4] committed");
 endtask

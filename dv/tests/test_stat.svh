@@ -59,9 +59,12 @@ endtask
 task automatic stat_compare(input string what);
   logic [31:0] data;
   int unsigned wrong;
+  longint total;
   wrong = 0;
+  total = 0;
   for (int unsigned i = 0; i < STAT_COUNTERS; i++) begin
     apb_read(WIN_COUNTERS + 16'(4 * i), data);
+    total += longint'(stat_model_get(i));
     if (data !== 32'(stat_model_get(i))) begin
       wrong++;
       if (wrong <= 12)
@@ -69,6 +72,8 @@ task automatic stat_compare(input string what);
                  stat_model_get(i));
     end
   end
+  $display("%s: %0d counters compared, %0d events expected, %0d differ", what, STAT_COUNTERS,
+           total, wrong);
   if (wrong != 0) sb.error($sformatf("%s: %0d counter(s) differ from the model", what, wrong));
 endtask
 
@@ -155,6 +160,9 @@ task automatic test_stat_reads();
     send(1, 3, pkt);
   end
   stat_mixed(200, 1);
+
+  // the first read waits for the clearing walk after reset
+  apb_read(WIN_COUNTERS, rx_value);
 
   rx_last = 0;
   tx_last = 0;
