@@ -88,6 +88,37 @@ list stays current.
        extra for a deleted packet), so one VC of packets shorter than about
        four words misses line rate (0.335 words per cycle for one-word
        packets). The hand-over to the next packet still costs slots.
+   * - ``known-fail:bcst_forward``
+     - Broadcast is not built, so ``bc_rx_ready`` stays low and no message
+       offered by a link port is taken.
+   * - ``known-fail:bcst_babble``
+     - Broadcast is not built, so no message offered by a link port is
+       taken.
+   * - ``known-fail:bcst_buffer``
+     - Broadcast is not built, so no message offered by a link port is
+       taken.
+   * - ``known-fail:bcst_port0_time``
+     - Broadcast is not built, so a message sent through ``BC_TX`` reaches
+       no port.
+   * - ``known-fail:stat_errors``
+     - Routing errors and spills are not counted before the timeout and
+       spill unit is built. The run stops earlier, when the matcher's
+       checker reports a buffer word freed twice as in ``random_traffic``.
+   * - ``known-fail:inband_tables``
+     - Port 0 is held down, so no in-band engine serves the command packet
+       and its reply never arrives.
+   * - ``known-fail:inband_errors``
+     - Port 0 is held down, so a refused command packet sets neither
+       ``ERROR.INBAND`` nor the in-band counter.
+   * - ``known-fail:inband_contention``
+     - Port 0 is held down, so the in-band commits and writes are never
+       executed and their replies never arrive.
+   * - ``known-fail:scrub_restore``
+     - No scrubber runs, so an upset live entry is never found and
+       ``ERROR.SCRUB`` stays clear.
+   * - ``known-fail:scrub_invalidate``
+     - No scrubber runs, so an upset live entry is never found and
+       ``ERROR.SCRUB`` stays clear.
 
 Deliberate Test Faults
 ======================

@@ -23,6 +23,14 @@ also checks the three packet invariants of the interface specification
 (order and wholeness per input VC and output VC, no interleaving on an output
 VC, every accepted byte once per branch or spilled with EEP).
 
+Each link port also has a broadcast model, which offers messages at set
+cycles and takes messages with random ``ready`` withholding or a full stall.
+Separate C models predict the broadcast forwarding rule with its repeat, rate
+and quiet state, the statistics counters, and the execution of in-band
+command packets with their replies. A predicted reply is handed to the packet
+model as a packet entering port 0, so the scoreboard checks it like any other
+delivery.
+
 The model and the top-level tests are written from the interface
 specification alone. Unit testbenches exist for the hardest units and for the
 units whose behaviour is not fully visible at the pins. Each compares the unit
@@ -130,6 +138,60 @@ The top-level tests are listed in the following table.
    * - ``regs_reset_apb``
      - Reset in the middle of APB traffic and an access in the first cycle
        after reset
+   * - ``bcst_forward``
+     - Forwarding with every port left out of a mask in turn, all ports and
+       random masks, from every link port, drops for a disabled channel, a
+       channel above 31, a source outside the mask and an old sequence, a
+       late echo 127 and 128 behind (SR-6), ``BC_QUIET`` on and off, a port
+       that is down, with random ``ready`` withholding
+   * - ``bcst_babble``
+     - One message on two ports two cycles apart and in the same cycle, the
+       second copy a repeat that marks no port (DR-9), a babbling port, its
+       interrupt, its drops and its clear, a repeat inside the rate window
+       that leaves the rate state alone
+   * - ``bcst_buffer``
+     - One port stalled while five messages pass, the others served, the
+       stalled port given the first two, no counter moved
+   * - ``bcst_port0_time``
+     - ``BC_TX`` inside and outside the mask, ``BC_RX`` and its interrupt,
+       time messages from a link port and from port 0 with ``time_value``,
+       ``time_strobe``, ``TIME_LO``, ``TIME_HI`` and the time interrupt,
+       a repeat, distribution off and a moved time channel
+   * - ``stat_counters``
+     - Every counter against the model after one-word packets on every port
+       cycling through every VC (DR-12) and after mixed lengths, EEP ends and
+       framing errors
+   * - ``stat_reads``
+     - A hot input VC read while it counts, each value within the packets
+       ended before and after the access, never going back, four wait cycles
+   * - ``stat_irq``
+     - No status after reset or good traffic, the error source raised,
+       masked, enabled and cleared with the ``irq`` pin. The ECC source is
+       covered by ``unit_stat``, the route and spill sources by
+       ``stat_errors`` and the others by the broadcast tests.
+   * - ``stat_errors``
+     - Invalid path addresses, an empty route and an unmapped input VC
+       counted as routing errors and spills, the route and spill interrupts,
+       all counters against the model with mixed traffic
+   * - ``inband_tables``
+     - Every table written and read in-band with a rejected ``ROUTE`` write,
+       a commit and a reply path of three hops, traffic on the new tables, a
+       read reply over a logical reply path, a packet of exactly 64 words
+   * - ``inband_errors``
+     - Command packets ended with EEP, of 65 words, with a reply path of 17
+       bytes and with a partial command, each refused with ``ERROR.INBAND``
+       and the in-band counter, each followed by a good packet
+   * - ``inband_contention``
+     - APB and in-band commits in the same cycles all counted, APB and
+       in-band writes to one ``ROUTE`` entry, every APB write without wait
+       states
+   * - ``scrub_restore``
+     - A bit upset in a clean live entry of every table restored,
+       ``ERROR.SCRUB``, ``SCRUB_INFO``, the error interrupt, traffic after
+   * - ``scrub_invalidate``
+     - A bit upset in live ``ROUTE`` and ``VN_MAP`` entries whose shadow
+       entries hold uncommitted writes, the entry invalidated and its packet
+       spilled and counted, the written value after the commit
 
 Planned Tests
 =============
@@ -167,19 +229,5 @@ the case it covers.
      - A VN remap committed while a wormhole on that VC is open
    * - ``mcast_eep``
      - An EEP arriving mid-packet on a multicast
-   * - ``broadcast``
-     - Forwarding on every mask, a message delivered on two ports in quick
-       succession (DR-9), a late echo behind the last sequence (SR-6),
-       babbling detection and clear, full output buffer, port 0, time
-   * - ``counters``
-     - Every counter against the model, one-word packets on every port
-       through every VC (DR-12), each interrupt source
-   * - ``inband``
-     - In-band configuration of every table with a multi-hop reply path, a
-       read reply, an EEP-ended and an oversized command packet, APB and
-       in-band writes to one entry in one cycle
-   * - ``scrub``
-     - A flipped live-table bit restored from a clean shadow entry, and one
-       invalidated
    * - ``throughput``, ``isolation``
      - The throughput and isolation targets
