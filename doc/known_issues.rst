@@ -101,9 +101,11 @@ list stays current.
      - Broadcast is not built, so a message sent through ``BC_TX`` reaches
        no port.
    * - ``known-fail:stat_errors``
-     - Routing errors and spills are not counted before the timeout and
-       spill unit is built. The run stops earlier, when the matcher's
-       checker reports a buffer word freed twice as in ``random_traffic``.
+     - A packet spilled at its lookup for an invalid path address, followed
+       by a good packet on the same input VC, makes the matcher's checker
+       report a buffer word freed twice, so the run stops before the
+       counters are read. Routing errors and spills are not counted either
+       before the timeout and spill unit is built.
    * - ``known-fail:inband_tables``
      - Port 0 is held down, so no in-band engine serves the command packet
        and its reply never arrives.
