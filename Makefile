@@ -90,7 +90,8 @@ clean:
 SYN_WORK ?= $(TMPDIR)/grm_syn
 SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 STD_LIB  := $(FLOW_HOME)/platforms/ihp-sg13g2/lib
-SRAMS    := RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist
+SRAMS    := RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist \
+            RM_IHPSG13_2P_512x32_c2_bm_bist
 
 .PHONY: synth
 synth:

@@ -5,7 +5,9 @@ rtl/grm_ram_1p.sv
 rtl/grm_ram_2p.sv
 rtl/grm_secded_enc.sv
 rtl/grm_secded_dec.sv
+rtl/grm_cfg_scrub.sv
 rtl/grm_cfg_tables.sv
+rtl/grm_cfg_inband.sv
 rtl/grm_cfg.sv
 rtl/grm_rxp.sv
 rtl/grm_ibuf_free.sv

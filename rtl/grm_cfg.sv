@@ -38,6 +38,15 @@ module grm_cfg
     input logic [NUM_PORTS-1:0] port_up,
     input logic [NUM_PORTS-1:0] ibuf_cfg_integrity_err,
 
+    // Port 0, served by the in-band engine as its codec
+    input  link_word_t               txp_cfg_word,
+    output logic       [NUM_VCS-1:0] cfg_txp_credit,
+    output link_word_t               cfg_rxp_word,
+    input  logic       [NUM_VCS-1:0] rxp_cfg_credit,
+    output logic                     cfg_rxp_link_up,
+    input  logic                     rxp_cfg_port_ready,
+    output logic                     cfg_stat_inband_event,
+
     // Counter and interrupt registers
     output logic                  cfg_stat_req,
     output logic                  cfg_stat_write,
@@ -53,11 +62,37 @@ module grm_cfg
   localparam logic [MCAST_WAIT_W-1:0] MCAST_WAIT_RESET = 16'd64;
 
   // ==========================================================================
+  // Register port
+  // ==========================================================================
+  // APB and the in-band engine share one decode. An APB access phase takes
+  // it, so an in-band access meeting one waits for the next cycle.
+  logic                  inband_cfg_req;
+  logic                  inband_cfg_write;
+  logic [APB_ADDR_W-1:0] inband_cfg_addr;
+  logic [          31:0] inband_cfg_wdata;
+  logic                  inband_stat_q;
+  logic                  apb_access;
+  logic                  inband_turn;
+
+  logic [APB_ADDR_W-1:0] reg_addr;
+  logic                  reg_write;
+  logic [          31:0] reg_wdata;
+  logic [           3:0] reg_strb;
+
+  assign apb_access = psel && penable;
+  assign inband_turn = inband_cfg_req && !apb_access && !inband_stat_q;
+
+  assign reg_addr = inband_turn ? inband_cfg_addr : paddr;
+  assign reg_write = inband_turn ? inband_cfg_write : pwrite;
+  assign reg_wdata = inband_turn ? inband_cfg_wdata : pwdata;
+  assign reg_strb = inband_turn ? 4'hF : pstrb;
+
+  // ==========================================================================
   // Address decode
   // ==========================================================================
   logic [APB_ADDR_W-1:0] word_addr;
 
-  assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
+  assign word_addr = {reg_addr[APB_ADDR_W-1:2], 2'b00};
 
   logic sel_port_ctrl;
   logic sel_timeout;
@@ -67,13 +102,13 @@ module grm_cfg
   logic sel_vn_inv;
   logic sel_counters;
 
-  assign sel_port_ctrl = paddr[15:7] == WIN_PORT_CTRL[15:7];
-  assign sel_timeout   = paddr[15:8] == WIN_TIMEOUT[15:8];
-  assign sel_bcast     = paddr[15:9] == WIN_BCAST[15:9];
-  assign sel_vn_map    = paddr[15:10] == WIN_VN_MAP[15:10];
-  assign sel_route     = paddr[15:10] == WIN_ROUTE[15:10];
-  assign sel_vn_inv    = paddr[15:12] == WIN_VN_INV[15:12];
-  assign sel_counters  = paddr[15:12] == WIN_COUNTERS[15:12];
+  assign sel_port_ctrl = reg_addr[15:7] == WIN_PORT_CTRL[15:7];
+  assign sel_timeout   = reg_addr[15:8] == WIN_TIMEOUT[15:8];
+  assign sel_bcast     = reg_addr[15:9] == WIN_BCAST[15:9];
+  assign sel_vn_map    = reg_addr[15:10] == WIN_VN_MAP[15:10];
+  assign sel_route     = reg_addr[15:10] == WIN_ROUTE[15:10];
+  assign sel_vn_inv    = reg_addr[15:12] == WIN_VN_INV[15:12];
+  assign sel_counters  = reg_addr[15:12] == WIN_COUNTERS[15:12];
 
   // Entry range of each window
   logic port_ctrl_mapped;
@@ -83,12 +118,12 @@ module grm_cfg
   logic route_path_addr;
   logic vn_inv_mapped;
 
-  assign port_ctrl_mapped = 32'(paddr[6:2]) < NUM_PORTS;
-  assign timeout_mapped   = 32'(paddr[7:3]) < NUM_PORTS;
-  assign bcast_mapped     = 32'(paddr[8:2]) < NUM_BC_CHANS;
-  assign vn_map_mapped    = 32'(paddr[9:5]) < NUM_PORTS && 32'(paddr[4:2]) < NUM_VCS;
-  assign route_path_addr  = 32'(paddr[9:2]) < FIRST_LOG_ADDR;
-  assign vn_inv_mapped    = 32'(paddr[11:8]) < NUM_PORTS && 32'(paddr[7:2]) < NUM_VNS;
+  assign port_ctrl_mapped = 32'(reg_addr[6:2]) < NUM_PORTS;
+  assign timeout_mapped   = 32'(reg_addr[7:3]) < NUM_PORTS;
+  assign bcast_mapped     = 32'(reg_addr[8:2]) < NUM_BC_CHANS;
+  assign vn_map_mapped    = 32'(reg_addr[9:5]) < NUM_PORTS && 32'(reg_addr[4:2]) < NUM_VCS;
+  assign route_path_addr  = 32'(reg_addr[9:2]) < FIRST_LOG_ADDR;
+  assign vn_inv_mapped    = 32'(reg_addr[11:8]) < NUM_PORTS && 32'(reg_addr[7:2]) < NUM_VNS;
 
   // Control registers
   logic [COMMIT_CNT_W-1:0] commit_cnt;
@@ -102,6 +137,9 @@ module grm_cfg
   logic [NUM_ERR_BITS-1:0] error;
   logic [  APB_ADDR_W-1:0] error_addr;
   logic                    dirty_any;
+  logic [            31:0] scrub_info;
+  logic                    scrub_error;
+  logic                    inband_refused;
 
   logic                    mapped;
   logic                    read_only;
@@ -132,7 +170,7 @@ module grm_cfg
       mapped       = vn_map_mapped;
     end else if (sel_route) begin
       table_window = 1'b1;
-      mapped       = !(pwrite && route_path_addr);
+      mapped       = !(reg_write && route_path_addr);
     end else if (sel_vn_inv) begin
       read_only = 1'b1;
       mapped    = vn_inv_mapped;
@@ -148,9 +186,9 @@ module grm_cfg
           ctrl_rdata = 32'(commit_cnt);
         end
         REG_STATUS: begin
-          read_only      = 1'b1;
+          read_only                 = 1'b1;
           ctrl_rdata[NUM_PORTS-1:0] = port_up;
-          ctrl_rdata[16] = dirty_any;
+          ctrl_rdata[16]            = dirty_any;
         end
         REG_ERROR:                    ctrl_rdata = 32'(error);
         REG_ERROR_ADDR: begin
@@ -163,8 +201,12 @@ module grm_cfg
           ctrl_rdata[4:0] = time_chan;
           ctrl_rdata[8]   = time_enable;
         end
-        REG_TIME_LO, REG_TIME_HI, REG_SCRUB_INFO, REG_BC_RX0, REG_BC_RX1, REG_BC_RX2: begin
+        REG_TIME_LO, REG_TIME_HI, REG_BC_RX0, REG_BC_RX1, REG_BC_RX2: begin
           read_only = 1'b1;
+        end
+        REG_SCRUB_INFO: begin
+          read_only  = 1'b1;
+          ctrl_rdata = scrub_info;
         end
         REG_BABBLE:                   ;
         REG_BC_QUIET:                 ctrl_rdata = 32'(bc_quiet);
@@ -176,7 +218,7 @@ module grm_cfg
     end
 
     // Only whole-word addresses are mapped
-    if (paddr[1:0] != 2'b00) begin
+    if (reg_addr[1:0] != 2'b00) begin
       mapped  = 1'b0;
       forward = 1'b0;
     end
@@ -195,36 +237,56 @@ module grm_cfg
   logic        reject_value;
   logic        reject;
 
-  assign reject_addr   = !mapped || (pwrite && read_only);
-  assign reject_strobe = !reject_addr && pwrite && table_window && pstrb != 4'hF;
-  assign reject_vn_map = !reject_addr && !reject_strobe && pwrite && vn_map_conflict;
-  assign reject_value  = !reject_addr && !reject_strobe && pwrite && value_illegal;
+  assign reject_addr   = !mapped || (reg_write && read_only);
+  assign reject_strobe = !reject_addr && reg_write && table_window && reg_strb != 4'hF;
+  assign reject_vn_map = !reject_addr && !reject_strobe && reg_write && vn_map_conflict;
+  assign reject_value  = !reject_addr && !reject_strobe && reg_write && value_illegal;
   assign reject        = reject_addr || reject_strobe || reject_vn_map || reject_value;
 
   // The synchronized reset gates PREADY directly, so an access phase held
   // through reset completes in the first cycle after release.
-  logic apb_access;
-  logic apb_done;
-  logic local_done;
-  logic local_write;
-  logic stat_reject;
+  logic        apb_done;
+  logic        apb_stat_turn;
+  logic        inband_stat_start;
+  logic        inband_stat_busy;
+  logic        inband_stat_done;
+  logic        local_done;
+  logic        local_write;
+  logic        stat_reject;
+  logic        inband_stat_reject;
+  logic [31:0] local_rdata;
 
-  assign apb_access = psel && penable;
-  assign pready = rst_n && !(psel && forward && !stat_cfg_ready);
+  // The counter unit serves one requester at a time. An in-band request
+  // keeps it until answered, and an APB access to it waits meanwhile.
+  assign inband_stat_start = inband_turn && forward;
+  assign inband_stat_busy = inband_stat_start || inband_stat_q;
+  assign inband_stat_done = inband_stat_q && stat_cfg_ready;
+  assign apb_stat_turn = apb_access && forward && !inband_stat_q;
+
+  assign pready = rst_n && !(apb_access && forward && !(apb_stat_turn && stat_cfg_ready));
   assign apb_done = apb_access && pready;
-  assign local_done = apb_done && !forward;
-  assign local_write = local_done && pwrite && !reject;
+  assign local_done = (apb_done && !forward) || (inband_turn && !forward);
+  assign local_write = local_done && reg_write && !reject;
   assign stat_reject = apb_done && forward && stat_cfg_error;
+  assign inband_stat_reject = inband_stat_done && stat_cfg_error;
+  assign local_rdata = (table_window || sel_vn_inv) ? table_rdata : ctrl_rdata;
 
   assign pslverr = apb_done && (forward ? stat_cfg_error : reject);
-  assign prdata = forward ? stat_cfg_rdata :
-                  (table_window || sel_vn_inv) ? table_rdata : ctrl_rdata;
+  assign prdata = forward ? stat_cfg_rdata : local_rdata;
 
-  assign cfg_stat_req = rst_n && apb_access && forward;
-  assign cfg_stat_write = pwrite;
-  assign cfg_stat_addr = paddr;
-  assign cfg_stat_wdata = pwdata;
-  assign cfg_stat_strb = pstrb;
+  assign cfg_stat_req = rst_n && (inband_stat_busy || apb_stat_turn);
+  assign cfg_stat_write = inband_stat_busy ? inband_cfg_write : pwrite;
+  assign cfg_stat_addr = inband_stat_busy ? inband_cfg_addr : paddr;
+  assign cfg_stat_wdata = inband_stat_busy ? inband_cfg_wdata : pwdata;
+  assign cfg_stat_strb = inband_stat_busy ? 4'hF : pstrb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inband_stat_q <= 1'b0;
+    end else begin
+      inband_stat_q <= inband_stat_start || (inband_stat_q && !stat_cfg_ready);
+    end
+  end
 
   // ==========================================================================
   // Control registers
@@ -233,9 +295,9 @@ module grm_cfg
   logic [31:0] ctrl_wdata;
   logic        commit;
 
-  assign lane_mask  = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
-  assign ctrl_wdata = (ctrl_rdata & ~lane_mask) | (pwdata & lane_mask);
-  assign commit     = local_write && word_addr == REG_COMMIT && pstrb[0] && pwdata[0];
+  assign lane_mask  = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
+  assign ctrl_wdata = (ctrl_rdata & ~lane_mask) | (reg_wdata & lane_mask);
+  assign commit     = local_write && word_addr == REG_COMMIT && reg_strb[0] && reg_wdata[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,16 +356,14 @@ module grm_cfg
     error_set[ERR_VN_MAP_REJECT] = local_done && reject_vn_map;
     error_set[ERR_ROUTE_REJECT]  = local_done && reject_value;
     error_set[ERR_STROBE_REJECT] = local_done && reject_strobe;
-    error_set[ERR_ADDR_REJECT]   = (local_done && reject_addr) || stat_reject;
+    error_set[ERR_ADDR_REJECT]   = (local_done && reject_addr) || stat_reject || inband_stat_reject;
     error_set[ERR_INTEGRITY]     = |ibuf_cfg_integrity_err;
-
-    // No scrubber or in-band engine yet
-    error_set[ERR_SCRUB]         = 1'b0;
-    error_set[ERR_INBAND]        = 1'b0;
+    error_set[ERR_SCRUB]         = scrub_error;
+    error_set[ERR_INBAND]        = inband_refused;
 
     error_clear                  = '0;
-    if (local_write && word_addr == REG_ERROR && pstrb[0]) begin
-      error_clear = pwdata[NUM_ERR_BITS-1:0];
+    if (local_write && word_addr == REG_ERROR && reg_strb[0]) begin
+      error_clear = reg_wdata[NUM_ERR_BITS-1:0];
     end
   end
 
@@ -316,20 +376,25 @@ module grm_cfg
     end
   end
 
-  // Interrupt on every newly set error bit
+  // Interrupt on every newly set error bit, and on every scrubber repair
+  // and refused command packet even while their bit is still set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_stat_error_event <= 1'b0;
     end else begin
-      cfg_stat_error_event <= |(error_set & ~error);
+      cfg_stat_error_event <= |(error_set & ~error) || scrub_error || inband_refused;
     end
   end
 
+  // An in-band rejection from the counter unit is the later of two in one
+  // cycle, because the APB access meeting it was served first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_addr <= '0;
+    end else if (inband_stat_reject) begin
+      error_addr <= inband_cfg_addr;
     end else if ((local_done && reject) || stat_reject) begin
-      error_addr <= paddr;
+      error_addr <= reg_addr;
     end
   end
 
@@ -345,14 +410,16 @@ module grm_cfg
       .sel_vn_map     (sel_vn_map && vn_map_mapped),
       .sel_route      (sel_route),
       .sel_vn_inv     (sel_vn_inv && vn_inv_mapped),
-      .word_addr      (paddr[11:2]),
-      .write_data     (pwdata),
+      .word_addr      (reg_addr[11:2]),
+      .write_data     (reg_wdata),
       .write_en       (local_write),
       .commit         (commit),
       .read_data      (table_rdata),
       .vn_map_conflict(vn_map_conflict),
       .value_illegal  (value_illegal),
       .dirty_any      (dirty_any),
+      .scrub_error    (scrub_error),
+      .scrub_info     (scrub_info),
       .cfg_vn_table   (cfg_vn_table),
       .cfg_vn_inv     (cfg_vn_inv),
       .cfg_route      (cfg_route),
@@ -361,8 +428,41 @@ module grm_cfg
       .cfg_bcast      (cfg_bcast)
   );
 
+  // ==========================================================================
+  // In-band engine
+  // ==========================================================================
+  logic        cfg_inband_ack;
+  logic        cfg_inband_error;
+  logic [31:0] cfg_inband_rdata;
+
+  assign cfg_inband_ack   = (inband_turn && !forward) || inband_stat_done;
+  assign cfg_inband_error = inband_stat_done ? stat_cfg_error : reject;
+  assign cfg_inband_rdata = inband_stat_done ? stat_cfg_rdata : local_rdata;
+
+  grm_cfg_inband u_inband (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .txp_cfg_word      (txp_cfg_word),
+      .cfg_txp_credit    (cfg_txp_credit),
+      .cfg_rxp_word      (cfg_rxp_word),
+      .rxp_cfg_credit    (rxp_cfg_credit),
+      .cfg_rxp_link_up   (cfg_rxp_link_up),
+      .rxp_cfg_port_ready(rxp_cfg_port_ready),
+      .rxp_cfg_port_up   (port_up[CFG_PORT]),
+      .inband_cfg_req    (inband_cfg_req),
+      .inband_cfg_write  (inband_cfg_write),
+      .inband_cfg_addr   (inband_cfg_addr),
+      .inband_cfg_wdata  (inband_cfg_wdata),
+      .cfg_inband_ack    (cfg_inband_ack),
+      .cfg_inband_error  (cfg_inband_error),
+      .cfg_inband_rdata  (cfg_inband_rdata),
+      .inband_cfg_refused(inband_refused)
+  );
+
+  assign cfg_stat_inband_event = inband_refused;
+
   assign cfg_commit_cnt = commit_cnt;
   assign cfg_mcast_wait = mcast_wait;
-  assign cfg_time_chan  = time_chan;
+  assign cfg_time_chan = time_chan;
 
 endmodule

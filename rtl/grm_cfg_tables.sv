@@ -24,6 +24,10 @@ module grm_cfg_tables
     output logic        value_illegal,
     output logic        dirty_any,
 
+    // Scrubber result
+    output logic        scrub_error,
+    output logic [31:0] scrub_info,
+
     // Live tables
     output vn_entry_t      [    NUM_PORTS-1:0][NUM_VCS-1:0] cfg_vn_table,
     output vn_inv_entry_t  [    NUM_PORTS-1:0][NUM_VNS-1:0] cfg_vn_inv,
@@ -117,37 +121,25 @@ module grm_cfg_tables
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Even parity: the parity bit makes the whole entry XOR to zero
-  function automatic vn_entry_t vn_with_parity(vn_entry_t entry);
-    vn_entry_t result;
-    result        = entry;
-    result.parity = 1'b0;
-    result.parity = ^result;
-    return result;
-  endfunction
+  // Even parity over the fields of an entry, which sit below its parity bit
+  localparam int unsigned ENTRY_MAX_W = 64;
+  localparam int unsigned VN_ENTRY_W = $bits(vn_entry_t);
+  localparam int unsigned VN_INV_W = $bits(vn_inv_entry_t);
+  localparam int unsigned ROUTE_W = $bits(route_entry_t);
 
-  function automatic vn_inv_entry_t vn_inv_with_parity(vn_inv_entry_t entry);
-    vn_inv_entry_t result;
-    result        = entry;
-    result.parity = 1'b0;
-    result.parity = ^result;
-    return result;
-  endfunction
+  typedef logic [ENTRY_MAX_W-1:0] entry_bits_t;
 
-  function automatic route_entry_t route_with_parity(route_entry_t entry);
-    route_entry_t result;
-    result        = entry;
-    result.parity = 1'b0;
-    result.parity = ^result;
-    return result;
+  function automatic logic parity_of(entry_bits_t entry, int unsigned width);
+    return ^(entry & ((entry_bits_t'(1) << (width - 1)) - 1'b1));
   endfunction
 
   // VC v of every port sits in VN v after reset
   function automatic vn_entry_t vn_reset(logic [VC_W-1:0] vc);
     vn_entry_t entry;
-    entry       = '0;
-    entry.valid = 1'b1;
-    entry.vn    = VN_W'(vc);
+    entry        = '0;
+    entry.valid  = 1'b1;
+    entry.vn     = VN_W'(vc);
+    entry.parity = parity_of(entry_bits_t'(entry), VN_ENTRY_W);
     return entry;
   endfunction
 
@@ -158,6 +150,15 @@ module grm_cfg_tables
       entry.valid = 1'b1;
       entry.vc    = VC_W'(vn);
     end
+    entry.parity = parity_of(entry_bits_t'(entry), VN_INV_W);
+    return entry;
+  endfunction
+
+  function automatic port_ctrl_live_t port_ctrl_reset();
+    port_ctrl_live_t entry;
+    entry.ctrl.enable      = 1'b1;
+    entry.ctrl.share_limit = SHARE_W'(MAX_SHARE);
+    entry.parity           = ^entry.ctrl;
     return entry;
   endfunction
 
@@ -474,26 +475,122 @@ module grm_cfg_tables
   end
 
   // ==========================================================================
-  // Live tables, loaded from dirty shadow entries on commit
+  // Scrubber
   // ==========================================================================
-  vn_entry_t      [                 NUM_PORTS-1:0][NUM_VCS-1:0] live_vn;
-  vn_inv_entry_t  [                 NUM_PORTS-1:0][NUM_VNS-1:0] live_vn_inv;
-  route_entry_t   [NUM_LOG_ADDRS-1:FIRST_LOG_ADDR]              live_route;
-  timeout_entry_t [                 NUM_PORTS-1:0]              live_timeout;
-  port_ctrl_t     [                 NUM_PORTS-1:0]              live_port_ctrl;
-  bcast_entry_t   [              NUM_BC_CHANS-1:0]              live_bcast;
+  vn_entry_t       [                 NUM_PORTS-1:0][NUM_VCS-1:0] live_vn;
+  vn_inv_entry_t   [                 NUM_PORTS-1:0][NUM_VNS-1:0] live_vn_inv;
+  route_entry_t    [NUM_LOG_ADDRS-1:FIRST_LOG_ADDR]              live_route;
+  timeout_live_t   [                 NUM_PORTS-1:0]              live_timeout;
+  port_ctrl_live_t [                 NUM_PORTS-1:0]              live_port_ctrl;
+  bcast_live_t     [              NUM_BC_CHANS-1:0]              live_bcast;
 
+  logic                                                          fix_valid;
+  logic            [                APB_ADDR_W-1:0]              fix_addr;
+  logic                                                          fix_clear;
+
+  grm_cfg_scrub u_scrub (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .live_vn         (live_vn),
+      .live_vn_inv     (live_vn_inv),
+      .live_route      (live_route),
+      .live_timeout    (live_timeout),
+      .live_port_ctrl  (live_port_ctrl),
+      .live_bcast      (live_bcast),
+      .dirty_vn        (dirty_vn),
+      .dirty_vn_inv    (dirty_vn_inv),
+      .dirty_route     (dirty_route),
+      .dirty_src_stall (dirty_src_stall),
+      .dirty_sink_stall(dirty_sink_stall),
+      .dirty_port_ctrl (dirty_port_ctrl),
+      .dirty_bcast     (dirty_bcast),
+      .commit          (commit),
+      .scrub_fix_valid (fix_valid),
+      .scrub_fix_addr  (fix_addr),
+      .scrub_fix_clear (fix_clear),
+      .scrub_info      (scrub_info)
+  );
+
+  assign scrub_error = fix_valid;
+
+  // Entries sit at word addresses
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fix_bits;
+  assign unused_fix_bits = ^fix_addr[1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entry named by the repair, decoded like a register address
+  logic fix_port_ctrl;
+  logic fix_timeout;
+  logic fix_bcast;
+  logic fix_vn;
+  logic fix_route;
+  logic fix_vn_inv;
+
+  assign fix_port_ctrl = fix_valid && fix_addr[15:7] == WIN_PORT_CTRL[15:7];
+  assign fix_timeout   = fix_valid && fix_addr[15:8] == WIN_TIMEOUT[15:8];
+  assign fix_bcast     = fix_valid && fix_addr[15:9] == WIN_BCAST[15:9];
+  assign fix_vn        = fix_valid && fix_addr[15:10] == WIN_VN_MAP[15:10];
+  assign fix_route     = fix_valid && fix_addr[15:10] == WIN_ROUTE[15:10];
+  assign fix_vn_inv    = fix_valid && fix_addr[15:12] == WIN_VN_INV[15:12];
+
+  // ==========================================================================
+  // Shadow entries with parity, as loaded into the live tables
+  // ==========================================================================
+  vn_entry_t       [                 NUM_PORTS-1:0][NUM_VCS-1:0] sealed_vn;
+  vn_inv_entry_t   [                 NUM_PORTS-1:0][NUM_VNS-1:0] sealed_vn_inv;
+  route_entry_t    [NUM_LOG_ADDRS-1:FIRST_LOG_ADDR]              sealed_route;
+  timeout_live_t   [                 NUM_PORTS-1:0]              sealed_timeout;
+  port_ctrl_live_t [                 NUM_PORTS-1:0]              sealed_port_ctrl;
+  bcast_live_t     [              NUM_BC_CHANS-1:0]              sealed_bcast;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        sealed_vn[p][v]        = shadow_vn[p][v];
+        sealed_vn[p][v].parity = parity_of(entry_bits_t'(shadow_vn[p][v]), VN_ENTRY_W);
+      end
+      for (int n = 0; n < NUM_VNS; n++) begin
+        sealed_vn_inv[p][n]        = shadow_vn_inv[p][n];
+        sealed_vn_inv[p][n].parity = parity_of(entry_bits_t'(shadow_vn_inv[p][n]), VN_INV_W);
+      end
+      sealed_timeout[p].limits      = shadow_timeout[p];
+      sealed_timeout[p].src_parity  = ^shadow_timeout[p].src_stall;
+      sealed_timeout[p].sink_parity = ^shadow_timeout[p].sink_stall;
+      sealed_port_ctrl[p].ctrl      = shadow_port_ctrl[p];
+      sealed_port_ctrl[p].parity    = ^shadow_port_ctrl[p];
+    end
+    for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
+      sealed_route[a]        = shadow_route[a];
+      sealed_route[a].parity = parity_of(entry_bits_t'(shadow_route[a]), ROUTE_W);
+    end
+    for (int c = 0; c < NUM_BC_CHANS; c++) begin
+      sealed_bcast[c].chan   = shadow_bcast[c];
+      sealed_bcast[c].parity = ^shadow_bcast[c];
+    end
+  end
+
+  // ==========================================================================
+  // Live tables
+  // ==========================================================================
+  // A commit loads every written shadow entry. The scrubber repairs one entry
+  // at a time and never in a commit cycle: it restores a clean entry from its
+  // shadow entry and clears one with an uncommitted write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          live_vn[p][v] <= vn_with_parity(vn_reset(VC_W'(v)));
+          live_vn[p][v] <= vn_reset(VC_W'(v));
         end
       end
-    end else if (commit) begin
+    end else if (commit || fix_vn) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          if (dirty_vn[p][v]) live_vn[p][v] <= vn_with_parity(shadow_vn[p][v]);
+          if (commit) begin
+            if (dirty_vn[p][v]) live_vn[p][v] <= sealed_vn[p][v];
+          end else if (fix_addr[9:5] == 5'(p) && fix_addr[4:2] == 3'(v)) begin
+            live_vn[p][v] <= fix_clear ? '0 : sealed_vn[p][v];
+          end
         end
       end
     end
@@ -503,13 +600,17 @@ module grm_cfg_tables
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int n = 0; n < NUM_VNS; n++) begin
-          live_vn_inv[p][n] <= vn_inv_with_parity(vn_inv_reset(n));
+          live_vn_inv[p][n] <= vn_inv_reset(n);
         end
       end
-    end else if (commit) begin
+    end else if (commit || fix_vn_inv) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int n = 0; n < NUM_VNS; n++) begin
-          if (dirty_vn_inv[p][n]) live_vn_inv[p][n] <= vn_inv_with_parity(shadow_vn_inv[p][n]);
+          if (commit) begin
+            if (dirty_vn_inv[p][n]) live_vn_inv[p][n] <= sealed_vn_inv[p][n];
+          end else if (fix_addr[11:8] == 4'(p) && fix_addr[7:2] == 6'(n)) begin
+            live_vn_inv[p][n] <= fix_clear ? '0 : sealed_vn_inv[p][n];
+          end
         end
       end
     end
@@ -518,9 +619,13 @@ module grm_cfg_tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_route <= '0;
-    end else if (commit) begin
+    end else if (commit || fix_route) begin
       for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
-        if (dirty_route[a]) live_route[a] <= route_with_parity(shadow_route[a]);
+        if (commit) begin
+          if (dirty_route[a]) live_route[a] <= sealed_route[a];
+        end else if (fix_addr[9:2] == 8'(a)) begin
+          live_route[a] <= fix_clear ? '0 : sealed_route[a];
+        end
       end
     end
   end
@@ -528,10 +633,26 @@ module grm_cfg_tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_timeout <= '0;
-    end else if (commit) begin
+    end else if (commit || fix_timeout) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (dirty_src_stall[p]) live_timeout[p].src_stall <= shadow_timeout[p].src_stall;
-        if (dirty_sink_stall[p]) live_timeout[p].sink_stall <= shadow_timeout[p].sink_stall;
+        if (commit) begin
+          if (dirty_src_stall[p]) begin
+            live_timeout[p].limits.src_stall <= sealed_timeout[p].limits.src_stall;
+            live_timeout[p].src_parity       <= sealed_timeout[p].src_parity;
+          end
+          if (dirty_sink_stall[p]) begin
+            live_timeout[p].limits.sink_stall <= sealed_timeout[p].limits.sink_stall;
+            live_timeout[p].sink_parity       <= sealed_timeout[p].sink_parity;
+          end
+        end else if (fix_addr[7:3] == 5'(p)) begin
+          if (fix_addr[2]) begin
+            live_timeout[p].limits.sink_stall <= fix_clear ? '0 : sealed_timeout[p].limits.sink_stall;
+            live_timeout[p].sink_parity <= !fix_clear && sealed_timeout[p].sink_parity;
+          end else begin
+            live_timeout[p].limits.src_stall <= fix_clear ? '0 : sealed_timeout[p].limits.src_stall;
+            live_timeout[p].src_parity <= !fix_clear && sealed_timeout[p].src_parity;
+          end
+        end
       end
     end
   end
@@ -539,12 +660,15 @@ module grm_cfg_tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        live_port_ctrl[p].enable      <= 1'b1;
-        live_port_ctrl[p].share_limit <= SHARE_W'(MAX_SHARE);
+        live_port_ctrl[p] <= port_ctrl_reset();
       end
-    end else if (commit) begin
+    end else if (commit || fix_port_ctrl) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (dirty_port_ctrl[p]) live_port_ctrl[p] <= shadow_port_ctrl[p];
+        if (commit) begin
+          if (dirty_port_ctrl[p]) live_port_ctrl[p] <= sealed_port_ctrl[p];
+        end else if (fix_addr[6:2] == 5'(p)) begin
+          live_port_ctrl[p] <= fix_clear ? '0 : sealed_port_ctrl[p];
+        end
       end
     end
   end
@@ -552,9 +676,13 @@ module grm_cfg_tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_bcast <= '0;
-    end else if (commit) begin
+    end else if (commit || fix_bcast) begin
       for (int c = 0; c < NUM_BC_CHANS; c++) begin
-        if (dirty_bcast[c]) live_bcast[c] <= shadow_bcast[c];
+        if (commit) begin
+          if (dirty_bcast[c]) live_bcast[c] <= sealed_bcast[c];
+        end else if (fix_addr[8:2] == 7'(c)) begin
+          live_bcast[c] <= fix_clear ? '0 : sealed_bcast[c];
+        end
       end
     end
   end
@@ -564,8 +692,14 @@ module grm_cfg_tables
   assign cfg_vn_inv                                = live_vn_inv;
   assign cfg_route[FIRST_LOG_ADDR-1:0]             = '0;
   assign cfg_route[NUM_LOG_ADDRS-1:FIRST_LOG_ADDR] = live_route;
-  assign cfg_timeout                               = live_timeout;
-  assign cfg_port_ctrl                             = live_port_ctrl;
-  assign cfg_bcast                                 = live_bcast;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_out
+    assign cfg_timeout[p]   = live_timeout[p].limits;
+    assign cfg_port_ctrl[p] = live_port_ctrl[p].ctrl;
+  end
+
+  for (genvar c = 0; c < NUM_BC_CHANS; c++) begin : g_bcast_out
+    assign cfg_bcast[c] = live_bcast[c].chan;
+  end
 
 endmodule

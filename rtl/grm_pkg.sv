@@ -142,6 +142,24 @@ package grm_pkg;
     logic                 enable;
   } bcast_entry_t;
 
+  // Live copies of the entries above that have no parity bit of their own.
+  // A timeout entry holds two registers, each with its own parity.
+  typedef struct packed {
+    logic           sink_parity;
+    logic           src_parity;
+    timeout_entry_t limits;
+  } timeout_live_t;
+
+  typedef struct packed {
+    logic       parity;
+    port_ctrl_t ctrl;
+  } port_ctrl_live_t;
+
+  typedef struct packed {
+    logic         parity;
+    bcast_entry_t chan;
+  } bcast_live_t;
+
   localparam int unsigned COMMIT_CNT_W = 16;
   localparam int unsigned MCAST_WAIT_W = 16;
 

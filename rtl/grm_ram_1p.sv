@@ -65,6 +65,29 @@ module grm_ram_1p #(
         .A_BIST_DIN ('0),
         .A_BIST_BM  ('0)
     );
+  end else if (WORDS == 64 && WIDTH == 64) begin : g_64x64
+    logic read_en;
+    assign read_en = ce && !we;
+
+    RM_IHPSG13_1P_64x64_c2_bm_bist u_ram (
+        .A_CLK      (clk),
+        .A_MEN      (ce),
+        .A_WEN      (we),
+        .A_REN      (read_en),
+        .A_ADDR     (addr),
+        .A_DIN      (wdata),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata),
+        .A_BM       ({WIDTH{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
+    );
   end else begin : g_no_macro
     $error("grm_ram_1p: no macro for %0d x %0d", WORDS, WIDTH);
   end

@@ -77,6 +77,15 @@ module grm_top
   logic [4:0]                                  cfg_time_chan;
   logic [NUM_PORTS-1:0]                        ibuf_cfg_integrity_err;
   logic [NUM_PORTS-1:0]                        port_up;
+  logic                                        cfg_stat_inband_event;
+
+  // Codec side of every port; port 0 is served inside the block
+  link_word_t [NUM_PORTS-1:0]              codec_rxp_word;
+  logic       [NUM_PORTS-1:0]              codec_link_up;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] codec_tx_credit;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] rxp_codec_credit;
+  logic       [NUM_PORTS-1:0]              rxp_codec_port_ready;
+  link_word_t [NUM_PORTS-1:0]              txp_codec_word;
 
   // Counter and interrupt registers live in grm_stat
   logic                    cfg_stat_req;
@@ -113,6 +122,13 @@ module grm_top
     .cfg_time_chan       (cfg_time_chan),
     .port_up             (port_up),
     .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err),
+    .txp_cfg_word        (txp_codec_word[CFG_PORT]),
+    .cfg_txp_credit      (codec_tx_credit[CFG_PORT]),
+    .cfg_rxp_word        (codec_rxp_word[CFG_PORT]),
+    .rxp_cfg_credit      (rxp_codec_credit[CFG_PORT]),
+    .cfg_rxp_link_up     (codec_link_up[CFG_PORT]),
+    .rxp_cfg_port_ready  (rxp_codec_port_ready[CFG_PORT]),
+    .cfg_stat_inband_event(cfg_stat_inband_event),
     .cfg_stat_req        (cfg_stat_req),
     .cfg_stat_write      (cfg_stat_write),
     .cfg_stat_addr       (cfg_stat_addr),
@@ -125,26 +141,8 @@ module grm_top
   );
 
   // ==========================================================================
-  // Codec side of every port; port 0 is served inside the block
+  // Pins of ports 1 and up
   // ==========================================================================
-  link_word_t [NUM_PORTS-1:0]              codec_rxp_word;
-  logic       [NUM_PORTS-1:0]              codec_link_up;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] codec_tx_credit;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] rxp_codec_credit;
-  logic       [NUM_PORTS-1:0]              rxp_codec_port_ready;
-  link_word_t [NUM_PORTS-1:0]              txp_codec_word;
-
-  // The in-band engine on port 0 is not built, so port 0 stays down and its
-  // codec-side outputs go nowhere
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_cfg_port;
-  assign unused_cfg_port = ^{rxp_codec_credit[CFG_PORT], rxp_codec_port_ready[CFG_PORT],
-                             txp_codec_word[CFG_PORT]};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign codec_rxp_word[CFG_PORT]  = '0;
-  assign codec_link_up[CFG_PORT]   = 1'b0;
-  assign codec_tx_credit[CFG_PORT] = '0;
-
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_pins
     assign codec_rxp_word[p].valid      = rx_valid[p];
     assign codec_rxp_word[p].vc         = rx_vc[p];
@@ -331,12 +329,23 @@ module grm_top
   assign bcst_stat_time_event   = 1'b0;
   assign bcst_stat_rx_event     = 1'b0;
 
+  // Refused command packets count as in-band errors of port 0
+  port_events_t [NUM_PORTS-1:0] cfg_stat_events;
+  port_events_t [NUM_PORTS-1:0] egress_stat_events;
+
+  always_comb begin
+    cfg_stat_events                       = '0;
+    cfg_stat_events[CFG_PORT].err_inband  = cfg_stat_inband_event;
+  end
+
+  assign egress_stat_events = txp_stat_events | cfg_stat_events;
+
   grm_stat u_stat (
     .clk                   (clk),
     .rst_n                 (rst_sync_n),
     .rxp_stat_events       (rxp_stat_events),
     .ibuf_stat_events      (ibuf_stat_events),
-    .txp_stat_events       (txp_stat_events),
+    .txp_stat_events       (egress_stat_events),
     .conn_stat_events      (conn_stat_events),
     .cfg_stat_error_event  (cfg_stat_error_event),
     .bcst_stat_babble_event(bcst_stat_babble_event),

@@ -23,6 +23,7 @@ export HOLD_SLACK_MARGIN  = 0.2
 # SRAM macros
 SRAMS := RM_IHPSG13_1P_256x64_c2_bm_bist \
          RM_IHPSG13_1P_256x16_c2_bm_bist \
+         RM_IHPSG13_1P_64x64_c2_bm_bist \
          RM_IHPSG13_2P_512x32_c2_bm_bist
 
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAMS),$(SRAM_DIR)/lef/$(m).lef)

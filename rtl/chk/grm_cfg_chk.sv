@@ -1,5 +1,5 @@
 // ============================================================================
-// grm_cfg_chk.sv : APB protocol and VN table invariants
+// grm_cfg_chk.sv : APB, in-band engine and table invariants
 // ============================================================================
 
 module grm_cfg_chk
@@ -25,7 +25,32 @@ module grm_cfg_chk
     input vn_inv_entry_t [    NUM_PORTS-1:0][NUM_VNS-1:0] shadow_vn_inv,
     input vn_entry_t     [    NUM_PORTS-1:0][NUM_VCS-1:0] cfg_vn_table,
     input vn_inv_entry_t [    NUM_PORTS-1:0][NUM_VNS-1:0] cfg_vn_inv,
-    input route_entry_t  [NUM_LOG_ADDRS-1:0]              cfg_route
+    input route_entry_t  [NUM_LOG_ADDRS-1:0]              cfg_route,
+
+    // Other live tables and the scrubber
+    input timeout_live_t   [   NUM_PORTS-1:0] live_timeout,
+    input port_ctrl_live_t [   NUM_PORTS-1:0] live_port_ctrl,
+    input bcast_live_t     [NUM_BC_CHANS-1:0] live_bcast,
+    input logic                               commit,
+    input logic                               scrub_fix_valid,
+    input logic                               scrub_fix_clear,
+
+    // In-band engine and the shared register port
+    input link_word_t                       txp_cfg_word,
+    input logic                             inband_port_up,
+    input logic       [   NUM_VCS-1:0][1:0] inband_out_credit,
+    input logic       [   NUM_VCS-1:0]      inband_park_valid,
+    input logic       [   NUM_VCS-1:0]      inband_credit_issue,
+    input link_word_t                       cfg_rxp_word,
+    input logic       [   NUM_VCS-1:0]      rxp_cfg_credit,
+    input logic                             inband_cfg_req,
+    input logic                             inband_cfg_write,
+    input logic       [APB_ADDR_W-1:0]      inband_cfg_addr,
+    input logic       [          31:0]      inband_cfg_wdata,
+    input logic                             cfg_inband_ack,
+    input logic                             inband_stat_q,
+    input logic                             cfg_stat_req,
+    input logic       [APB_ADDR_W-1:0]      cfg_stat_addr
 );
 
   // The assertions sample the reset on the clock to disable themselves, and
@@ -133,24 +158,48 @@ module grm_cfg_chk
     return ok;
   endfunction
 
-  logic shadow_agree;
-  logic live_agree;
-  logic live_parity_ok;
+  logic                    shadow_agree;
+  logic                    live_agree;
+  logic                    vn_parity_ok;
+  logic [$clog2(1024)-1:0] live_bad_count;
 
   always_comb begin
     shadow_agree   = vn_tables_agree(shadow_vn, shadow_vn_inv);
     live_agree     = vn_tables_agree(cfg_vn_table, cfg_vn_inv);
-    live_parity_ok = 1'b1;
+    vn_parity_ok   = 1'b1;
+    live_bad_count = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (^cfg_vn_table[p][v]) live_parity_ok = 1'b0;
+        if (^cfg_vn_table[p][v]) vn_parity_ok = 1'b0;
+        live_bad_count += 10'(^cfg_vn_table[p][v]);
       end
       for (int n = 0; n < NUM_VNS; n++) begin
-        if (^cfg_vn_inv[p][n]) live_parity_ok = 1'b0;
+        if (^cfg_vn_inv[p][n]) vn_parity_ok = 1'b0;
+        live_bad_count += 10'(^cfg_vn_inv[p][n]);
       end
+      live_bad_count += 10'(^{live_timeout[p].src_parity, live_timeout[p].limits.src_stall});
+      live_bad_count += 10'(^{live_timeout[p].sink_parity, live_timeout[p].limits.sink_stall});
+      live_bad_count += 10'(^live_port_ctrl[p]);
     end
     for (int a = 0; a < NUM_LOG_ADDRS; a++) begin
-      if (^cfg_route[a]) live_parity_ok = 1'b0;
+      live_bad_count += 10'(^cfg_route[a]);
+    end
+    for (int c = 0; c < NUM_BC_CHANS; c++) begin
+      live_bad_count += 10'(^live_bcast[c]);
+    end
+  end
+
+  // A scrubber clear of an entry with an uncommitted write leaves the live
+  // VN table and its inverse out of step until the next commit
+  logic cleared_since_commit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_since_commit_q <= 1'b0;
+    end else if (commit) begin
+      cleared_since_commit_q <= 1'b0;
+    end else if (scrub_fix_valid && scrub_fix_clear) begin
+      cleared_since_commit_q <= 1'b1;
     end
   end
 
@@ -159,12 +208,101 @@ module grm_cfg_chk
   else $error("shadow VN table and inverse disagree or share a VN");
 
   a_live_vn_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) live_agree)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vn_parity_ok && !cleared_since_commit_q |-> live_agree)
   else $error("live VN table and inverse disagree or share a VN");
 
-  a_live_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) live_parity_ok)
-  else $error("live table entry with odd parity");
+  // Only an upset makes a live entry's parity bad, and the scrubber must
+  // repair it within a few walks of the 1006 entries. The count restarts
+  // whenever an entry is repaired.
+  localparam int unsigned SCRUB_BOUND = 4 * 1006;
+
+  logic        [$clog2(1024)-1:0] live_bad_count_q;
+  int unsigned                    bad_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_bad_count_q <= '0;
+      bad_cycles_q     <= 0;
+    end else begin
+      live_bad_count_q <= live_bad_count;
+      if (live_bad_count == '0 || live_bad_count < live_bad_count_q) begin
+        bad_cycles_q <= 0;
+      end else begin
+        bad_cycles_q <= bad_cycles_q + 1;
+      end
+    end
+  end
+
+  a_scrub_repairs :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_cycles_q < SCRUB_BOUND)
+  else $error("live table entry with bad parity left unrepaired");
+
+  // ==========================================================================
+  // In-band engine
+  // ==========================================================================
+  logic inband_arrive;
+
+  assign inband_arrive = txp_cfg_word.valid && inband_port_up;
+
+  a_inband_word_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   inband_arrive |-> inband_out_credit[txp_cfg_word.vc] != '0)
+  else $error("word on port 0 without an engine credit");
+
+  a_inband_credit_window :
+  assert property (@(posedge clk) disable iff (!rst_n) inband_credit_issue != '0 |-> inband_port_up)
+  else $error("engine credit while port 0 is down");
+
+  logic window_ok;
+
+  always_comb begin
+    window_ok = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (inband_out_credit[v] > 2'd2) window_ok = 1'b0;
+    end
+  end
+
+  a_inband_window :
+  assert property (@(posedge clk) disable iff (!rst_n) window_ok)
+  else $error("engine credit window overrun");
+
+  a_inband_park_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(inband_arrive && inband_park_valid[txp_cfg_word.vc]))
+  else $error("parked word overwritten");
+
+  a_inband_reply_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_rxp_word.valid |-> !$isunknown(
+      cfg_rxp_word
+  ))
+  else $error("unknown reply word");
+
+  a_inband_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   inband_cfg_req && !cfg_inband_ack |=> inband_cfg_req && $stable(
+      inband_cfg_addr
+  ) && $stable(
+      inband_cfg_write
+  ) && $stable(
+      inband_cfg_wdata
+  ))
+  else $error("in-band register request dropped or changed before its answer");
+
+  a_inband_stat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   inband_stat_q |-> cfg_stat_req && cfg_stat_addr == inband_cfg_addr)
+  else $error("counter unit request of the engine not held");
+
+  a_inband_stat_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   inband_stat_q |-> !(psel && penable && pready && forward))
+  else $error("APB access to the counter unit completed while the engine owns it");
+
+  // The receive credits of port 0 reach the engine only while it is up
+  a_inband_rx_credit_up :
+  assert property (@(posedge clk) disable iff (!rst_n) rxp_cfg_credit != '0 |-> inband_port_up)
+  else $error("receive credit of port 0 while it is down");
 
   /* verilator lint_on SYNCASYNCNET */
 

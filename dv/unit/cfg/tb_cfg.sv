@@ -42,9 +42,19 @@ module tb_cfg;
   logic                                            cfg_stat_write;
   logic           [   APB_ADDR_W-1:0]              cfg_stat_addr;
   logic           [             31:0]              cfg_stat_wdata;
+  logic           [              3:0]              cfg_stat_strb;
+  logic                                            cfg_stat_error_event;
   logic                                            stat_cfg_ready;
   logic                                            stat_cfg_error;
   logic           [             31:0]              stat_cfg_rdata;
+
+  logic           [    NUM_PORTS-1:0]              port_up;
+  link_word_t                                      txp_cfg_word;
+  logic           [      NUM_VCS-1:0]              cfg_txp_credit;
+  link_word_t                                      cfg_rxp_word;
+  logic           [      NUM_VCS-1:0]              rxp_cfg_credit;
+  logic                                            cfg_rxp_link_up;
+  logic                                            cfg_stat_inband_event;
 
   grm_cfg u_cfg (
       .clk                   (clk),
@@ -68,21 +78,75 @@ module tb_cfg;
       .cfg_commit_cnt        (cfg_commit_cnt),
       .cfg_mcast_wait        (cfg_mcast_wait),
       .cfg_time_chan         (cfg_time_chan),
-      .port_up               ('0),
+      .port_up               (port_up),
       .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err),
+      .txp_cfg_word          (txp_cfg_word),
+      .cfg_txp_credit        (cfg_txp_credit),
+      .cfg_rxp_word          (cfg_rxp_word),
+      .rxp_cfg_credit        (rxp_cfg_credit),
+      .cfg_rxp_link_up       (cfg_rxp_link_up),
+      .rxp_cfg_port_ready    (port_up[0]),
+      .cfg_stat_inband_event (cfg_stat_inband_event),
       .cfg_stat_req          (cfg_stat_req),
       .cfg_stat_write        (cfg_stat_write),
       .cfg_stat_addr         (cfg_stat_addr),
       .cfg_stat_wdata        (cfg_stat_wdata),
-      .cfg_stat_strb         (),
-      .cfg_stat_error_event  (),
+      .cfg_stat_strb         (cfg_stat_strb),
+      .cfg_stat_error_event  (cfg_stat_error_event),
       .stat_cfg_ready        (stat_cfg_ready),
       .stat_cfg_error        (stat_cfg_error),
       .stat_cfg_rdata        (stat_cfg_rdata)
   );
 
-  // Counter unit stand-in: read data is derived from the address
-  assign stat_cfg_rdata = {~cfg_stat_addr, cfg_stat_addr};
+  // ==========================================================================
+  // Counter unit stand-in
+  // ==========================================================================
+  // Read data and error are functions of the request, so the register model
+  // predicts them. The answer comes one to five cycles after the request and
+  // the requester must hold the request until then.
+  function automatic bit stat_error_of(bit [15:0] addr, bit write);
+    return write ? addr[2] ^ addr[3] ^ addr[9] : addr[4] & addr[5];
+  endfunction
+
+  bit                 port0_up = 1'b0;
+  bit                 stat_slow = 1'b0;
+  logic               apb_fwd_phase;
+  int unsigned        stat_delay = 0;
+  int unsigned        stat_wait = 0;
+  bit                 stat_busy = 1'b0;
+  bit          [15:0] stat_addr_held;
+  bit                 stat_write_held;
+  bit          [31:0] stat_wdata_held;
+
+  assign stat_cfg_rdata = {~stat_addr_held, stat_addr_held};
+  assign stat_cfg_error = stat_error_of(stat_addr_held, stat_write_held);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_cfg_ready <= 1'b0;
+      stat_busy      <= 1'b0;
+    end else if (stat_cfg_ready) begin
+      stat_cfg_ready <= 1'b0;
+      stat_busy      <= 1'b0;
+    end else if (stat_busy) begin
+      if (!cfg_stat_req || cfg_stat_addr !== stat_addr_held || cfg_stat_write !== stat_write_held ||
+          (stat_write_held && cfg_stat_wdata !== stat_wdata_held)) begin
+        $fatal(1, "counter unit request dropped or changed before its answer");
+      end
+      if (stat_wait == stat_delay) stat_cfg_ready <= 1'b1;
+      stat_wait++;
+    end else if (cfg_stat_req) begin
+      if (cfg_stat_write && cfg_stat_strb !== 4'hF && !apb_fwd_phase) begin
+        $fatal(1, "in-band counter unit write without a full strobe");
+      end
+      stat_busy       <= 1'b1;
+      stat_addr_held  <= cfg_stat_addr;
+      stat_write_held <= cfg_stat_write;
+      stat_wdata_held <= cfg_stat_wdata;
+      stat_wait  = 0;
+      stat_delay = $urandom_range(0, stat_slow ? 12 : 3);
+    end
+  end
 
   // ==========================================================================
   // Register model
@@ -119,6 +183,12 @@ module tb_cfg;
   bit [31:0] l_vn_map     [ NP] [NV];
   bit [31:0] l_route      [256];
 
+  // The live inverse is kept apart, because the scrubber can clear one of
+  // its entries alone
+  bit [31:0] l_inv        [ NP] [NN];
+  bit        d_inv        [ NP] [NN];
+  bit [31:0] m_scrub_info;
+
   bit [31:0] m_commit_cnt;
   bit [31:0] m_error;
   bit [31:0] m_error_addr;
@@ -148,10 +218,17 @@ module tb_cfg;
       m_route[a] = '0;
       d_route[a] = 1'b0;
     end
-    l_port_ctrl  = m_port_ctrl;
-    l_timeout    = m_timeout;
-    l_bcast      = m_bcast;
-    l_vn_map     = m_vn_map;
+    l_port_ctrl = m_port_ctrl;
+    l_timeout   = m_timeout;
+    l_bcast     = m_bcast;
+    l_vn_map    = m_vn_map;
+    for (int p = 0; p < NP; p++) begin
+      for (int n = 0; n < NN; n++) begin
+        l_inv[p][n] = n < NV ? 32'h100 | n : 0;
+        d_inv[p][n] = 1'b0;
+      end
+    end
+    m_scrub_info = 0;
     l_route      = m_route;
     m_commit_cnt = 0;
     m_error      = 0;
@@ -185,6 +262,10 @@ module tb_cfg;
         if (d_vn_map[p][v]) l_vn_map[p][v] = m_vn_map[p][v];
         d_vn_map[p][v] = 1'b0;
       end
+      for (int n = 0; n < NN; n++) begin
+        if (d_inv[p][n]) l_inv[p][n] = inv_word(p, n);
+        d_inv[p][n] = 1'b0;
+      end
     end
     for (int c = 0; c < NC; c++) begin
       if (d_bcast[c]) l_bcast[c] = m_bcast[c];
@@ -197,10 +278,10 @@ module tb_cfg;
     m_commit_cnt = (m_commit_cnt + 1) & 32'hFFFF;
   endfunction
 
-  // The inverse is derived from the VN table rather than tracked
-  function automatic bit [31:0] inv_word(bit live, int p, int n);
+  // The shadow inverse is derived from the shadow VN table
+  function automatic bit [31:0] inv_word(int p, int n);
     for (int v = 0; v < NV; v++) begin
-      bit [31:0] word = live ? l_vn_map[p][v] : m_vn_map[p][v];
+      bit [31:0] word = m_vn_map[p][v];
       if (word[8] && 32'(word[5:0]) == n) return 32'h100 | v;
     end
     return 0;
@@ -237,6 +318,13 @@ module tb_cfg;
 
     rdata = '0;
     err   = 1'b0;
+
+    if (addr[1:0] != 2'b00) begin
+      err          = 1'b1;
+      m_error[3]   = 1'b1;
+      m_error_addr = 32'(addr);
+      return;
+    end
 
     if (is_forwarded(addr)) begin
       err   = stat_err;
@@ -292,23 +380,23 @@ module tb_cfg;
       idx       = (32'(a) - 'h1000) / 4;
       mapped    = idx < NP * NN;
       read_only = 1'b1;
-      if (mapped) rdata = inv_word(1'b0, idx / NN, idx % NN);
+      if (mapped) rdata = inv_word(idx / NN, idx % NN);
     end else begin
       case (a)
         16'h0000: begin
           read_only = 1'b1;
           rdata     = 32'h4752_0100;
         end
-        16'h0004:                                                   ;
+        16'h0004:                                         ;
         16'h0008: begin
           read_only = 1'b1;
           rdata     = m_commit_cnt;
         end
         16'h000C: begin
           read_only = 1'b1;
-          rdata     = any_dirty() ? 32'h0001_0000 : 32'h0;
+          rdata     = (any_dirty() ? 32'h0001_0000 : 32'h0) | 32'(port0_up);
         end
-        16'h0010:                                                   rdata = m_error;
+        16'h0010:                                         rdata = m_error;
         16'h0014: begin
           read_only = 1'b1;
           rdata     = m_error_addr;
@@ -321,8 +409,12 @@ module tb_cfg;
           rdata = m_time_chan;
           mask  = 32'h011F;
         end
-        16'h0028, 16'h002C, 16'h0030, 16'h0050, 16'h0054, 16'h0058: read_only = 1'b1;
-        16'h0034:                                                   ;
+        16'h0028, 16'h002C, 16'h0050, 16'h0054, 16'h0058: read_only = 1'b1;
+        16'h0030: begin
+          read_only = 1'b1;
+          rdata     = m_scrub_info;
+        end
+        16'h0034:                                         ;
         16'h0038: begin
           rdata = m_bc_quiet;
           mask  = 32'hFFFF;
@@ -335,7 +427,7 @@ module tb_cfg;
           rdata = m_bc_tx[2];
           mask  = 32'hFFFF;
         end
-        default:                                                    mapped = 1'b0;
+        default:                                          mapped = 1'b0;
       endcase
     end
 
@@ -371,6 +463,9 @@ module tb_cfg;
       m_bcast[idx] = wdata & MASK_BCAST;
       d_bcast[idx] = 1'b1;
     end else if (a >= 16'h0400 && a < 16'h0800) begin
+      bit [31:0] old = m_vn_map[idx/NV][idx%NV];
+      if (old[8]) d_inv[idx/NV][old[5:0]] = 1'b1;
+      if (wdata[8]) d_inv[idx/NV][wdata[5:0]] = 1'b1;
       m_vn_map[idx/NV][idx%NV] = wdata & MASK_VN_MAP;
       d_vn_map[idx/NV][idx%NV] = 1'b1;
     end else if (a >= 16'h0800 && a < 16'h0C00) begin
@@ -395,8 +490,30 @@ module tb_cfg;
   // ==========================================================================
   int unsigned live_checks = 0;
 
+  // The simulator copies a task or function into every call site, so the large
+  // bodies run in one process each and the call sites only hand them work
+  string       live_where;
+  int unsigned live_asked = 0;
+  int unsigned live_done = 0;
+
   task automatic check_live(string where);
-    @(negedge clk);
+    int unsigned ticket;
+    live_where = where;
+    ticket     = ++live_asked;
+    while (live_done < ticket) @(negedge clk);
+  endtask
+
+  initial begin : live_checker
+    forever begin
+      @(negedge clk);
+      if (live_done < live_asked) begin
+        check_live_now(live_where);
+        live_done = live_asked;
+      end
+    end
+  end
+
+  function automatic void check_live_now(string where);
     for (int p = 0; p < NP; p++) begin
       port_ctrl_t     exp_ctrl;
       timeout_entry_t exp_timeout;
@@ -421,7 +538,7 @@ module tb_cfg;
         end
       end
       for (int n = 0; n < NN; n++) begin
-        bit            [31:0] word = inv_word(1'b1, p, n);
+        bit            [31:0] word = l_inv[p][n];
         vn_inv_entry_t        exp_inv;
         exp_inv.valid  = word[8];
         exp_inv.vc     = word[2:0];
@@ -461,7 +578,7 @@ module tb_cfg;
       $fatal(1, "%s: TIME_CHAN output %h, expected %h", where, cfg_time_chan, m_time_chan);
     end
     live_checks++;
-  endtask
+  endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -473,9 +590,10 @@ module tb_cfg;
   bit                 last_err;
   bit          [31:0] last_rdata;
 
-  // Only the access phase of a forwarded access may reach the counter unit
+  // With the engine idle, only the access phase of a forwarded APB access
+  // may reach the counter unit
   always @(negedge clk) begin
-    if (cfg_stat_req) begin
+    if (cfg_stat_req && inband_quiet) begin
       if (!expect_stat || !psel || !penable) $fatal(1, "cfg_stat_req outside a forwarded access");
       if (cfg_stat_addr !== paddr || cfg_stat_write !== pwrite ||
           (pwrite && cfg_stat_wdata !== pwdata)) begin
@@ -484,38 +602,69 @@ module tb_cfg;
     end
   end
 
+  typedef struct {
+    bit        write;
+    bit [15:0] addr;
+    bit [31:0] wdata;
+    bit [3:0]  strb;
+  } apb_req_t;
+
+  apb_req_t    apb_queue[$];
+  int unsigned apb_asked = 0;
+  int unsigned apb_served = 0;
+
   task automatic apb(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
                      input bit [3:0] strb);
+    apb_req_t    req;
+    int unsigned ticket;
+    req.write = write;
+    req.addr  = addr;
+    req.wdata = wdata;
+    req.strb  = strb;
+    apb_queue.push_back(req);
+    ticket = ++apb_asked;
+    while (apb_served < ticket) @(posedge clk);
+  endtask
+
+  initial begin : apb_master
+    forever begin
+      apb_req_t req;
+      while (apb_queue.size() == 0) @(posedge clk);
+      req = apb_queue.pop_front();
+      apb_access(req.write, req.addr, req.wdata, req.strb);
+      apb_served++;
+    end
+  end
+
+  // The model is updated when the access completes, after any in-band
+  // access that the APB access waited for
+  task automatic apb_access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
+                            input bit [3:0] strb);
     bit          [31:0] exp_rdata;
     bit                 exp_err;
     bit                 fwd = is_forwarded(addr);
-    int unsigned        wait_cycles = fwd ? $urandom_range(0, 3) : 0;
+    bit                 quiet_throughout;
     int unsigned        waited = 0;
-    bit                 stat_err = $urandom_range(0, 1) == 1;
-
-    model_access(write, addr, wdata, strb, stat_err, exp_rdata, exp_err);
 
     @(posedge clk);
-    psel           <= 1'b1;
-    penable        <= 1'b0;
-    pwrite         <= write;
-    paddr          <= addr;
-    pwdata         <= wdata;
-    pstrb          <= strb;
-    pprot          <= 3'($urandom);
-    stat_cfg_error <= stat_err;
-    stat_cfg_ready <= fwd ? 1'b0 : 1'($urandom);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= wdata;
+    pstrb   <= strb;
+    pprot   <= 3'($urandom);
 
     @(posedge clk);
     penable <= 1'b1;
     expect_stat = fwd;
-    stat_cfg_ready <= fwd ? wait_cycles == 0 : 1'($urandom);
+    quiet_throughout = inband_quiet;
     forever begin
       @(posedge clk);
+      quiet_throughout &= inband_quiet;
       if (pready) break;
       waited++;
-      if (waited > 8) $fatal(1, "access to %h never completes", addr);
-      stat_cfg_ready <= fwd ? waited == wait_cycles : 1'($urandom);
+      if (waited > 64) $fatal(1, "access to %h never completes", addr);
     end
     last_err   = pslverr;
     last_rdata = prdata;
@@ -523,9 +672,13 @@ module tb_cfg;
     penable <= 1'b0;
     expect_stat = 1'b0;
 
-    if (waited != wait_cycles) begin
-      $fatal(1, "access to %h took %0d wait states, expected %0d", addr, waited, wait_cycles);
+    model_access(write, addr, wdata, strb, stat_error_of(addr, write), exp_rdata, exp_err);
+
+    if (!fwd && waited != 0) $fatal(1, "access to %h took %0d wait states", addr, waited);
+    if (fwd && quiet_throughout && waited != stat_delay + 2) begin
+      $fatal(1, "access to %h took %0d wait states, expected %0d", addr, waited, stat_delay + 2);
     end
+    if (!apb_check) return;
     if (last_err !== exp_err) begin
       $fatal(1, "%s %h (data %h strobe %h): PSLVERR %b, expected %b", write ? "write" : "read",
              addr, wdata, strb, last_err, exp_err);
@@ -553,6 +706,353 @@ module tb_cfg;
     apb(1'b1, 16'h0004, 32'h1, 4'hF);
     check_live("commit");
   endtask
+
+  // ==========================================================================
+  // Port 0 as the router sees it
+  // ==========================================================================
+  typedef byte unsigned bytes_t[$];
+
+  typedef struct {
+    word_t word;
+    bit    first;
+  } queued_word_t;
+
+  int unsigned                tx_gap_pct = 0;
+  int unsigned                rx_credit_pct = 100;
+  int unsigned                rx_limit = 16;
+  int unsigned                tx_credit            [NUM_VCS];
+  logic         [NUM_VCS-1:0] tx_pending;
+  int unsigned                rx_owed              [NUM_VCS];
+  queued_word_t               tx_queue             [NUM_VCS] [$];
+  bytes_t                     reply_part           [NUM_VCS];
+  bit                         reply_open           [NUM_VCS];
+  bytes_t                     expect_reply         [NUM_VCS] [$];
+  int                         reply_order          [      $];
+  int unsigned                replies_checked = 0;
+  int unsigned                refused_events = 0;
+  int unsigned                refused_expected = 0;
+  int unsigned                error_events = 0;
+  int unsigned                quiet_count = 0;
+  bit                         inband_quiet;
+  bit                         capture_raw          [NUM_VCS];
+  bytes_t                     raw_reply            [NUM_VCS] [$];
+  bit                         apb_check = 1'b1;
+  int unsigned                cycle = 0;
+
+  always @(posedge clk) cycle++;
+
+  assign apb_fwd_phase = psel && penable;
+  assign port_up       = NUM_PORTS'(port0_up);
+
+  always_comb begin
+    inband_quiet = quiet_count > 300;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (tx_queue[v].size() != 0 || expect_reply[v].size() != 0) inband_quiet = 1'b0;
+    end
+  end
+
+  // Transmit side: a credit pulsed in one cycle is used from the next
+  always @(negedge clk) begin
+    txp_cfg_word = '0;
+    if (!rst_n || !port0_up) begin
+      for (int v = 0; v < NUM_VCS; v++) tx_credit[v] = 0;
+      tx_pending = '0;
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) tx_credit[v] += int'(tx_pending[v]);
+      tx_pending = cfg_txp_credit;
+      if ($urandom_range(0, 99) >= tx_gap_pct) begin
+        int unsigned  start;
+        int unsigned  v;
+        queued_word_t item;
+        start = $urandom_range(0, NUM_VCS - 1);
+        for (int i = 0; i < NUM_VCS; i++) begin
+          v = (start + i) % NUM_VCS;
+          if (tx_queue[v].size() != 0 && tx_credit[v] != 0) begin
+            item = tx_queue[v].pop_front();
+            txp_cfg_word.valid = 1'b1;
+            txp_cfg_word.vc    = VC_W'(v);
+            txp_cfg_word.word  = item.word;
+            tx_credit[v]--;
+            quiet_count = 0;
+            break;
+          end
+        end
+      end
+    end
+    if (!txp_cfg_word.valid && quiet_count < 1000) quiet_count++;
+  end
+
+  // Receive side: replies checked against the model, credits at random
+  always @(negedge clk) begin
+    rxp_cfg_credit = '0;
+    if (!rst_n || !port0_up) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        rx_owed[v] = 0;
+        reply_part[v].delete();
+        reply_open[v] = 1'b0;
+      end
+    end else begin
+      if (cfg_rxp_word.valid) begin
+        int unsigned  v;
+        bit           ended;
+        byte unsigned value;
+        v     = cfg_rxp_word.vc;
+        ended = 1'b0;
+        if (rx_owed[v] == 0) $fatal(1, "reply word on VC %0d without credit", v);
+        rx_owed[v]--;
+        reply_open[v] = 1'b1;
+        for (int k = 0; k < 8; k++) begin
+          value = cfg_rxp_word.word.data[8*k+:8];
+          if (ended) begin
+            if (!cfg_rxp_word.word.flag[k] || value != 8'(CTRL_FILL)) begin
+              $fatal(1, "reply word on VC %0d not filled after its end marker", v);
+            end
+          end else if (cfg_rxp_word.word.flag[k]) begin
+            if (value != 8'(CTRL_EOP)) $fatal(1, "reply on VC %0d ends with %h", v, value);
+            ended = 1'b1;
+          end else begin
+            reply_part[v].push_back(value);
+          end
+        end
+        if (ended && capture_raw[v]) begin
+          raw_reply[v].push_back(reply_part[v]);
+          reply_part[v].delete();
+          reply_open[v] = 1'b0;
+        end else if (ended) begin
+          check_reply(v, reply_part[v]);
+          reply_part[v].delete();
+          reply_open[v] = 1'b0;
+        end
+        quiet_count = 0;
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (rx_owed[v] < rx_limit && $urandom_range(0, 99) < rx_credit_pct) begin
+          rxp_cfg_credit[v] = 1'b1;
+          rx_owed[v]++;
+        end
+      end
+    end
+  end
+
+  // The engine's link rises in the first cycle after reset
+  bit link_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && cfg_stat_inband_event) refused_events++;
+    if (rst_n && cfg_stat_error_event) error_events++;
+    if (rst_n && link_seen && cfg_rxp_link_up !== 1'b1) $fatal(1, "engine link down out of reset");
+    if (!rst_n && cfg_rxp_link_up !== 1'b0) $fatal(1, "engine link up in reset");
+    link_seen = rst_n;
+  end
+
+  function automatic void check_reply(int unsigned vc, bytes_t got);
+    bytes_t want;
+    if (expect_reply[vc].size() == 0) $fatal(1, "unexpected reply on VC %0d", vc);
+    want = expect_reply[vc].pop_front();
+    if (got.size() != want.size()) begin
+      $fatal(1, "reply on VC %0d has %0d bytes, expected %0d", vc, got.size(), want.size());
+    end
+    foreach (want[i]) begin
+      if (got[i] != want[i]) begin
+        $display("got  %p", got);
+        $display("want %p", want);
+        $fatal(1, "reply on VC %0d byte %0d is %h, expected %h", vc, i, got[i], want[i]);
+      end
+    end
+    reply_order.push_back(vc);
+    replies_checked++;
+  endfunction
+
+  // ==========================================================================
+  // In-band model
+  // ==========================================================================
+  typedef struct {
+    bit [7:0]  opcode;
+    bit [7:0]  zero;
+    bit [15:0] addr;
+    bit [31:0] data;
+  } command_t;
+
+  typedef command_t commands_t[$];
+
+  function automatic bytes_t make_packet(bytes_t path, commands_t commands);
+    bytes_t bytes;
+    bytes.push_back(8'(path.size()));
+    foreach (path[i]) bytes.push_back(path[i]);
+    foreach (commands[i]) begin
+      bytes.push_back(commands[i].opcode);
+      bytes.push_back(commands[i].zero);
+      bytes.push_back(commands[i].addr[7:0]);
+      bytes.push_back(commands[i].addr[15:8]);
+      for (int k = 0; k < 4; k++) bytes.push_back(commands[i].data[8*k+:8]);
+    end
+    return bytes;
+  endfunction
+
+  // Outcome of a command packet: refused, or executed with a reply
+  function automatic void model_inband(bytes_t bytes, bit eep, output bit refused,
+                                       output bit has_reply, output bytes_t reply);
+    int unsigned size = bytes.size();
+    int unsigned words = (size + 8) / 8;
+    int unsigned path_len = size > 0 ? bytes[0] : 0;
+    int unsigned count;
+
+    reply.delete();
+    refused   = eep || words > 64 || size == 0 || path_len > 16 || size < path_len + 1 ||
+                (size - path_len - 1) % 8 != 0;
+    has_reply = !refused && size > 1;
+    if (refused) begin
+      m_error[6] = 1'b1;
+      return;
+    end
+    for (int i = 1; i <= path_len; i++) reply.push_back(bytes[i]);
+    count = (size - path_len - 1) / 8;
+    for (int c = 0; c < count; c++) begin
+      int unsigned        base = path_len + 1 + 8 * c;
+      bit          [ 7:0] opcode = bytes[base];
+      bit          [15:0] addr = {bytes[base+3], bytes[base+2]};
+      bit          [31:0] wdata = {bytes[base+7], bytes[base+6], bytes[base+5], bytes[base+4]};
+      bit          [31:0] rdata = '0;
+      bit                 err = 1'b1;
+      if ((opcode == 1 || opcode == 2) && bytes[base+1] == 0) begin
+        bit write = opcode == 2;
+        model_access(write, addr, wdata, 4'hF, stat_error_of(addr, write), rdata, err);
+        if (write || err) rdata = '0;
+      end
+      reply.push_back(opcode);
+      reply.push_back(8'(err));
+      reply.push_back(addr[7:0]);
+      reply.push_back(addr[15:8]);
+      for (int k = 0; k < 4; k++) reply.push_back(rdata[8*k+:8]);
+    end
+  endfunction
+
+  // Queue a packet on a VC of port 0, as words with its end marker
+  function automatic void queue_packet(int unsigned vc, bytes_t bytes, bit eep);
+    int unsigned size = bytes.size();
+    for (int w = 0; w <= size / 8; w++) begin
+      queued_word_t item;
+      item.first = w == 0;
+      for (int k = 0; k < 8; k++) begin
+        int unsigned j = 8 * w + k;
+        if (j < size) begin
+          item.word.flag[k]      = 1'b0;
+          item.word.data[8*k+:8] = bytes[j];
+        end else begin
+          item.word.flag[k]      = 1'b1;
+          item.word.data[8*k+:8] = j == size ? (eep ? 8'(CTRL_EEP) : 8'(CTRL_EOP)) : 8'(CTRL_FILL);
+        end
+      end
+      tx_queue[vc].push_back(item);
+    end
+  endfunction
+
+  typedef struct {
+    int unsigned vc;
+    bytes_t      bytes;
+    bit          eep;
+  } send_req_t;
+
+  send_req_t send_queue[$];
+  int unsigned send_asked = 0;
+  int unsigned send_done = 0;
+
+  task automatic send_inband(int unsigned vc, bytes_t bytes, bit eep = 1'b0);
+    send_req_t   req;
+    int unsigned ticket;
+    req.vc    = vc;
+    req.bytes = bytes;
+    req.eep   = eep;
+    send_queue.push_back(req);
+    ticket = ++send_asked;
+    while (send_done < ticket) @(negedge clk);
+  endtask
+
+  initial begin : inband_sender
+    forever begin
+      @(negedge clk);
+      while (send_queue.size() != 0) begin
+        send_req_t req;
+        bit        refused;
+        bit        has_reply;
+        bytes_t    reply;
+        req = send_queue.pop_front();
+        model_inband(req.bytes, req.eep, refused, has_reply, reply);
+        if (refused) refused_expected++;
+        if (has_reply) expect_reply[req.vc].push_back(reply);
+        queue_packet(req.vc, req.bytes, req.eep);
+        send_done++;
+      end
+    end
+  end
+
+  // The engine's state is read only to know when it has gone quiet
+  task automatic wait_inband(int unsigned limit = 40000);
+    int unsigned idle = 0;
+    for (int unsigned c = 0; c < limit; c++) begin
+      @(negedge clk);
+      if (inband_quiet && refused_events == refused_expected &&
+          32'(u_cfg.u_inband.state_q) == 0) begin
+        idle++;
+      end else begin
+        idle = 0;
+      end
+      if (idle > 20) return;
+    end
+    $fatal(1, "in-band engine not done after %0d cycles: %0d refusals of %0d", limit,
+           refused_events, refused_expected);
+  endtask
+
+  function automatic command_t cmd(bit [7:0] opcode, bit [15:0] addr, bit [31:0] data = 0);
+    command_t command;
+    command.opcode = opcode;
+    command.zero   = 0;
+    command.addr   = addr;
+    command.data   = data;
+    return command;
+  endfunction
+
+  function automatic bytes_t random_path(int unsigned length);
+    bytes_t path;
+    for (int i = 0; i < length; i++) path.push_back(8'($urandom));
+    return path;
+  endfunction
+
+  // A command of any kind, legal or not, on any part of the map
+  function automatic command_t random_command();
+    command_t command;
+    int unsigned kind = $urandom_range(0, 99);
+    command =
+        cmd($urandom_range(0, 5) == 0 ? 8'($urandom) : 8'($urandom_range(1, 2)), '0, $urandom);
+    if ($urandom_range(0, 19) == 0) command.zero = 8'($urandom);
+    if (kind < 20) begin
+      command.addr = route_addr($urandom_range(0, 255));
+      command.data = random_route_word();
+    end else if (kind < 35) begin
+      command.addr = vn_map_addr($urandom_range(0, 9), $urandom_range(0, 7));
+      command.data = ($urandom & 32'hFFFF_FEC0) | ($urandom_range(0, 3) != 0 ? 32'h100 : 32'h0) |
+          32'($urandom_range(0, 11));
+    end else if (kind < 45) begin
+      command.addr = vn_inv_addr($urandom_range(0, 9), $urandom_range(0, 63));
+    end else if (kind < 55) begin
+      command.addr = 16'(16'h0080 + 4 * $urandom_range(0, 11));
+      command.data = ($urandom & ~32'h7F00) | (32'($urandom_range(100, 127)) << 8);
+    end else if (kind < 62) begin
+      command.addr = 16'(16'h0100 + 4 * $urandom_range(0, 21));
+    end else if (kind < 68) begin
+      command.addr = 16'(16'h0200 + 4 * $urandom_range(0, 33));
+    end else if (kind < 80) begin
+      command.addr = 16'(4 * $urandom_range(0, 31));
+      if (command.addr == 16'h0004) command.data[0] = $urandom_range(0, 3) == 0;
+    end else if (kind < 90) begin
+      command.addr = 16'(16'h2000 + 4 * $urandom_range(0, 1023));
+    end else if (kind < 95) begin
+      command.addr = 16'($urandom);
+    end else begin
+      command.addr = 16'h0018 + 16'(4 * $urandom_range(0, 1));
+    end
+    return command;
+  endfunction
 
   // ==========================================================================
   // Directed tests
@@ -820,6 +1320,513 @@ module tb_cfg;
   endtask
 
   // ==========================================================================
+  // In-band tests
+  // ==========================================================================
+  task automatic test_inband_basic();
+    commands_t commands;
+    port0_up = 1'b1;
+    repeat (20) @(posedge clk);
+
+    // Every path length, so every byte offset of the commands
+    for (int n = 0; n <= 16; n++) begin
+      commands.delete();
+      commands.push_back(cmd(1, 16'h0000));
+      commands.push_back(cmd(2, 16'h0020, 32'h100 + n));
+      commands.push_back(cmd(1, 16'h0020));
+      commands.push_back(cmd(1, vn_inv_addr(n % 10, n)));
+      commands.push_back(cmd(2, route_addr(40 + n), 32'h0000_0004 << (n % 8)));
+      commands.push_back(cmd(1, route_addr(40 + n)));
+      commands.push_back(cmd(1, 16'(16'h2000 + 4 * n)));
+      send_inband($urandom_range(0, 7), make_packet(random_path(n), commands));
+      wait_inband();
+    end
+    commit();
+
+    // Opcodes other than read and write, a nonzero second byte, rejections
+    commands.delete();
+    commands.push_back(cmd(0, 16'h0000));
+    commands.push_back(cmd(3, 16'h0020, 32'h55));
+    commands.push_back(cmd(1, 16'h0000));
+    commands[2].zero = 8'h01;
+    commands.push_back(cmd(2, 16'h0000, 32'h1));
+    commands.push_back(cmd(2, route_addr(60), 32'h0000_3004));
+    commands.push_back(cmd(2, vn_map_addr(2, 1), 32'h105));
+    commands.push_back(cmd(1, 16'h0022));
+    commands.push_back(cmd(1, 16'h0010));
+    commands.push_back(cmd(1, 16'h0014));
+    commands.push_back(cmd(2, 16'h2004, 32'h0));
+    commands.push_back(cmd(1, 16'h0014));
+    commands.push_back(cmd(2, 16'h0010, 32'h7F));
+    commands.push_back(cmd(1, 16'h0010));
+    send_inband(3, make_packet(random_path(2), commands));
+    wait_inband();
+    apb_read_expect(A_ERROR, m_error);
+    apb_read_expect(A_ERROR_ADDR, m_error_addr);
+
+    // A reply of the path alone, and a packet that has no reply
+    send_inband(5, make_packet(random_path(9), commands_t'{}));
+    send_inband(6, make_packet(bytes_t'{}, commands_t'{}));
+    wait_inband();
+
+    // Write and commit tables in-band
+    commands.delete();
+    commands.push_back(cmd(2, vn_map_addr(4, 3), 32'h12A));
+    commands.push_back(cmd(2, route_addr(200), 32'h0206_1206));
+    commands.push_back(cmd(2, 16'h0080 + 4 * 7, 32'h0000_4001));
+    commands.push_back(cmd(2, 16'h0104 + 8 * 2, 32'h0001_0000));
+    commands.push_back(cmd(2, 16'h0200 + 4 * 9, 32'h01FE_0801));
+    commands.push_back(cmd(1, 16'h000C));
+    commands.push_back(cmd(2, 16'h0004, 32'h1));
+    commands.push_back(cmd(1, 16'h0008));
+    commands.push_back(cmd(1, vn_inv_addr(4, 42)));
+    send_inband(0, make_packet(random_path(4), commands));
+    wait_inband();
+    check_live("in-band commit");
+
+    // Random packets one at a time
+    for (int i = 0; i < 150; i++) begin
+      int unsigned count = $urandom_range(0, 12);
+      commands.delete();
+      for (int c = 0; c < count; c++) commands.push_back(random_command());
+      tx_gap_pct    = $urandom_range(0, 60);
+      rx_credit_pct = $urandom_range(5, 100);
+      stat_slow     = $urandom_range(0, 1);
+      send_inband($urandom_range(0, 7), make_packet(random_path($urandom_range(0, 16)), commands));
+      wait_inband();
+      if (i % 10 == 0) check_live("random in-band");
+    end
+    tx_gap_pct    = 0;
+    rx_credit_pct = 100;
+    stat_slow     = 1'b0;
+    apb_read_expect(A_ERROR, m_error);
+    apb_write(A_ERROR, 32'h7F, 1'b0);
+    commit();
+    $display("in-band basic: %0d replies", replies_checked);
+  endtask
+
+  // Refused packets execute nothing, have no reply and count once each
+  task automatic test_inband_refused();
+    commands_t commands;
+    bytes_t    bytes;
+    int unsigned errors_before;
+
+    for (int c = 0; c < 63; c++) commands.push_back(cmd(2, route_addr(32 + c), 32'h0000_0002));
+
+    // 64 words with N = 6 is the largest packet, one more byte is too many
+    send_inband(1, make_packet(random_path(6), commands));
+    wait_inband();
+    send_inband(2, make_packet(random_path(7), commands));
+    wait_inband();
+    commands.delete();
+    for (int c = 0; c < 75; c++) commands.push_back(cmd(2, route_addr(100 + c), 32'h0000_0008));
+    send_inband(2, make_packet(random_path(3), commands));
+    wait_inband();
+
+    commands.delete();
+    commands.push_back(cmd(2, route_addr(90), 32'h0000_0010));
+    commands.push_back(cmd(2, 16'h0020, 32'h77));
+
+    // Error end, path too long, partial command, packet shorter than its path
+    errors_before = error_events;
+    send_inband(4, make_packet(random_path(1), commands), 1'b1);
+    bytes = make_packet(random_path(17), commands);
+    send_inband(4, bytes);
+    bytes = make_packet(random_path(2), commands);
+    bytes.push_back(8'h01);
+    send_inband(5, bytes);
+    bytes = make_packet(random_path(5), commands_t'{});
+    bytes = bytes[0:2];
+    send_inband(6, bytes);
+    send_inband(7, bytes_t'{});
+    wait_inband();
+    if (error_events != errors_before + 5) begin
+      $fatal(1, "%0d error events for five refused packets", error_events - errors_before);
+    end
+    apb_read_expect(A_ERROR, m_error);
+    apb_write(A_ERROR, 32'h40, 1'b0);
+    check_live("refused");
+    commit();
+    $display("in-band refused: %0d of %0d", refused_events, refused_expected);
+  endtask
+
+  // One or two packets on every VC at once, disjoint effects, with APB
+  // traffic on other entries alongside
+  task automatic test_inband_concurrent();
+    int unsigned rounds = 2;
+    reply_order.delete();
+    for (int round = 0; round < rounds; round++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        commands_t commands;
+        commands.push_back(cmd(2, route_addr(128 + 16 * v + round), 32'h0000_1000 | (v + 1)));
+        commands.push_back(cmd(1, route_addr(128 + 16 * v + round)));
+        commands.push_back(cmd(1, 16'h0000));
+        commands.push_back(cmd(2, 16'h0100 + 16'(8 * v), 32'(v * 1000 + round)));
+        for (int c = 0; c < 7 * v; c++) commands.push_back(cmd(1, vn_inv_addr(v, c)));
+        send_inband(v, make_packet(random_path(v + round), commands));
+      end
+    end
+    tx_gap_pct    = 30;
+    rx_credit_pct = 40;
+    for (int i = 0; i < 60; i++) begin
+      apb(1'b1, route_addr(64 + i % 16), 32'h0000_0100, 4'hF);
+      apb(1'b0, route_addr(136 + 16 * (i % 8)), '0, 4'h0);
+      apb(1'b0, 16'h2000 + 16'(4 * i), '0, 4'h0);
+    end
+    wait_inband();
+    tx_gap_pct    = 0;
+    rx_credit_pct = 100;
+
+    // Round robin: no VC is served twice while another one waits
+    if (reply_order.size() != rounds * NUM_VCS) begin
+      $fatal(1, "%0d replies for %0d packets", reply_order.size(), rounds * NUM_VCS);
+    end
+    for (int round = 0; round < rounds; round++) begin
+      bit [NUM_VCS-1:0] seen = '0;
+      for (int i = 0; i < NUM_VCS; i++) seen[reply_order[round*NUM_VCS+i]] = 1'b1;
+      if (seen != '1) $fatal(1, "round %0d of replies missed a VC: %b", round, seen);
+    end
+    commit();
+    apb_write(A_ERROR, 32'h7F, 1'b0);
+  endtask
+
+  // An APB write and in-band accesses to one entry. Whatever the order, both
+  // writes take effect and every read shows the last write before it.
+  task automatic test_inband_contention();
+    capture_raw[1] = 1'b1;
+    for (int i = 0; i < 60; i++) begin
+      bit        [15:0] addr = (i % 2 == 0) ? 16'h0020 : route_addr(150);
+      bit        [31:0] apb_value = (i % 2 == 0) ? 32'(16'h1000 + i) : 32'h0000_0040;
+      bit        [31:0] inband_value = (i % 2 == 0) ? 32'(16'h2000 + i) : 32'h0000_0080;
+      commands_t        commands;
+      bytes_t           reply;
+      bit        [31:0] first_read;
+      bit        [31:0] second_read;
+      bit        [31:0] final_value;
+
+      commands.push_back(cmd(2, addr, inband_value));
+      commands.push_back(cmd(1, addr));
+      commands.push_back(cmd(1, addr));
+      queue_packet(1, make_packet(random_path(0), commands), 1'b0);
+      repeat ($urandom_range(0, 24)) @(posedge clk);
+      apb(1'b1, addr, apb_value, 4'hF);
+      for (int c = 0; raw_reply[1].size() == 0; c++) begin
+        if (c > 2000) $fatal(1, "no reply in the contention test");
+        @(negedge clk);
+      end
+      reply = raw_reply[1].pop_front();
+      if (reply.size() != 24) $fatal(1, "contention reply of %0d bytes", reply.size());
+      first_read  = {reply[15], reply[14], reply[13], reply[12]};
+      second_read = {reply[23], reply[22], reply[21], reply[20]};
+      apb_check   = 1'b0;
+      apb(1'b0, addr, '0, 4'h0);
+      apb_check   = 1'b1;
+      final_value = last_rdata;
+      if (first_read != inband_value && first_read != apb_value) begin
+        $fatal(1, "in-band read %h after writes %h and %h", first_read, inband_value, apb_value);
+      end
+      if (first_read == apb_value && second_read != apb_value) begin
+        $fatal(1, "in-band reads %h then %h", first_read, second_read);
+      end
+      if (second_read != inband_value && second_read != apb_value) begin
+        $fatal(1, "in-band read %h after writes %h and %h", second_read, inband_value, apb_value);
+      end
+      if (second_read == apb_value && final_value != apb_value) begin
+        $fatal(1, "final value %h after the APB write was seen last", final_value);
+      end
+      if (final_value != apb_value && final_value != inband_value) begin
+        $fatal(1, "final value %h is neither write", final_value);
+      end
+      if (final_value == inband_value && first_read != inband_value) begin
+        $fatal(1, "in-band write lost its place: reads %h %h, final %h", first_read, second_read,
+               final_value);
+      end
+
+      // The model takes the order the unit showed
+      if (addr == 16'h0020) m_mcast_wait = final_value;
+      else begin
+        m_route[150] = final_value;
+        d_route[150] = 1'b1;
+      end
+    end
+    capture_raw[1] = 1'b0;
+    commit();
+  endtask
+
+  // Port 0 going down drops a packet being received and a reply being sent
+  task automatic test_inband_port_down();
+    commands_t commands;
+    bytes_t    bytes;
+
+    // Down in the middle of a command packet
+    for (int c = 0; c < 40; c++) commands.push_back(cmd(2, route_addr(220), 32'h0000_0001));
+    queue_packet(2, make_packet(random_path(3), commands), 1'b0);
+    tx_gap_pct = 50;
+    while (tx_queue[2].size() > 20) @(negedge clk);
+    port0_up = 1'b0;
+    tx_queue[2].delete();
+    repeat (10) @(negedge clk);
+    port0_up   = 1'b1;
+    tx_gap_pct = 0;
+    commands.delete();
+    commands.push_back(cmd(1, route_addr(220)));
+    send_inband(2, make_packet(random_path(1), commands));
+    wait_inband();
+
+    // Down while the reply is going out, after the commands took effect
+    commands.delete();
+    for (int c = 0; c < 30; c++) begin
+      commands.push_back(cmd(2, route_addr(221 + c % 4), 32'(32'h0000_0001 << (c % 10))));
+    end
+    send_inband(4, make_packet(random_path(5), commands));
+    void'(expect_reply[4].pop_back());
+    rx_credit_pct = 10;
+    while (reply_part[4].size() < 40) @(negedge clk);
+    port0_up = 1'b0;
+    repeat (10) @(negedge clk);
+    port0_up      = 1'b1;
+    rx_credit_pct = 100;
+    repeat (600) @(negedge clk);
+    commands.delete();
+    for (int a = 221; a < 225; a++) commands.push_back(cmd(1, route_addr(a)));
+    send_inband(4, make_packet(random_path(2), commands));
+    wait_inband();
+    if (refused_events != refused_expected) $fatal(1, "port down counted as a refusal");
+    check_live("port down");
+  endtask
+
+  // ==========================================================================
+  // Scrubbing
+  // ==========================================================================
+  localparam int unsigned WALK_CYCLES = 1006;
+
+  typedef enum {
+    T_PORT_CTRL,
+    T_TIMEOUT_SRC,
+    T_TIMEOUT_SINK,
+    T_BCAST,
+    T_VN_MAP,
+    T_ROUTE,
+    T_VN_INV
+  } table_e;
+
+  // Flips one bit of a live entry by forcing the whole table for a cycle
+  task automatic flip_live(table_e tbl, int unsigned index, int unsigned bit_index);
+    @(negedge clk);
+    case (tbl)
+      T_PORT_CTRL: begin
+        port_ctrl_live_t [NUM_PORTS-1:0] upset = u_cfg.u_tables.live_port_ctrl;
+        upset[index][bit_index%$bits(port_ctrl_live_t)] ^= 1'b1;
+        force u_cfg.u_tables.live_port_ctrl = upset;
+        @(negedge clk);
+        release u_cfg.u_tables.live_port_ctrl;
+      end
+      T_TIMEOUT_SRC, T_TIMEOUT_SINK: begin
+        timeout_live_t [NUM_PORTS-1:0] upset = u_cfg.u_tables.live_timeout;
+        if (tbl == T_TIMEOUT_SRC) upset[index].limits.src_stall[bit_index%TIMEOUT_W] ^= 1'b1;
+        else upset[index].limits.sink_stall[bit_index%TIMEOUT_W] ^= 1'b1;
+        force u_cfg.u_tables.live_timeout = upset;
+        @(negedge clk);
+        release u_cfg.u_tables.live_timeout;
+      end
+      T_BCAST: begin
+        bcast_live_t [NUM_BC_CHANS-1:0] upset = u_cfg.u_tables.live_bcast;
+        upset[index][bit_index%$bits(bcast_live_t)] ^= 1'b1;
+        force u_cfg.u_tables.live_bcast = upset;
+        @(negedge clk);
+        release u_cfg.u_tables.live_bcast;
+      end
+      T_VN_MAP: begin
+        vn_entry_t [NUM_PORTS-1:0][NUM_VCS-1:0] upset = u_cfg.u_tables.live_vn;
+        upset[index/NV][index%NV][bit_index%$bits(vn_entry_t)] ^= 1'b1;
+        force u_cfg.u_tables.live_vn = upset;
+        @(negedge clk);
+        release u_cfg.u_tables.live_vn;
+      end
+      T_ROUTE: begin
+        route_entry_t [NUM_LOG_ADDRS-1:FIRST_LOG_ADDR] upset = u_cfg.u_tables.live_route;
+        upset[index][bit_index%$bits(route_entry_t)] ^= 1'b1;
+        force u_cfg.u_tables.live_route = upset;
+        @(negedge clk);
+        release u_cfg.u_tables.live_route;
+      end
+      default: begin
+        vn_inv_entry_t [NUM_PORTS-1:0][NUM_VNS-1:0] upset = u_cfg.u_tables.live_vn_inv;
+        upset[index/NN][index%NN][bit_index%$bits(vn_inv_entry_t)] ^= 1'b1;
+        force u_cfg.u_tables.live_vn_inv = upset;
+        @(negedge clk);
+        release u_cfg.u_tables.live_vn_inv;
+      end
+    endcase
+  endtask
+
+  function automatic bit [15:0] entry_addr(table_e tbl, int unsigned index);
+    case (tbl)
+      T_PORT_CTRL:    return 16'(16'h0080 + 4 * index);
+      T_TIMEOUT_SRC:  return 16'(16'h0100 + 8 * index);
+      T_TIMEOUT_SINK: return 16'(16'h0104 + 8 * index);
+      T_BCAST:        return 16'(16'h0200 + 4 * index);
+      T_VN_MAP:       return 16'(16'h0400 + 4 * index);
+      T_ROUTE:        return 16'(16'h0800 + 4 * index);
+      default:        return 16'(16'h1000 + 4 * index);
+    endcase
+  endfunction
+
+  function automatic bit entry_dirty(table_e tbl, int unsigned index);
+    case (tbl)
+      T_PORT_CTRL:    return d_port_ctrl[index];
+      T_TIMEOUT_SRC:  return d_timeout[index][0];
+      T_TIMEOUT_SINK: return d_timeout[index][1];
+      T_BCAST:        return d_bcast[index];
+      T_VN_MAP:       return d_vn_map[index/NV][index%NV];
+      T_ROUTE:        return d_route[index];
+      default:        return d_inv[index/NN][index%NN];
+    endcase
+  endfunction
+
+  function automatic void clear_live(table_e tbl, int unsigned index);
+    case (tbl)
+      T_PORT_CTRL:    l_port_ctrl[index] = 0;
+      T_TIMEOUT_SRC:  l_timeout[index][0] = 0;
+      T_TIMEOUT_SINK: l_timeout[index][1] = 0;
+      T_BCAST:        l_bcast[index] = 0;
+      T_VN_MAP:       l_vn_map[index/NV][index%NV] = 0;
+      T_ROUTE:        l_route[index] = 0;
+      default:        l_inv[index/NN][index%NN] = 0;
+    endcase
+  endfunction
+
+  int unsigned scrub_count = 0;
+
+  // Upset one entry and wait for the repair. A clean entry gets its shadow
+  // value back, one with an uncommitted write is cleared.
+  task automatic scrub_one(table_e tbl, int unsigned index, int unsigned bit_index,
+                           bit busy = 1'b0);
+    int unsigned errors_before = error_events;
+    bit          clear = entry_dirty(tbl, index);
+    int unsigned start;
+    flip_live(tbl, index, bit_index);
+    start = cycle;
+
+    // Table writes and commits while the walk goes on, away from the entry
+    if (busy) begin
+      repeat (3) begin
+        repeat ($urandom_range(50, 300)) @(posedge clk);
+        apb(1'b1, route_addr(80 + $urandom_range(0, 15)), 32'h0000_0002, 4'hF);
+        apb(1'b1, 16'h0004, 32'h1, 4'hF);
+      end
+    end
+    while (cycle - start < 2 * WALK_CYCLES) @(negedge clk);
+    if (clear) clear_live(tbl, index);
+    scrub_count++;
+    m_error[4]   = 1'b1;
+    m_scrub_info = {8'(scrub_count), 7'b0, clear, entry_addr(tbl, index)};
+    check_live("scrub");
+    apb_read_expect(16'h0030, m_scrub_info);
+    apb_read_expect(A_ERROR, m_error);
+    if (error_events != errors_before + 1) begin
+      $fatal(1, "%0d interrupt events for one scrub repair", error_events - errors_before);
+    end
+  endtask
+
+  task automatic test_scrub();
+    // Clean entries are restored, then entries with an uncommitted write
+    // are cleared, then random entries are upset while commits go on
+    table_e tbls[] = '{
+        T_ROUTE,
+        T_ROUTE,
+        T_ROUTE,
+        T_VN_MAP,
+        T_VN_MAP,
+        T_VN_INV,
+        T_VN_INV,
+        T_VN_INV,
+        T_TIMEOUT_SRC,
+        T_TIMEOUT_SINK,
+        T_TIMEOUT_SINK,
+        T_PORT_CTRL,
+        T_PORT_CTRL,
+        T_BCAST,
+        T_BCAST,
+        T_ROUTE,
+        T_TIMEOUT_SINK,
+        T_TIMEOUT_SRC,
+        T_PORT_CTRL,
+        T_BCAST,
+        T_VN_INV,
+        T_VN_MAP
+    };
+    int unsigned indices[] = '{
+        33,
+        255,
+        32,
+        79,
+        0,
+        9 * 64 + 60,
+        639,
+        0,
+        9,
+        9,
+        0,
+        9,
+        0,
+        31,
+        0,
+        33,
+        4,
+        4,
+        5,
+        3,
+        9 * 64 + 61,
+        79
+    };
+    int unsigned bits[] = '{4, 25, 0, 3, 7, 1, 4, 2, 12, 0, 19, 3, 8, 17, 0, 2, 5, 5, 0, 9, 0, 6};
+    int unsigned directed = tbls.size();
+
+    // Values worth restoring
+    apb_write(route_addr(33), 32'h0000_1030, 1'b0);
+    apb_write(route_addr(255), 32'h0200_0200, 1'b0);
+    apb_write(16'h0100 + 8 * 9, 32'h0000_1234, 1'b0);
+    apb_write(16'h0104 + 8 * 9, 32'h000F_0001, 1'b0);
+    apb_write(16'h0200 + 4 * 31, 32'h03FE_0401, 1'b0);
+    apb_write(vn_map_addr(9, 7), 32'h13C, 1'b0);
+    commit();
+
+
+    for (int i = 0; i < directed + 12; i++) begin
+      table_e      tbl;
+      int unsigned index;
+      int unsigned bit_index;
+      if (i == 15) begin
+        apb_write(route_addr(33), 32'h0000_1300, 1'b0);
+        apb_write(16'h0104 + 8 * 4, 32'h0000_0777, 1'b0);
+        apb_write(16'h0080 + 4 * 5, 32'h0000_2001, 1'b0);
+        apb_write(16'h0200 + 4 * 3, 32'h0006_0101, 1'b0);
+        apb_write(vn_map_addr(9, 7), 32'h13D, 1'b0);
+      end
+      if (i == directed) commit();
+      if (i < directed) begin
+        tbl       = tbls[i];
+        index     = indices[i];
+        bit_index = bits[i];
+      end else begin
+        tbl = table_e'($urandom_range(0, 6));
+        case (tbl)
+          T_BCAST:  index = $urandom_range(0, 31);
+          T_VN_MAP: index = $urandom_range(0, 79);
+          T_ROUTE:  index = $urandom_range(96, 255);
+          T_VN_INV: index = $urandom_range(0, 639);
+          default:  index = $urandom_range(0, 9);
+        endcase
+        bit_index = $urandom_range(0, 40);
+      end
+      scrub_one(tbl, index, bit_index, i >= directed);
+    end
+    apb_write(A_ERROR, 32'h10, 1'b0);
+    commit();
+    $display("scrub repairs %0d", scrub_count);
+  endtask
+
+  // ==========================================================================
   // Random table traffic
   // ==========================================================================
   function automatic bit [31:0] random_route_word();
@@ -912,8 +1919,6 @@ module tb_cfg;
     pwdata                 = '0;
     pstrb                  = '0;
     pprot                  = '0;
-    stat_cfg_ready         = 1'b0;
-    stat_cfg_error         = 1'b0;
     ibuf_cfg_integrity_err = '0;
     model_reset();
 
@@ -930,10 +1935,23 @@ module tb_cfg;
     test_commit_only_written();
     test_forwarded();
     test_integrity();
+    test_inband_basic();
+    test_inband_refused();
+    test_inband_concurrent();
+    test_inband_contention();
+    test_inband_port_down();
+    test_scrub();
     test_reset_in_access();
     test_random();
 
-    $display("accesses %0d, live table checks %0d", accesses, live_checks);
+    if (refused_events != refused_expected) begin
+      $fatal(1, "%0d refused packets counted, expected %0d", refused_events, refused_expected);
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (expect_reply[v].size() != 0) $fatal(1, "reply on VC %0d never came", v);
+    end
+    $display("accesses %0d, live table checks %0d, in-band replies %0d, refused %0d", accesses,
+             live_checks, replies_checked, refused_events);
     $display("TEST PASSED");
     $finish;
   end
