@@ -210,7 +210,7 @@ more faults. They are listed in the following table.
      - Medium
      - A commit copies only the entries written since the last commit.
      - cfg unit test that corrupts an unwritten shadow entry and commits
-     - Commit of written entries passes the cfg unit test, shadow scrubbing not built
+     - cfg unit test passes
    * - SR-5
      - A multicast that needs all its branches unreserved at once starves
        behind two disjoint pairs of multicasts that keep reserving its

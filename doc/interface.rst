@@ -689,7 +689,8 @@ The APB4 slave has 32-bit registers at byte addresses on a 16-bit ``paddr``.
 ``pprot`` is ignored, and ``pstrb`` is ignored on reads. An access completes in
 its access phase with ``pready`` high and no wait state, except accesses to
 the counters and to ``IRQ_STATUS`` and ``IRQ_MASK``, which insert wait states
-until the statistics unit answers. ``pslverr`` is valid with ``pready``.
+until the statistics unit answers. An in-band access to them that is already
+waiting for an answer is served first. ``pslverr`` is valid with ``pready``.
 ``pready`` is high whenever ``psel`` is low and the block is out of reset.
 Only word-aligned addresses are mapped, so an access with ``paddr[1:0]`` other
 than 0 is rejected as unmapped.
@@ -933,9 +934,19 @@ table.
      - time
      - Last time value, bits [31:0] and [63:32]
    * - ``SCRUB_INFO``
-     - [31:0]
-     - info
-     - Result of the last scrub error, reads 0 until one is found
+     - [15:0]
+     - addr
+     - Register address of the last live entry repaired by the scrubber
+       (``TIMEOUT_SRC[p]`` or ``TIMEOUT_SINK[p]`` for the two halves of a
+       ``TIMEOUT`` entry)
+   * - ``SCRUB_INFO``
+     - [16]
+     - cleared
+     - The last repair cleared the entry (1) or restored it (0)
+   * - ``SCRUB_INFO``
+     - [31:24]
+     - count
+     - Repairs since reset, stops at 255
    * - ``BABBLE``
      - [9:0]
      - flag
@@ -1046,10 +1057,30 @@ bit of the inverse entries it changes. ``MCAST_WAIT``, ``TIME_CHAN`` and
 ``BC_QUIET`` are not shadowed and take effect at once.
 
 Every live entry carries even parity over its fields, computed when it is
-committed. A lookup that meets a live entry with bad parity treats it as
-invalid. A background scrubber checks every live entry. It restores an entry
-with bad parity from its shadow entry when that entry has no uncommitted
-write, invalidates it otherwise, and sets ``ERROR.SCRUB``.
+committed. A ``TIMEOUT`` entry of a port holds two registers, each with its own
+parity. A lookup that meets a live ``VN_MAP``, ``VN_INV`` or ``ROUTE`` entry with
+bad parity treats it as invalid. ``TIMEOUT``, ``PORT_CTRL`` and ``BCAST``
+entries are used as they stand until the scrubber repairs them.
+
+A background scrubber checks one live entry per cycle, in the order of the
+register map (``PORT_CTRL``, ``TIMEOUT``, ``BCAST``, ``VN_MAP``, ``ROUTE`` from
+address 32, ``VN_INV``), so a walk of all 1,006 entries takes 1,006 cycles. A
+check that a commit overtakes is repeated. An entry with bad parity is
+restored from its shadow entry when that entry has no uncommitted write, and
+cleared to zero otherwise. A cleared entry is invalid in the sense of its
+table, as listed below.
+
+* ``VN_MAP`` and ``VN_INV``: not valid.
+* ``ROUTE``: empty port set.
+* ``TIMEOUT``: timer disabled.
+* ``PORT_CTRL``: port disabled, share limit 0.
+* ``BCAST``: channel disabled.
+
+Either repair sets ``ERROR.SCRUB``, raises the error interrupt and loads
+``SCRUB_INFO``. An upset live entry is therefore repaired within two walks
+(2,012 cycles) unless commits follow each other without a break. A cleared
+``VN_MAP`` or ``VN_INV`` entry leaves the other table naming it until the
+next commit, which loads the written shadow entries.
 
 Table rules
 -----------
@@ -1139,9 +1170,22 @@ EOP.
        (2 bytes), data (4 bytes, read data or 0 for a write)
 
 A command with another opcode or a nonzero byte 1 is not executed and is
-answered with status 1. The reply enters port 0's receive side on the VC on
-which the command left port 0, so it travels in the command's VN, and it is
-routed by its first byte like any other packet.
+answered with status 1. A read that is rejected, or not executed, returns
+data 0. The reply enters port 0's receive side on the VC on which the command
+left port 0, so it travels in the command's VN, and it is routed by its first
+byte like any other packet. A packet with N = 0 and no command would have an
+empty reply, so it gets none, and it is not an error.
+
+The engine is the codec of port 0, and its ``link_up`` is high whenever the
+block is out of reset. Port 0 is therefore up while the live
+``PORT_CTRL[0].enable`` is set and the port is not flushed. While a VC waits
+for its turn the engine gives it one credit, so its first word is held in the
+engine, and the VCs whose first word has arrived are served in round-robin
+order. The VC being served holds up to two credits until its packet has
+ended, words past the 64th included. When port 0 goes down, the engine drops
+the command packet it is receiving and the reply it has not finished sending.
+A packet that had ended whole is still executed. Neither case is counted as
+an in-band error.
 
 Statistics and Interrupts
 =========================
@@ -1207,7 +1251,8 @@ following table.
      - Set when
    * - 0
      - error
-     - Any ``ERROR`` bit is set
+     - An ``ERROR`` bit goes from 0 to 1, or the scrubber repairs an entry,
+       or an in-band packet is refused
    * - 1
      - babble
      - A ``BABBLE`` bit is set
@@ -1306,10 +1351,10 @@ credits and are not checked for framing.
      - ``ERROR.INTEGRITY``, port flushed (section `Port disable and flush`_)
      - none
    * - Live table entry with bad parity found by the scrubber
-     - Restored or invalidated, ``ERROR.SCRUB``
-     - none
-   * - In-band packet that ends with EEP, exceeds 64 words, has N above 16
-       or ends in a partial command
+     - Restored or cleared, ``ERROR.SCRUB``, ``SCRUB_INFO``
+     - ``SCRUB_INFO.count``
+   * - In-band packet that ends with EEP, exceeds 64 words, has N above 16,
+       ends inside its reply path or ends in a partial command
      - Nothing executed, no reply, ``ERROR.INBAND``
      - In-band
    * - APB access to an unmapped address, or write to a read-only register
@@ -1375,9 +1420,11 @@ every order.
      - The reservation is discarded, the multicast is looked up again with
        the new tables and its ``MCAST_WAIT`` count restarts
    * - APB and in-band access to one entry or register in the same cycle
-     - The APB access is served first and the in-band access in the next
-       cycle, and both take effect. An APB ``COMMIT`` therefore does not
-       include an in-band write of the same cycle.
+     - The APB access is served first and the in-band access in the cycle
+       after the APB access completes, and both take effect. An APB
+       ``COMMIT`` therefore does not include an in-band write of the same
+       cycle. When an APB and an in-band rejection complete in one cycle,
+       ``ERROR_ADDR`` holds the in-band address.
    * - Timer expiry and a grant on the same branch in one cycle
      - Free. The branch either carries the word or is closed with EEP.
    * - Source-stall and sink-stall expiry on one branch in one cycle

@@ -30,11 +30,6 @@ registers they own read as stated.
      - TIMEOUT is stored and has no effect. No source-stall or sink-stall
        timer runs, so a stalled wormhole is never released, and routing
        errors and spills are not counted.
-   * - In-band configuration on port 0
-     - Port 0 is held down, so a packet to path address 0 is not served.
-   * - Table scrubbing
-     - No scrubber runs. SCRUB_INFO reads 0 and ERROR bits 4 and 6 are
-       never set.
    * - Multicast reservation
      - Reservations after MCAST_WAIT are in the connection allocator and
        occur in the matcher unit test, but no top-level test checks them.
@@ -46,6 +41,22 @@ registers they own read as stated.
      - The connection allocator has no input that tells it a spilled
        packet has ended, so a connection whose branches were all closed
        cannot end. It comes with the timeout and spill unit.
+
+In-band Engine and Scrubber
+===========================
+
+The in-band engine and the scrubber pass the cfg unit test, where the
+engine's port 0 is driven by the testbench. No top-level test sends a
+command packet through the switch or upsets a live entry yet.
+
+The unit test checks the outcome of an APB write and in-band accesses to one
+entry for every order the two can take, but it cannot place them in the same
+cycle on purpose, so the case of an APB ``COMMIT`` meeting an in-band write
+is not checked.
+
+The engine receives a command packet with at most two credits outstanding
+and sends one reply word every two cycles, so a 64-word packet takes a few
+hundred cycles. No rate is specified for configuration traffic.
 
 Targets Not Yet Measured
 ========================

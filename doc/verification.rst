@@ -30,6 +30,13 @@ with an independent model in the testbench. Every unit carries concurrent
 assertions in its bound checker module (``rtl/chk``), which are on in every
 simulation.
 
+A scrubbing test upsets a live-table bit by forcing the whole live array
+that holds it (for example ``dut.u_cfg.u_tables.live_route``, or
+``live_vn``, ``live_vn_inv``, ``live_timeout``, ``live_port_ctrl`` and
+``live_bcast``) to its current value with that bit inverted for one cycle and
+then releasing it. The flops keep the upset value until the scrubber repairs
+the entry, because Verilator cannot force one element of an array.
+
 Every test runs on a fixed seed, has a cycle watchdog and ends with
 ``TEST PASSED`` only when every check held. ``make test`` runs them all and
 counts the tests listed as known failures in the known-issues list apart.
@@ -71,7 +78,15 @@ The unit testbenches are listed in the following table.
    * - ``unit_cfg``
      - Every register against a register model, VN_MAP and ROUTE rejection,
        strobe rejection, commit of written entries only with a forced upset
-       of an unwritten shadow entry (SR-4), reset during APB traffic
+       of an unwritten shadow entry (SR-4), reset during APB traffic. In-band
+       command packets on port 0 against a model of the engine: every reply
+       path length, random commands with random credit and counter delays,
+       refused packets of every kind, the largest packet, one or two packets
+       on every VC at once with round-robin service, an APB write meeting
+       in-band accesses to one entry, port 0 going down while a packet is
+       received and while a reply is sent. Scrubber repairs of upset entries
+       in every live table, restored and cleared, with ``SCRUB_INFO``,
+       ``ERROR.SCRUB`` and the error interrupt
    * - ``unit_stat``
      - Random event streams, one-word-packet storms on every port through
        every VC (DR-12), counter reads at random times, interrupt set, mask

@@ -80,6 +80,11 @@
 #define GRM_TIME_CHAN_CHAN_SHIFT 0u
 #define GRM_TIME_CHAN_ENABLE    0x00000100u
 
+#define GRM_SCRUB_INFO_ADDR_MASK    0x0000FFFFu
+#define GRM_SCRUB_INFO_CLEARED      0x00010000u
+#define GRM_SCRUB_INFO_COUNT_MASK   0xFF000000u
+#define GRM_SCRUB_INFO_COUNT_SHIFT  24u
+
 #define GRM_BABBLE_MASK         0x000003FFu
 
 #define GRM_BC_QUIET_MASK       0x0000FFFFu
@@ -143,6 +148,16 @@
 #define GRM_VN_INV_VC_MASK          0x00000007u
 #define GRM_VN_INV_VC_SHIFT         0u
 #define GRM_VN_INV_VALID            0x00000100u
+
+/* ============================================================================
+ * In-band command packets to path address 0
+ * ============================================================================ */
+#define GRM_INBAND_MAX_WORDS        64u
+#define GRM_INBAND_MAX_PATH         16u
+#define GRM_INBAND_OP_READ          1u
+#define GRM_INBAND_OP_WRITE         2u
+#define GRM_INBAND_STATUS_DONE      0u
+#define GRM_INBAND_STATUS_REJECTED  1u
 
 /* ============================================================================
  * Counters (read-only), index i of GRM_COUNTER(i)

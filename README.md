@@ -43,8 +43,10 @@ are not built yet are listed in `doc/known_issues.rst`.
 | Output-VC ownership and pipelined two-iteration matcher | built, unit and top-level tests, random traffic still fails |
 | Multicast all-or-none and group adaptive routing | built, top-level test |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
+| In-band configuration on port 0 | built, unit test |
+| Table scrubbing with repair from the shadow tables | built, unit test |
 | Statistics counters and interrupt registers | built, unit test |
-| Timeouts, spilling, broadcast, time, in-band configuration, scrubbing | not built |
+| Timeouts, spilling, broadcast, time | not built |
 
 ## Measured results
 
