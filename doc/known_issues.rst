@@ -27,11 +27,6 @@ registers they own read as stated.
        so no timer runs in the switch and a stalled wormhole is never
        released. Routing errors are not counted. Spilled packets are
        counted by the input buffer.
-   * - In-band configuration on port 0
-     - Port 0 is held down, so a packet to path address 0 is not served.
-   * - Table scrubbing
-     - No scrubber runs. SCRUB_INFO reads 0 and ERROR bits 4 and 6 are
-       never set.
    * - Multicast reservation
      - Reservations after MCAST_WAIT are in the connection allocator. The
        top-level tests ``mcast_overlap`` and ``mcast_route_commit`` pass,
@@ -49,9 +44,25 @@ registers they own read as stated.
        already left on an output VC is therefore not ended there until the
        allocator and matcher close the flushed port's connections.
 
-Missed Targets
-==============
+=======
+In-band Engine and Scrubber
+===========================
 
+The in-band engine and the scrubber pass the cfg unit test, where the
+engine's port 0 is driven by the testbench. No top-level test sends a
+command packet through the switch or upsets a live entry yet.
+
+The unit test checks the outcome of an APB write and in-band accesses to one
+entry for every order the two can take, but it cannot place them in the same
+cycle on purpose, so the case of an APB ``COMMIT`` meeting an in-band write
+is not checked.
+
+The engine receives a command packet with at most two credits outstanding
+and sends one reply word every two cycles, so a 64-word packet takes a few
+hundred cycles. No rate is specified for configuration traffic.
+
+Missed Targets
+=======
 The performance targets below are missed by today's RTL. Each figure is
 printed by the make target named, which fails while the target is missed.
 

@@ -43,11 +43,13 @@ are not built yet are listed in `doc/known_issues.rst`.
 | Output-VC ownership and pipelined two-iteration matcher | built, unit and top-level tests, random traffic still fails |
 | Multicast all-or-none and group adaptive routing | built, top-level test |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
+| In-band configuration on port 0 | built, unit test |
+| Table scrubbing with repair from the shadow tables | built, unit test |
 | Statistics counters and interrupt registers | built, unit test |
 | Source-stall and sink-stall timers | built, unit test, not yet driven by the matcher |
 | Spilling of buffered and arriving words, one count per spilled packet | built, unit test |
 | Broadcast with repeat suppression and babbling protection, time distribution | built, unit test |
-| In-band configuration, scrubbing | not built |
+| In-band configuration on port 0, table scrubbing | built, unit test |
 
 ## Measured results
 
