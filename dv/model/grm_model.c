@@ -209,6 +209,7 @@ void model_reset(void) {
   memset(counts, 0, sizeof counts);
   matched_input = -1;
   message[0] = '\0';
+  model_spill_reset();
 }
 
 int model_set_vn(int port, int vc, int vn, int valid) {
@@ -258,6 +259,7 @@ void model_commit(void) {
   memset(vn_dirty, 0, sizeof vn_dirty);
   memset(route_dirty, 0, sizeof route_dirty);
   memset(enable_dirty, 0, sizeof enable_dirty);
+  model_spill_commit();
 }
 
 void model_set_link(int port, int up) {
@@ -370,7 +372,10 @@ static void route_head(int port, int vc) {
 static void finish_packet(int port, int vc, int marker) {
   input_t *in = &inputs[port][vc];
   int i;
-  if (in->spill) counts[GRM_COUNT_SPILLED]++;
+  if (in->spill) {
+    counts[GRM_COUNT_SPILLED]++;
+    model_spill_lookup(port, vc);
+  }
   for (i = 0; i < in->num_exp; i++) {
     expect_t *e = in->exp[i];
     e->bytes = (unsigned char *)malloc((size_t)in->len);
@@ -553,6 +558,62 @@ static void take(expect_t *e, int port) {
   list_trim(&lists[e->in_port][e->in_vc]);
 }
 
+/* ============================================================================
+ * Cut and dropped packets
+ * ============================================================================ */
+/* A closed branch delivers a prefix of its bytes and an EEP. Only the oldest
+ * undelivered packet of each input for this output VC may be cut, and a packet
+ * still being received is compared with the bytes accepted so far. */
+static int cut_match(int port, int vc, const svOpenArrayHandle bytes, int len, int end_marker) {
+  int p, v, i;
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      for (i = list->head; i < list->tail; i++) {
+        expect_t *e = list->item[i];
+        const unsigned char *want;
+        int want_len, want_marker;
+        if (!waits_on(e, port, vc)) continue;
+        if (e->complete) {
+          want = expected_bytes(e, port);
+          want_len = expected_len(e, port);
+          want_marker = e->marker;
+        } else {
+          const input_t *in = &inputs[p][v];
+          int skip = (e->del & (1u << port)) && in->len > 0;
+          want = in->bytes + skip;
+          want_len = in->len - skip;
+          want_marker = -1;
+        }
+        if (model_spill_cut(p, v, e->seq, port, want, want_len, want_marker, bytes, len,
+                            end_marker)) {
+          snprintf(message, sizeof message, "from <%d,%d> packet %u, cut after %d bytes", p, v,
+                   e->seq, len);
+          take(e, port);
+          return 1;
+        }
+        if (e->kind != KIND_GROUP) break;
+      }
+    }
+  return 0;
+}
+
+/* Packets of an input port still owed need not arrive, as after a flush */
+void model_drop_input(int port) {
+  int v, i;
+  if (!port_ok(port)) return;
+  for (v = 0; v < GRM_VCS; v++) {
+    expect_list_t *list = &lists[port][v];
+    for (i = list->head; i < list->tail; i++) {
+      expect_t *e = list->item[i];
+      if (e->done) continue;
+      e->done = 1;
+      counts[GRM_COUNT_FLUSHED]++;
+    }
+    list_trim(list);
+  }
+}
+
 int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
                        int end_marker) {
   expect_t *late = NULL, *late_blocker = NULL, *closest = NULL;
@@ -606,6 +667,9 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
     take(late, port);
     return GRM_CHECK_ORDER;
   }
+
+  if (end_marker == GRM_CTRL_EEP && cut_match(port, vc, bytes, len, end_marker))
+    return GRM_CHECK_OK;
 
   for (p = 0; p < GRM_PORTS; p++)
     for (v = 0; v < GRM_VCS; v++) {

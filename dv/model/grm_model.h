@@ -85,6 +85,24 @@ int model_expect_count_port(int port);
 int model_count(int which);
 int model_unmatched_report(int limit);
 
+/* ============================================================================
+ * Spilled and cut packets
+ * ============================================================================ */
+void model_set_timeout(int port, int src_stall, int sink_stall);
+void model_allow_cut(int port, int allow);
+void model_drop_input(int port);
+int  model_spill_count(int port, int vc);
+int  model_route_error_count(int port);
+int  model_cut_count(void);
+
+/* Called by the core model */
+void model_spill_reset(void);
+void model_spill_commit(void);
+void model_spill_lookup(int port, int vc);
+int  model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
+                     const unsigned char *want, int want_len, int want_marker,
+                     const svOpenArrayHandle bytes, int len, int end_marker);
+
 #ifdef __cplusplus
 }
 #endif

@@ -1,0 +1,109 @@
+/* ============================================================================
+ * grm_model_spill.c : timeouts, cut branches and spill counts
+ * ============================================================================ */
+
+#include <string.h>
+#include "grm_model.h"
+
+/* ============================================================================
+ * State
+ * ============================================================================ */
+#define SEQ_SLOTS 64
+
+typedef struct {
+  int src_stall;
+  int sink_stall;
+} timeout_t;
+
+static timeout_t shadow_timeout[GRM_PORTS];
+static timeout_t live_timeout[GRM_PORTS];
+static int       timeout_dirty[GRM_PORTS];
+static int       cut_allowed[GRM_PORTS];
+
+static long      spills[GRM_PORTS][GRM_VCS];
+static long      route_errors[GRM_PORTS];
+static long      cuts;
+
+/* Sequence numbers of recently cut packets per input, so that a packet cut
+ * on several branches is counted once */
+static unsigned  cut_seq[GRM_PORTS][GRM_VCS][SEQ_SLOTS];
+
+static int port_ok(int port) { return port >= 0 && port < GRM_PORTS; }
+
+/* ============================================================================
+ * Hooks of the core model
+ * ============================================================================ */
+void model_spill_reset(void) {
+  memset(shadow_timeout, 0, sizeof shadow_timeout);
+  memset(live_timeout, 0, sizeof live_timeout);
+  memset(timeout_dirty, 0, sizeof timeout_dirty);
+  memset(cut_allowed, 0, sizeof cut_allowed);
+  memset(spills, 0, sizeof spills);
+  memset(route_errors, 0, sizeof route_errors);
+  memset(cut_seq, 0, sizeof cut_seq);
+  cuts = 0;
+}
+
+void model_spill_commit(void) {
+  int p;
+  for (p = 0; p < GRM_PORTS; p++)
+    if (timeout_dirty[p]) live_timeout[p] = shadow_timeout[p];
+  memset(timeout_dirty, 0, sizeof timeout_dirty);
+}
+
+/* Every packet spilled at its lookup is also a routing error */
+void model_spill_lookup(int port, int vc) {
+  if (!port_ok(port) || vc < 0 || vc >= GRM_VCS) return;
+  spills[port][vc]++;
+  route_errors[port]++;
+}
+
+/* A delivery of whole words of the branch's bytes followed by an EEP word is
+ * a closed branch. It is accepted only where a live timer or a flush of the
+ * input port can close the branch. The EOP word alone may be the part lost. */
+int model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
+                    const unsigned char *want, int want_len, int want_marker,
+                    const svOpenArrayHandle bytes, int len, int end_marker) {
+  unsigned *slot;
+  int i;
+
+  if (!port_ok(in_port) || !port_ok(out_port) || in_vc < 0 || in_vc >= GRM_VCS) return 0;
+  if (end_marker != GRM_CTRL_EEP || len < 0 || len % 8 != 0 || len > want_len) return 0;
+  if (len == want_len && want_marker == GRM_CTRL_EEP) return 0;
+  if (!live_timeout[in_port].src_stall && !live_timeout[out_port].sink_stall &&
+      !cut_allowed[in_port])
+    return 0;
+  for (i = 0; i < len; i++)
+    if (*(const unsigned char *)svGetArrElemPtr1(bytes, i) != want[i]) return 0;
+
+  slot = &cut_seq[in_port][in_vc][seq % SEQ_SLOTS];
+  if (*slot != seq + 1) {
+    *slot = seq + 1;
+    spills[in_port][in_vc]++;
+    cuts++;
+  }
+  return 1;
+}
+
+/* ============================================================================
+ * Configuration and status
+ * ============================================================================ */
+void model_set_timeout(int port, int src_stall, int sink_stall) {
+  if (!port_ok(port)) return;
+  shadow_timeout[port].src_stall = src_stall & 0xFFFFF;
+  shadow_timeout[port].sink_stall = sink_stall & 0xFFFFF;
+  timeout_dirty[port] = 1;
+}
+
+void model_allow_cut(int port, int allow) {
+  if (port_ok(port)) cut_allowed[port] = allow ? 1 : 0;
+}
+
+int model_spill_count(int port, int vc) {
+  if (!port_ok(port) || vc < 0 || vc >= GRM_VCS) return 0;
+  return (int)spills[port][vc];
+}
+
+int model_route_error_count(int port) { return port_ok(port) ? (int)route_errors[port] : 0; }
+
+int model_cut_count(void) { return (int)cuts; }
