@@ -25,7 +25,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --output-split 20000 --output-split-cfuncs 1000 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
-.PHONY: all lint test elab unit top latency mutants clean
+.PHONY: all lint test elab unit top latency release mutants clean
 
 all: lint test elab
 
@@ -58,7 +58,7 @@ $(BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/*)
 
 $(BUILD)/top/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/tb/* dv/tests/* dv/model/*)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) dv/model/grm_model.c \
+	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) $(wildcard dv/model/*.c) \
 	  --top-module grm_tb_top -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
@@ -80,6 +80,10 @@ mutants:
 
 latency: top
 	$(BUILD)/top/Vtb +test=latency +seed=$(SEED) | grep -E '^LATENCY|TEST PASSED'
+
+# Release of a stalled wormhole past its timeout, source and sink stalls
+release: top
+	set -o pipefail; $(BUILD)/top/Vtb +test=release +seed=$(SEED) | grep -E '^RELEASE|^ERROR|TEST PASSED'
 
 clean:
 	rm -rf $(BUILD)
