@@ -209,6 +209,7 @@ module grm_tb_top;
   // ==========================================================================
   `include "test_packets.svh"
   `include "test_regs.svh"
+  `include "test_tmo.svh"
 
   initial begin
     string test_name;
@@ -229,6 +230,7 @@ module grm_tb_top;
     handled = 1'b0;
     run_packet_test(test_name, handled);
     if (!handled) run_reg_test(test_name, handled);
+    if (!handled) run_tmo_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();
