@@ -47,10 +47,12 @@ registers they own read as stated.
        packet has ended, so a connection whose branches were all closed
        cannot end. It comes with the timeout and spill unit.
 
-Targets Not Yet Measured
-========================
+Targets Not Yet Measured or Missed
+==================================
 
-The throughput, isolation and release targets have no measuring test yet.
+The throughput and isolation targets have no measuring test yet. The release
+target is measured by ``make release`` and is missed, because no timer runs,
+so none of the four stalled wormholes it builds is released.
 
 Failing Tests
 =============
@@ -88,6 +90,37 @@ list stays current.
        extra for a deleted packet), so one VC of packets shorter than about
        four words misses line rate (0.335 words per cycle for one-word
        packets). The hand-over to the next packet still costs slots.
+   * - ``known-fail:source_stall``
+     - No source-stall timer runs, so a packet whose source stops is never
+       closed with EEP and its output VCs stay owned.
+   * - ``known-fail:sink_stall``
+     - No sink-stall timer runs, so a branch without credit keeps its
+       output VC and the next packet of its input VC never leaves.
+   * - ``known-fail:owed_eep``
+     - No sink-stall timer runs, so the stalled packet is delivered whole
+       once credits return, where it must be cut by an owed EEP ahead of the
+       waiting packet.
+   * - ``known-fail:release``
+     - No timer runs, so none of the four stalls is released.
+   * - ``known-fail:route_errors``
+     - Routing errors and spills are not counted, so their counters read 0
+       and the route and spill interrupts stay clear. A live ``ROUTE`` entry
+       whose parity bit is forced wrong is still used by the lookup, and the
+       packet is delivered where it must be spilled.
+   * - ``known-fail:link_state``
+     - When ``link_up`` of an output port falls in mid-packet, its branch is
+       not closed and the rest of the packet is sent as a new packet after
+       the link returns, as in ``link_down``.
+   * - ``known-fail:port_disable``
+     - A disable committed in mid-packet loses the word received in the
+       last cycle in which ``port_ready`` was high, so the packet closed with
+       EEP is one word short. On the output side the branch is not closed,
+       as in ``link_down``.
+   * - ``known-fail:integrity_flush``
+     - During the flush the matcher's checker reports a word granted without
+       the credits it needs. Branches to the flushed port are not closed,
+       and wormholes from it stay open, so the next packets of its input VCs
+       are joined onto the packets cut by the flush.
 
 Deliberate Test Faults
 ======================
@@ -104,8 +137,8 @@ combinational loops. Undriven and multiply driven nets are found by the
 Verilator lint (``UNDRIVEN`` and ``MULTIDRIVEN``), because Yosys's ``check``
 pass did not finish within ten minutes on the full design.
 
-Coverage, formal proofs and the throughput, isolation and release
-measurements are not run yet. ``make synth`` has not been run on the full
+Coverage, formal proofs and the throughput and isolation measurements are
+not run yet. ``make synth`` has not been run on the full
 design. The Verilator lint of the build with the bound checkers is not part
 of ``make lint``, because it takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.

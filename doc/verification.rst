@@ -130,6 +130,71 @@ The top-level tests are listed in the following table.
    * - ``regs_reset_apb``
      - Reset in the middle of APB traffic and an access in the first cycle
        after reset
+   * - ``source_stall``
+     - Source stall on unicast with and without deletion, and on a
+       multicast whose deleting branch is starved of credit with the sink
+       timer off or four times longer (DR-10). Every branch ends with EEP,
+       the rest is spilled and counted, the input VC goes on at once, a new
+       owner of the closed output VC follows its owed EEP, and a source
+       pausing for half the limit is never cut.
+   * - ``sink_stall``
+     - Sink stall on unicast and on one branch of a multicast while the
+       other branches complete, a deleted tail past byte 0 with one credit
+       on hand (SR-2), and a slow codec that is never cut
+   * - ``owed_eep``
+     - Sink timeout followed at once by a new packet from another input on
+       the same output VC, credits then returned one at a time, with and
+       without deletion on either packet (DR-6)
+   * - ``release``
+     - The release figure of source and sink stalls on unicast and
+       multicast, against the bound of the timeout plus 16 cycles
+   * - ``route_errors``
+     - Invalid path addresses 10 to 31, an empty route entry, a live route
+       entry with bad parity (forced), no output VC in the packet's VN on a
+       single, path and multicast route and a skipped group-adaptive port,
+       an unmapped input VC and a disabled destination. Routing-error and
+       spill counters of every port and VC, the route and spill interrupts
+       and ``irq``.
+   * - ``link_state``
+     - ``link_up`` dropped in mid-packet on the input and on the output
+       side, then traffic and a table write in the first cycle the port is
+       up, ``STATUS`` and the receive credits announced again (DR-7)
+   * - ``port_disable``
+     - ``PORT_CTRL`` disable and enable in mid-packet on the input and on
+       the output side, with the same checks and the route to the port kept
+       (DR-7)
+   * - ``integrity_flush``
+     - Every link RAM entry of one port given bad check bits under traffic
+       in both directions. ``port_ready`` falls and rises, ``ERROR.INTEGRITY``
+       and its interrupt are set, and the rebuilt buffer carries traffic
+       (DR-7).
+   * - ``reset_alone``
+     - ``rst_n`` pulsed three times with ``link_up`` high in mid-traffic,
+       ``port_ready`` low throughout, no receive credit before the port is
+       ready, a table write in the first cycle after, then traffic (DR-7)
+
+Every top-level test checks the receive credits of every port at the pins.
+No credit is pulsed from reset until the port is first ready, and at most
+128 are outstanding on a VC. The link-state, disable, flush and reset tests
+also check that a port coming up announces at least the quota of 16 on every
+VC.
+
+The release figure is measured by ``make release`` at a limit of 300
+cycles, from the transmit pins. For a source stall it is the cycle of the
+owed EEP less the cycle of the last data word before it on the same output
+VC. For a sink stall it is the cycle of the first word of the input VC's
+next packet on another port less the cycle of the last data word on the
+stalled branch, and it includes the discard of the one word left. The
+limit is subtracted from both.
+
+A branch closed by a timer is accepted by the model only where the live
+source limit of its input port or the live sink limit of its output port is
+set. It must carry a whole number of words of the branch's bytes and an EEP
+word, and only the oldest undelivered packet of its input for that output VC
+may be cut. The tests count the cut branches against the number their
+stimulus must produce.  In the flush test the packets of the flushed port that
+were in flight may also be cut or lost, and packets to it may be spilled,
+so the model forgets what is still owed once the flush is over.
 
 Planned Tests
 =============
@@ -143,19 +208,6 @@ the case it covers.
 
    * - Test
      - Case
-   * - ``source_stall``
-     - Source stall on unicast and on a multicast with one branch starved of
-       credit and a long or disabled sink timeout, release within the
-       timeout plus 16 cycles (DR-10)
-   * - ``sink_stall``
-     - Sink stall on one multicast branch while the others complete, and a
-       deleted tail past byte 0 stalled with one credit left (SR-2)
-   * - ``owed_eep``
-     - Sink timeout followed at once by a new packet on the same output VC,
-       credits returned one at a time (DR-6)
-   * - ``port_disable``
-     - PORT_CTRL disable and enable in mid-packet, and a forced integrity
-       flush, each followed by traffic and an APB access (DR-7)
    * - ``mcast_reservation``
      - Two multicasts with overlapping sets arriving together, a route
        change committed while a multicast holds a reservation followed by

@@ -53,8 +53,9 @@ are not built yet are listed in `doc/known_issues.rst`.
 | Latency, unicast without deletion | within 10 cycles | 8 cycles | `make latency` |
 | Latency, unicast with deletion | within 10 cycles | 9 cycles | `make latency` |
 | Sustained rate, one VC of one-word packets | line rate (0.814 words per cycle) | 0.335 words per cycle, missed | `make test` (`rate_one_vc`) |
+| Release of a stalled wormhole, source and sink stalls on unicast and multicast | within the timeout plus 16 cycles | not released, no timer runs yet | `make release` |
 
-Throughput, isolation and release are not measured yet. The known-issues list
+Throughput and isolation are not measured yet. The known-issues list
 gives every failing test and missed target.
 
 ## Use
@@ -67,6 +68,7 @@ The test command is `make lint test elab mutants`, which CI runs through `.ci/ru
 | `make test` | unit testbenches and top-level tests on fixed seeds, with assertions on |
 | `make elab` | Yosys elaboration: no latch or combinational loop (undriven and multiply driven nets are caught by the lint) |
 | `make latency` | measures the unloaded latency |
+| `make release` | measures the release of stalled wormholes past their timeout |
 | `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` |
 | `make synth` | synthesis with the OpenROAD flow and corner timing (outside CI) |
 
