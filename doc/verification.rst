@@ -192,7 +192,7 @@ source limit of its input port or the live sink limit of its output port is
 set. It must carry a whole number of words of the branch's bytes and an EEP
 word, and only the oldest undelivered packet of its input for that output VC
 may be cut. The tests count the cut branches against the number their
-stimulus must produce.  In the flush test the packets of the flushed port that
+stimulus must produce. In the flush test the packets of the flushed port that
 were in flight may also be cut or lost, and packets to it may be spilled,
 so the model forgets what is still owed once the flush is over.
 
