@@ -231,6 +231,7 @@ module grm_tb_top;
   `include "test_bcst.svh"
   `include "test_stat.svh"
   `include "test_inband.svh"
+  `include "test_tmo.svh"
 
   initial begin
     string test_name;
@@ -256,6 +257,7 @@ module grm_tb_top;
     if (!handled) run_bcst_test(test_name, handled);
     if (!handled) run_stat_test(test_name, handled);
     if (!handled) run_inband_test(test_name, handled);
+    if (!handled) run_tmo_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();

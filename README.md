@@ -63,9 +63,10 @@ are not built yet are listed in `doc/known_issues.rst`.
 | Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 96.0 % on the worst output, missed | `make throughput` |
 | Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 0.84 % | `make isolation` |
 | Smallest packet at line rate on all eight link ports | 24 bytes | none up to 64 bytes, missed | `make min_packet` |
+| Release of a stalled wormhole, source and sink stalls on unicast and multicast | within the timeout plus 16 cycles | not released, no timer runs yet | `make release` |
 
 The one-VC rates are measured from an unpaced codec, so they can exceed line
-rate. The release target is not measured yet. The known-issues list gives
+rate. The known-issues list gives
 every failing test and missed target.
 
 ## Use
@@ -79,6 +80,7 @@ The test command is `make lint test elab mutants`, which CI runs through `.ci/ru
 | `make elab` | Yosys elaboration: no latch or combinational loop (undriven and multiply driven nets are caught by the lint) |
 | `make latency` | measures the unloaded latency |
 | `make rate`, `make throughput`, `make isolation`, `make min_packet` | measure the performance figures (outside CI, each fails when its target is missed) |
+| `make release` | measures the release of stalled wormholes past their timeout |
 | `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` |
 | `make synth` | synthesis with the OpenROAD flow and corner timing (outside CI) |
 
