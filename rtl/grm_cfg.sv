@@ -377,7 +377,7 @@ module grm_cfg
   assign cfg_bcst_send         = local_write && word_addr == REG_BC_TX2;
   assign cfg_bcst_send_msg     = {bc_tx2, bc_tx1, bc_tx0};
   assign cfg_bcst_babble_clear = (local_write && word_addr == REG_BABBLE) ?
-                                 pwdata[NUM_PORTS-1:0] & lane_mask[NUM_PORTS-1:0] : '0;
+                                 reg_wdata[NUM_PORTS-1:0] & lane_mask[NUM_PORTS-1:0] : '0;
 
   // ==========================================================================
   // Error status

@@ -634,7 +634,9 @@ module tb_cfg;
   bit          [31:0] last_rdata;
 
   // Send and flag-clear pulses of the broadcast registers, expected only in
-  // the last cycle of a write to BC_TX2 or BABBLE that completes without error
+  // the last cycle of a write to BC_TX2 or BABBLE that completes without error.
+  // In-band commands use the register port only outside APB access phases, so
+  // pulses there are not checked here.
   bit          [15:0] cur_addr;
   bit                 cur_write;
   bit          [31:0] cur_wdata;
@@ -651,11 +653,11 @@ module tb_cfg;
     exp_send  = done && {cur_addr[15:2], 2'b00} == 16'h0048;
     exp_clear = (done && {cur_addr[15:2], 2'b00} == 16'h0034) ?
                 cur_wdata[NUM_PORTS-1:0] & lanes(cur_strb) : '0;
-    if (cfg_bcst_send !== exp_send) begin
+    if (psel && penable && cfg_bcst_send !== exp_send) begin
       $fatal(1, "BC_TX send pulse %b, expected %b (address %h)", cfg_bcst_send, exp_send,
              cur_addr);
     end
-    if (cfg_bcst_babble_clear !== exp_clear) begin
+    if (psel && penable && cfg_bcst_babble_clear !== exp_clear) begin
       $fatal(1, "BABBLE clear %b, expected %b (address %h)", cfg_bcst_babble_clear, exp_clear,
              cur_addr);
     end
