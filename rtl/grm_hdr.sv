@@ -238,6 +238,7 @@ module grm_hdr
       result_next.mode       = mode;
       result_next.err        = err;
       result_next.commit_tag = cfg_hdr_commit_cnt;
+      result_next.vn         = vn_entry.vn;
       if (err == LKERR_NONE) begin
         result_next.ports    = reachable;
         result_next.del_mask = is_path ? candidates : route.del_mask;
@@ -266,6 +267,7 @@ module grm_hdr
         result_q.del_mask   <= '0;
         result_q.err        <= LKERR_NONE;
         result_q.commit_tag <= '0;
+        result_q.vn         <= '0;
       end else if (pick_valid[k]) begin
         result_q.in_port    <= result_next.in_port;
         result_q.in_vc      <= result_next.in_vc;
@@ -275,6 +277,7 @@ module grm_hdr
         result_q.del_mask   <= result_next.del_mask;
         result_q.err        <= result_next.err;
         result_q.commit_tag <= result_next.commit_tag;
+        result_q.vn         <= result_next.vn;
       end
     end
 

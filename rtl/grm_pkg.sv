@@ -196,6 +196,7 @@ package grm_pkg;
     logic [NUM_PORTS-1:0]            del_mask;
     lookup_err_e                     err;
     logic [COMMIT_CNT_W-1:0]         commit_tag;
+    logic [VN_W-1:0]                 vn;
   } lookup_res_t;
 
   // --------------------------------------------------------------------------

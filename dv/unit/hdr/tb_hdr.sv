@@ -106,6 +106,7 @@ module tb_hdr;
       res.err = LKERR_UNMAPPED;
     end else if (addr < NUM_PORTS) begin
       res.mode     = MODE_SINGLE;
+      res.vn       = entry.vn;
       wanted[addr] = 1'b1;
       res.del_mask = wanted;
     end else if (addr < FIRST_LOG_ADDR) begin
@@ -121,6 +122,7 @@ module tb_hdr;
         res.err = LKERR_BAD_ROUTE;
       end else begin
         res.mode     = rentry.mode;
+        res.vn       = entry.vn;
         wanted       = rentry.ports;
         res.del_mask = rentry.del_mask;
       end
@@ -150,7 +152,8 @@ module tb_hdr;
       return 1'b0;
     end
     if (want.err != LKERR_NONE) return 1'b1;
-    if (got.mode != want.mode || got.ports != want.ports || got.del_mask != want.del_mask) begin
+    if (got.mode != want.mode || got.ports != want.ports || got.del_mask != want.del_mask ||
+        got.vn != want.vn) begin
       return 1'b0;
     end
     for (int q = 0; q < NUM_PORTS; q++) begin
