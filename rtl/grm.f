@@ -15,6 +15,8 @@ rtl/grm_ibuf_space.sv
 rtl/grm_ibuf.sv
 rtl/grm_hdr.sv
 rtl/grm_rr_arb.sv
+rtl/grm_conn_pkg.sv
+rtl/grm_conn_grant.sv
 rtl/grm_conn.sv
 rtl/grm_xsch_credit.sv
 rtl/grm_xsch_req.sv

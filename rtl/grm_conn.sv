@@ -5,6 +5,7 @@
 module grm_conn
   import grm_pkg::*;
   import grm_sched_pkg::*;
+  import grm_conn_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -16,93 +17,106 @@ module grm_conn
 
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_relookup,
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_spill,
+    input  logic [NUM_PORTS-1:0][NUM_VCS-1:0] ibuf_conn_spilling,
 
     output conn_t      [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_conn,
     output conn_t      [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_next,
     input  release_t   [NUM_PORTS-1:0]              xsch_conn_release_s5,
     input  conn_done_t [NUM_PORTS-1:0]              xsch_conn_done_s5,
 
-    input close_branch_t [NUM_PORTS-1:0] tmo_conn_close
+    input close_branch_t [NUM_PORTS-1:0] tmo_conn_close,
+    input src_abort_t    [NUM_PORTS-1:0] tmo_conn_abort,
+
+    output port_events_t [NUM_PORTS-1:0] conn_stat_events
 );
 
-  localparam int unsigned WAIT_MAX = (1 << MCAST_WAIT_W) - 1;
+  localparam int unsigned WAIT_MAX    = (1 << MCAST_WAIT_W) - 1;
+  localparam int unsigned BLOCK_W     = 1;
+  localparam int unsigned SPILL_CNT_W = 2;
+  localparam int unsigned ROUTE_CNT_W = 4;
 
   // ==========================================================================
   // State
   // ==========================================================================
-  conn_t                          cur_q         [NUM_PORTS] [NUM_VCS];
-  conn_t                          cur_d         [NUM_PORTS] [NUM_VCS];
-  conn_req_t                      req_q         [NUM_PORTS] [NUM_VCS];
-  conn_req_t                      req_d         [NUM_PORTS] [NUM_VCS];
-  logic        [MCAST_WAIT_W-1:0] wait_q        [NUM_PORTS] [NUM_VCS];
-  logic        [MCAST_WAIT_W-1:0] wait_d        [NUM_PORTS] [NUM_VCS];
-  logic        [   NUM_PORTS-1:0] gar_prio_q    [NUM_PORTS] [NUM_VCS];
-  logic        [   NUM_PORTS-1:0] gar_prio_d    [NUM_PORTS] [NUM_VCS];
-  logic                           rsv_held_q    [NUM_PORTS] [NUM_VCS];
-  logic                           rsv_held_d    [NUM_PORTS] [NUM_VCS];
-  logic        [   NUM_PORTS-1:0] rsv_branches_q[NUM_PORTS] [NUM_VCS];
-  logic        [   NUM_PORTS-1:0] rsv_branches_d[NUM_PORTS] [NUM_VCS];
+  // Input VCs
+  conn_t      [NUM_PORTS-1:0][NUM_VCS-1:0]                   cur_q;
+  conn_t      [NUM_PORTS-1:0][NUM_VCS-1:0]                   cur_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   lost_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   lost_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   counted_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   counted_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][     BLOCK_W-1:0] block_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][     BLOCK_W-1:0] block_d;
+  conn_pend_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   req_q;
+  conn_pend_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   req_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][MCAST_WAIT_W-1:0] wait_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][MCAST_WAIT_W-1:0] wait_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] gar_prio_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] gar_prio_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   held_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   held_d;
 
-  ovc_owner_t                     owner_q       [NUM_PORTS] [NUM_VCS];
-  ovc_owner_t                     owner_d       [NUM_PORTS] [NUM_VCS];
-  ovc_rsv_t                       rsv_q         [NUM_PORTS] [NUM_VCS];
-  ovc_rsv_t                       rsv_d         [NUM_PORTS] [NUM_VCS];
-  logic        [   NUM_PORTS-1:0] ovc_prio_q    [NUM_PORTS] [NUM_VCS];
-  logic        [   NUM_PORTS-1:0] ovc_prio_d    [NUM_PORTS] [NUM_VCS];
-  logic        [   NUM_PORTS-1:0] rsv_prio_q;
-  logic        [   NUM_PORTS-1:0] rsv_prio_d;
+  // Output VCs
+  ovc_owner_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   owner_q;
+  ovc_owner_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   owner_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] ovc_prio_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] ovc_prio_d;
 
-  logic        [COMMIT_CNT_W-1:0] commit_cnt_q;
-  logic        [     NUM_VCS-1:0] relookup_d    [NUM_PORTS];
-  logic        [     NUM_VCS-1:0] spill_d       [NUM_PORTS];
+  // Reservation pointers per VN
+  logic       [  NUM_VNS-1:0][NUM_PORTS-1:0]                 vn_prio_q;
+  logic       [  NUM_VNS-1:0][NUM_PORTS-1:0]                 vn_prio_d;
+
+  logic       [COMMIT_CNT_W-1:0]                             commit_cnt_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   relookup_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   spill_d;
 
   // ==========================================================================
-  // Lookup results
+  // Lookup results per input VC
   // ==========================================================================
-  logic                           commit_event;
-  logic                           result_valid  [NUM_PORTS] [NUM_VCS];
-  lookup_res_t                    result        [NUM_PORTS] [NUM_VCS];
+  logic                                     commit_event;
+  logic        [NUM_PORTS-1:0][NUM_VCS-1:0] result_valid;
+  lookup_res_t [NUM_PORTS-1:0][NUM_VCS-1:0] result;
 
   // Requests still waiting at a commit were looked up with the old tables
   assign commit_event = cfg_conn_commit_cnt != commit_cnt_q;
 
   always_comb begin
+    logic [NUM_LOOKUPS-1:0][NUM_PORTS-1:0][NUM_VCS-1:0] hit;
+    for (int k = 0; k < NUM_LOOKUPS; k++) begin
+      hit[k] = '0;
+      hit[k][hdr_conn_result[k].in_port][hdr_conn_result[k].in_vc] = hdr_conn_result[k].valid;
+    end
+    result_valid = hit[0] | hit[1];
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        result_valid[p][v] = 1'b0;
-        result[p][v]       = '0;
-        for (int k = 0; k < NUM_LOOKUPS; k++) begin
-          if (hdr_conn_result[k].valid && hdr_conn_result[k].in_port == PORT_W'(p) &&
-              hdr_conn_result[k].in_vc == VC_W'(v)) begin
-            result_valid[p][v] = 1'b1;
-            result[p][v]       = hdr_conn_result[k];
-          end
-        end
+        result[p][v] = hit[1][p][v] ? hdr_conn_result[1] : hdr_conn_result[0];
       end
     end
   end
 
   // ==========================================================================
-  // Active requests
+  // Requests presented to the grant stage (s3)
   // ==========================================================================
-  logic                      pending     [NUM_PORTS][NUM_VCS];
-  logic                      result_stale[NUM_PORTS][NUM_VCS];
-  logic                      result_busy [NUM_PORTS][NUM_VCS];
-  logic                      result_fail [NUM_PORTS][NUM_VCS];
-  logic                      result_take [NUM_PORTS][NUM_VCS];
-  logic                      act_valid   [NUM_PORTS][NUM_VCS];
-  conn_req_t                 act         [NUM_PORTS][NUM_VCS];
-  logic      [NUM_PORTS-1:0] want        [NUM_PORTS][NUM_VCS];
-  logic                      dead        [NUM_PORTS][NUM_VCS];
-  logic                      live        [NUM_PORTS][NUM_VCS];
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                pending;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                result_stale;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                result_busy;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                result_fail;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                result_take;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                act_valid;
+  conn_pend_t [NUM_PORTS-1:0][NUM_VCS-1:0]                act;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] want;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                dead;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                live;
+  ovc_set_t   [NUM_PORTS-1:0][NUM_VCS-1:0]                ask_s3;
+  ovc_set_t   [NUM_PORTS-1:0][NUM_VCS-1:0]                rsv_s3;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        pending[p][v] = req_q[p][v].valid && !req_q[p][v].granted;
+        pending[p][v]      = req_q[p][v].valid && !req_q[p][v].granted && !req_q[p][v].doomed;
         result_stale[p][v] = result[p][v].commit_tag != cfg_conn_commit_cnt;
-        result_busy[p][v] = req_q[p][v].valid;
-        result_fail[p][v] = result[p][v].err != LKERR_NONE;
+        result_busy[p][v]  = req_q[p][v].valid;
+        result_fail[p][v]  = result[p][v].err != LKERR_NONE;
         result_take[p][v]  = result_valid[p][v] && !result_stale[p][v] &&
                              !result_busy[p][v] && !result_fail[p][v];
 
@@ -110,11 +124,12 @@ module grm_conn
           act[p][v] = req_q[p][v];
         end else begin
           act[p][v]          = '0;
-          act[p][v].valid    = result_take[p][v];
+          act[p][v].valid    = 1'b1;
           act[p][v].mode     = result[p][v].mode;
           act[p][v].ports    = result[p][v].ports;
           act[p][v].out_vc   = result[p][v].out_vc;
           act[p][v].del_mask = result[p][v].del_mask;
+          act[p][v].vn       = result[p][v].vn;
         end
         act_valid[p][v] = (pending[p][v] && !commit_event) || result_take[p][v];
 
@@ -134,115 +149,65 @@ module grm_conn
             dead[p][v] = 1'b1;
           end
         endcase
-        live[p][v] = act_valid[p][v] && !dead[p][v];
+        live[p][v]   = act_valid[p][v] && !dead[p][v];
+        ask_s3[p][v] = live[p][v] ? ovc_decode(want[p][v], act[p][v].out_vc) : '0;
+        rsv_s3[p][v] = held_q[p][v] ? ask_s3[p][v] : '0;
       end
     end
   end
 
   // ==========================================================================
-  // Requests per output VC
+  // Grant stage
   // ==========================================================================
-  // The VN map keeps one VC per VN on each port, so the input port names the
-  // requester of an output VC
-  logic [  NUM_VCS-1:0] ovc_req   [NUM_PORTS][NUM_VCS] [NUM_PORTS];
-  logic [NUM_PORTS-1:0] port_req  [NUM_PORTS][NUM_VCS];
-  logic [NUM_PORTS-1:0] wants_same[NUM_PORTS][NUM_VCS];
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4;
 
-  // The next packet of a VC asks for an output VC its current packet holds
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int q = 0; q < NUM_PORTS; q++) begin
-          wants_same[p][v][q] = live[p][v] && want[p][v][q] && cur_q[p][v].valid &&
-                                cur_q[p][v].branches[q] &&
-                                cur_q[p][v].out_vc[q] == act[p][v].out_vc[q];
-        end
-      end
-    end
-  end
-
-
-  for (genvar q = 0; q < NUM_PORTS; q++) begin : g_req_port
-    for (genvar w = 0; w < NUM_VCS; w++) begin : g_req
-      always_comb begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          port_req[q][w][p] = 1'b0;
-          for (int v = 0; v < NUM_VCS; v++) begin
-            ovc_req[q][w][p][v] = live[p][v] && want[p][v][q] && act[p][v].out_vc[q] == VC_W'(w);
-            port_req[q][w][p]   = port_req[q][w][p] || ovc_req[q][w][p][v];
-          end
-        end
-      end
-    end
-  end
+  grm_conn_grant u_grant (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .conn_ask_s3  (ask_s3),
+      .conn_rsv_s3  (rsv_s3),
+      .ovc_owner    (owner_q),
+      .ovc_prio     (ovc_prio_q),
+      .conn_grant_s4(grant_s4)
+  );
 
   // ==========================================================================
-  // Output VC grants
+  // Acceptance (s4)
   // ==========================================================================
-  logic                 rsv_live     [NUM_PORTS][NUM_VCS];
-  logic [NUM_PORTS-1:0] rsv_port_mask[NUM_PORTS][NUM_VCS];
-  logic [NUM_PORTS-1:0] arb_req      [NUM_PORTS][NUM_VCS];
-  logic [NUM_PORTS-1:0] arb_gnt      [NUM_PORTS][NUM_VCS];
-  logic [NUM_PORTS-1:0] ovc_gnt      [NUM_PORTS][NUM_VCS];
-  logic [NUM_PORTS-1:0] owner_port   [NUM_PORTS][NUM_VCS];
+  // A grant counts only while its output VC is still free, or still held by
+  // the asking input VC alone, because the grant stage did not see the
+  // acceptances of the cycle before
+  ovc_set_t                                             ovc_free;
+  ovc_set_t [NUM_PORTS-1:0]                             owner_port_set;
+  ovc_set_t [  NUM_VCS-1:0]                             owner_vc_set;
+  ovc_set_t [NUM_PORTS-1:0]                             grant_set;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] got;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] gar_pick;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] take;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0]                accept;
+  ovc_set_t [NUM_PORTS-1:0][NUM_VCS-1:0]                take_set;
 
-  // A reservation lapses as soon as its holder lets go
-  for (genvar q = 0; q < NUM_PORTS; q++) begin : g_rsv_port
-    for (genvar w = 0; w < NUM_VCS; w++) begin : g_rsv
-      always_comb begin
-        rsv_port_mask[q][w] = NUM_PORTS'(1) << rsv_q[q][w].port;
-        rsv_live[q][w] = rsv_q[q][w].valid && int'(rsv_q[q][w].port) < NUM_PORTS &&
-                         rsv_held_q[rsv_q[q][w].port][rsv_q[q][w].vc];
-        arb_req[q][w] = rsv_live[q][w] ? port_req[q][w] & rsv_port_mask[q][w] : port_req[q][w];
-      end
-    end
-  end
-
-  for (genvar q = 0; q < NUM_PORTS; q++) begin : g_ovc_port
-    for (genvar w = 0; w < NUM_VCS; w++) begin : g_ovc
-      grm_rr_arb #(
-          .N(NUM_PORTS)
-      ) u_arb (
-          .req (arb_req[q][w]),
-          .prio(ovc_prio_q[q][w]),
-          .gnt (arb_gnt[q][w])
-      );
-    end
-  end
-
-  // An owned output VC goes straight to its owner's next packet only when no
-  // other port asks for it
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
-        owner_port[q][w] = NUM_PORTS'(1) << owner_q[q][w].port;
-        if (!owner_q[q][w].valid) begin
-          ovc_gnt[q][w] = arb_gnt[q][w];
-        end else if (!owner_q[q][w].shared && int'(owner_q[q][w].port) < NUM_PORTS &&
-                     wants_same[owner_q[q][w].port][owner_q[q][w].vc][q] &&
-                     (port_req[q][w] & ~owner_port[q][w]) == '0) begin
-          ovc_gnt[q][w] = owner_port[q][w];
-        end else begin
-          ovc_gnt[q][w] = '0;
+        ovc_free[q][w] = !owner_q[q][w].valid;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          grant_set[p][q][w]      = grant_s4[q][w][p];
+          owner_port_set[p][q][w] = owner_q[q][w].valid && !owner_q[q][w].shared &&
+                                    owner_q[q][w].port == PORT_W'(p);
+        end
+        for (int v = 0; v < NUM_VCS; v++) begin
+          owner_vc_set[v][q][w] = owner_q[q][w].vc == VC_W'(v);
         end
       end
     end
   end
 
-  // ==========================================================================
-  // Acceptance
-  // ==========================================================================
-  logic [NUM_PORTS-1:0] got     [NUM_PORTS][NUM_VCS];
-  logic [NUM_PORTS-1:0] gar_pick[NUM_PORTS][NUM_VCS];
-  logic [NUM_PORTS-1:0] take    [NUM_PORTS][NUM_VCS];
-  logic                 accept  [NUM_PORTS][NUM_VCS];
-
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        for (int q = 0; q < NUM_PORTS; q++) begin
-          got[p][v][q] = live[p][v] && want[p][v][q] && ovc_gnt[q][act[p][v].out_vc[q]][p];
-        end
+        got[p][v] = ovc_ports(ask_s3[p][v] & grant_set[p] &
+                              (ovc_free | (owner_port_set[p] & owner_vc_set[v])));
       end
     end
   end
@@ -252,96 +217,85 @@ module grm_conn
       grm_rr_arb #(
           .N(NUM_PORTS)
       ) u_arb (
-          .req (got[p][v] & want[p][v]),
+          .req (got[p][v]),
           .prio(gar_prio_q[p][v]),
           .gnt (gar_pick[p][v])
       );
     end
   end
 
+  // Only a request that was pending in the cycle before can hold a grant
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
+        logic asked;
+        asked = pending[p][v] && live[p][v];
         unique case (act[p][v].mode)
           MODE_GAR: begin
             take[p][v]   = gar_pick[p][v];
-            accept[p][v] = live[p][v] && gar_pick[p][v] != '0;
+            accept[p][v] = asked && got[p][v] != '0;
           end
           MODE_MCAST: begin
             take[p][v]   = want[p][v];
-            accept[p][v] = live[p][v] && (got[p][v] & want[p][v]) == want[p][v];
+            accept[p][v] = asked && got[p][v] == want[p][v];
           end
           default: begin
             take[p][v]   = want[p][v];
-            accept[p][v] = live[p][v] && (got[p][v] & want[p][v]) != '0;
+            accept[p][v] = asked && got[p][v] != '0;
           end
         endcase
+        take_set[p][v] = accept[p][v] ? ask_s3[p][v] & ovc_expand(take[p][v]) : '0;
       end
     end
   end
 
   // ==========================================================================
-  // Reservations
+  // Reservations, one per VN
   // ==========================================================================
-  logic [  NUM_VCS-1:0] rsv_ask      [NUM_PORTS];
-  logic [  NUM_VCS-1:0] rsv_ask_first[NUM_PORTS];
-  logic [NUM_PORTS-1:0] rsv_port_ask;
-  logic [NUM_PORTS-1:0] rsv_port_gnt;
-  logic [  NUM_VCS-1:0] rsv_award    [NUM_PORTS];
-
-  // A multicast that has waited asks for a reservation on all its branches,
-  // given only when none of them is reserved already
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ask
-    always_comb begin
-      logic lower;
-      lower = 1'b0;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        logic clash;
-        clash = 1'b0;
-        for (int q = 0; q < NUM_PORTS; q++) begin
-          if (want[p][v][q] && rsv_live[q][act[p][v].out_vc[q]]) clash = 1'b1;
-        end
-        rsv_ask[p][v] = live[p][v] && pending[p][v] && act[p][v].mode == MODE_MCAST &&
-                        !accept[p][v] && !rsv_held_q[p][v] && !clash &&
-                        wait_q[p][v] >= cfg_conn_mcast_wait;
-        rsv_ask_first[p][v] = rsv_ask[p][v] && !lower;
-        lower = lower || rsv_ask[p][v];
-      end
-      rsv_port_ask[p] = lower;
-    end
-  end
-
-  grm_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_rsv_arb (
-      .req (rsv_port_ask),
-      .prio(rsv_prio_q),
-      .gnt (rsv_port_gnt)
-  );
-
-  // At most one reservation is awarded per cycle
-  logic                           award_valid;
-  logic [   PORT_W-1:0]           award_port;
-  logic [     VC_W-1:0]           award_vc;
-  logic [NUM_PORTS-1:0]           award_want;
-  logic [NUM_PORTS-1:0][VC_W-1:0] award_out_vc;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                eligible;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][  NUM_VNS-1:0] elig_vn;
+  logic [NUM_PORTS-1:0][  NUM_VNS-1:0]              port_vn_ask;
+  logic [  NUM_VNS-1:0]                             vn_busy;
+  logic [  NUM_VNS-1:0][NUM_PORTS-1:0]              vn_ask;
+  logic [  NUM_VNS-1:0][NUM_PORTS-1:0]              vn_gnt;
+  logic [NUM_PORTS-1:0][  NUM_VNS-1:0]              port_vn_gnt;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                award;
 
   always_comb begin
-    award_valid  = 1'b0;
-    award_port   = '0;
-    award_vc     = '0;
-    award_want   = '0;
-    award_out_vc = '0;
+    vn_busy = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rsv_award[p] = rsv_port_gnt[p] ? rsv_ask_first[p] : '0;
+      port_vn_ask[p] = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (rsv_award[p][v]) begin
-          award_valid = 1'b1;
-          award_port  = award_port | PORT_W'(p);
-          award_vc    = award_vc | VC_W'(v);
-        end
-        award_want   = award_want | (rsv_award[p][v] ? want[p][v] : '0);
-        award_out_vc = award_out_vc | (rsv_award[p][v] ? act[p][v].out_vc : '0);
+        eligible[p][v] = pending[p][v] && live[p][v] && req_q[p][v].mode == MODE_MCAST &&
+                         !held_q[p][v] && wait_q[p][v] >= cfg_conn_mcast_wait;
+        elig_vn[p][v]  = eligible[p][v] ? NUM_VNS'(1) << req_q[p][v].vn : '0;
+        port_vn_ask[p] = port_vn_ask[p] | elig_vn[p][v];
+        vn_busy        = vn_busy | (held_q[p][v] ? NUM_VNS'(1) << req_q[p][v].vn : '0);
+      end
+    end
+  end
+
+  for (genvar n = 0; n < NUM_VNS; n++) begin : g_vn
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
+      assign vn_ask[n][p]      = port_vn_ask[p][n] && !vn_busy[n];
+      assign port_vn_gnt[p][n] = vn_gnt[n][p];
+    end
+
+    grm_rr_arb #(
+        .N(NUM_PORTS)
+    ) u_arb (
+        .req (vn_ask[n]),
+        .prio(vn_prio_q[n]),
+        .gnt (vn_gnt[n])
+    );
+
+    assign vn_prio_d[n] = (vn_ask[n] != '0) ? port_prio_after(vn_gnt[n]) : vn_prio_q[n];
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        award[p][v] = (elig_vn[p][v] & port_vn_gnt[p]) != '0;
       end
     end
   end
@@ -349,93 +303,135 @@ module grm_conn
   // ==========================================================================
   // Output VC state
   // ==========================================================================
-  logic ovc_free[NUM_PORTS][NUM_VCS];
+  ovc_set_t                                          cur_set [NUM_PORTS][NUM_VCS];
+  ovc_set_t                                          release_set;
+  ovc_set_t                                          close_set;
+  ovc_set_t                                          down_set;
+  ovc_set_t                                          abort_set;
+  ovc_set_t                                          end_set;
+  ovc_set_t                                          taken;
+  ovc_set_t [PORT_W-1:0]                             new_port_bits;
+  ovc_set_t [  VC_W-1:0]                             new_vc_bits;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0]             abort_hit;
 
-  for (genvar q = 0; q < NUM_PORTS; q++) begin : g_ovc_state_port
-    for (genvar w = 0; w < NUM_VCS; w++) begin : g_ovc_state
-      always_comb begin
-        logic                 taken;
-        logic [NUM_PORTS-1:0] taken_port;
-        logic [   PORT_W-1:0] new_port;
-        logic [     VC_W-1:0] new_vc;
+  always_comb begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      release_set[q] = xsch_conn_release_s5[q].valid ?
+                       NUM_VCS'(1) << xsch_conn_release_s5[q].out_vc : '0;
+      close_set[q]   = tmo_conn_close[q].valid ? NUM_VCS'(1) << tmo_conn_close[q].out_vc : '0;
+      down_set[q]    = port_up[q] ? '0 : '1;
+    end
 
-        // Release at a tail and close by a timeout end the current use
-        ovc_free[q][w] = (xsch_conn_release_s5[q].valid &&
-                          xsch_conn_release_s5[q].out_vc == VC_W'(w)) ||
-                         (tmo_conn_close[q].valid && tmo_conn_close[q].out_vc == VC_W'(w));
-
-        taken = 1'b0;
-        taken_port = '0;
-        new_port = '0;
-        new_vc = '0;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          for (int v = 0; v < NUM_VCS; v++) begin
-            if (ovc_gnt[q][w][p] && ovc_req[q][w][p][v] && accept[p][v] && take[p][v][q]) begin
-              taken         = 1'b1;
-              taken_port[p] = 1'b1;
-              new_port      = PORT_W'(p);
-              new_vc        = VC_W'(v);
-            end
-          end
+    abort_set     = '0;
+    taken         = '0;
+    new_port_bits = '0;
+    new_vc_bits   = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        cur_set[p][v]   = cur_q[p][v].valid ? ovc_decode(cur_q[p][v].branches, cur_q[p][v].out_vc) : '0;
+        abort_hit[p][v] = tmo_conn_abort[p].valid && tmo_conn_abort[p].vc == VC_W'(v) &&
+                          cur_q[p][v].valid;
+        abort_set       = abort_set | (abort_hit[p][v] ? cur_set[p][v] : '0);
+        taken           = taken | take_set[p][v];
+        for (int b = 0; b < PORT_W; b++) begin
+          new_port_bits[b] = new_port_bits[b] | (p[b] ? take_set[p][v] : '0);
         end
+        for (int b = 0; b < VC_W; b++) begin
+          new_vc_bits[b] = new_vc_bits[b] | (v[b] ? take_set[p][v] : '0);
+        end
+      end
+    end
 
+    // A tail release, a sink-stall close or a source abort ends the current
+    // use of an output VC, and a port going down ends every use
+    end_set = release_set | close_set | abort_set;
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
         owner_d[q][w]    = owner_q[q][w];
         ovc_prio_d[q][w] = ovc_prio_q[q][w];
-        if (taken) begin
+        if (taken[q][w]) begin
           owner_d[q][w].valid  = 1'b1;
-          owner_d[q][w].port   = new_port;
-          owner_d[q][w].vc     = new_vc;
-          owner_d[q][w].shared = owner_q[q][w].valid && !ovc_free[q][w];
-          ovc_prio_d[q][w]     = port_prio_after(taken_port);
-        end else if (ovc_free[q][w]) begin
+          owner_d[q][w].shared = owner_q[q][w].valid && !end_set[q][w];
+          for (int b = 0; b < PORT_W; b++) begin
+            owner_d[q][w].port[b] = new_port_bits[b][q][w];
+          end
+          for (int b = 0; b < VC_W; b++) begin
+            owner_d[q][w].vc[b] = new_vc_bits[b][q][w];
+          end
+          ovc_prio_d[q][w] = port_prio_after(grant_s4[q][w]);
+        end else if (down_set[q][w]) begin
+          owner_d[q][w] = '0;
+        end else if (end_set[q][w]) begin
           if (owner_q[q][w].shared) begin
             owner_d[q][w].shared = 1'b0;
           end else begin
             owner_d[q][w] = '0;
           end
         end
-
-        // Reservation table
-        rsv_d[q][w] = rsv_q[q][w];
-        if (!rsv_live[q][w]) begin
-          rsv_d[q][w].valid = 1'b0;
-        end
-        if (award_valid && award_want[q] && award_out_vc[q] == VC_W'(w)) begin
-          rsv_d[q][w].valid = 1'b1;
-          rsv_d[q][w].port  = award_port;
-          rsv_d[q][w].vc    = award_vc;
-        end
       end
-    end
-  end
-
-  always_comb begin
-    rsv_prio_d = rsv_prio_q;
-    if (rsv_port_gnt != '0) begin
-      rsv_prio_d = port_prio_after(rsv_port_gnt);
     end
   end
 
   // ==========================================================================
   // Input VC state
   // ==========================================================================
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] spill_event;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] route_event;
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        logic                  done;
-        logic                  to_cur;
-        logic                  drop;
-        logic  [NUM_PORTS-1:0] ended;
-        conn_t                 new_conn;
-        conn_t                 next_conn;
+        logic                 done;
+        logic                 blocked;
+        logic                 cur_open;
+        logic                 cur_empty;
+        logic [NUM_PORTS-1:0] cur_end;
+        logic [NUM_PORTS-1:0] cur_cut;
+        logic [NUM_PORTS-1:0] cur_left;
+        logic                 cur_lost;
+        logic                 cur_spill;
+        logic                 next_valid;
+        logic [NUM_PORTS-1:0] next_cut;
+        logic                 promote;
+        logic                 to_cur;
+        logic                 fail;
+        logic                 doom;
+        logic                 drop;
+        logic                 spill_now;
+        conn_t                new_conn;
+        conn_t                next_conn;
 
-        done   = xsch_conn_done_s5[p].valid && xsch_conn_done_s5[p].vc == VC_W'(v);
-        to_cur = accept[p][v] && (!cur_q[p][v].valid || done);
-        drop   = pending[p][v] && (commit_event || dead[p][v]);
+        done     = xsch_conn_done_s5[p].valid && xsch_conn_done_s5[p].vc == VC_W'(v);
+        blocked  = block_q[p][v] != '0 || ibuf_conn_spilling[p][v];
+        cur_open = cur_q[p][v].valid && !done;
 
-        for (int q = 0; q < NUM_PORTS; q++) begin
-          ended[q] = ovc_free[q][cur_q[p][v].out_vc[q]] && cur_q[p][v].branches[q];
-        end
+        // Branches of the current packet that end or are cut
+        cur_end  = ovc_ports(cur_set[p][v] & (release_set | close_set));
+        cur_cut  = ovc_ports(cur_set[p][v] & (close_set | down_set)) |
+                   (abort_hit[p][v] ? cur_q[p][v].branches : '0);
+        cur_left = cur_q[p][v].branches & ~cur_end & ~cur_cut;
+        cur_lost = lost_q[p][v] || cur_cut != '0;
+
+        // A packet that lost every branch spills its remaining words
+        cur_spill = cur_open && cur_lost && cur_left == '0;
+        cur_empty = !cur_open && !blocked;
+
+        next_valid = req_q[p][v].valid && req_q[p][v].granted;
+        next_cut   = next_valid ? req_q[p][v].branches & ~port_up : '0;
+        promote    = cur_empty && next_valid;
+        to_cur     = cur_empty && accept[p][v];
+
+        // Lookup failures and dead requests are spilled once the current
+        // packet has ended, so the spill does not reach the current packet
+        fail = result_valid[p][v] && !result_stale[p][v] && !result_busy[p][v] &&
+               result_fail[p][v];
+        drop = pending[p][v] && dead[p][v] && !commit_event;
+        doom = fail || (result_take[p][v] && dead[p][v]) || drop;
+        spill_now = cur_spill || (cur_empty && !next_valid &&
+                                  (doom || (req_q[p][v].valid && req_q[p][v].doomed)));
 
         new_conn.valid    = 1'b1;
         new_conn.mcast    = act[p][v].mode == MODE_MCAST;
@@ -445,72 +441,146 @@ module grm_conn
 
         next_conn.valid    = 1'b1;
         next_conn.mcast    = req_q[p][v].mode == MODE_MCAST;
-        next_conn.branches = req_q[p][v].branches;
+        next_conn.branches = req_q[p][v].branches & ~next_cut;
         next_conn.out_vc   = req_q[p][v].out_vc;
         next_conn.del_mask = req_q[p][v].del_mask;
 
         // Current connection
-        cur_d[p][v] = cur_q[p][v];
-        if (done) begin
-          if (req_q[p][v].valid && req_q[p][v].granted) begin
-            cur_d[p][v] = next_conn;
-          end else if (to_cur) begin
-            cur_d[p][v] = new_conn;
-          end else begin
-            cur_d[p][v] = '0;
-          end
+        cur_d[p][v]     = cur_q[p][v];
+        lost_d[p][v]    = cur_lost;
+        counted_d[p][v] = counted_q[p][v] || cur_cut != '0;
+        if (cur_spill) begin
+          cur_d[p][v]     = '0;
+          lost_d[p][v]    = 1'b0;
+          counted_d[p][v] = 1'b0;
+        end else if (promote) begin
+          cur_d[p][v]     = next_conn;
+          lost_d[p][v]    = req_q[p][v].lost || next_cut != '0;
+          counted_d[p][v] = lost_d[p][v];
         end else if (to_cur) begin
-          cur_d[p][v] = new_conn;
+          cur_d[p][v]     = new_conn;
+          lost_d[p][v]    = 1'b0;
+          counted_d[p][v] = 1'b0;
+        end else if (!cur_open) begin
+          cur_d[p][v]     = '0;
+          lost_d[p][v]    = 1'b0;
+          counted_d[p][v] = 1'b0;
         end else begin
-          cur_d[p][v].branches = cur_q[p][v].branches & ~ended;
+          cur_d[p][v].branches = cur_left;
         end
 
-        // Waiting or prepared next connection
+        // Waiting, prepared or doomed next packet
         req_d[p][v] = req_q[p][v];
-        if (accept[p][v] && !to_cur) begin
-          req_d[p][v]          = act[p][v];
-          req_d[p][v].valid    = 1'b1;
-          req_d[p][v].granted  = 1'b1;
-          req_d[p][v].branches = take[p][v];
+        if (promote) begin
+          req_d[p][v] = '0;
         end else if (accept[p][v]) begin
+          if (to_cur) begin
+            req_d[p][v] = '0;
+          end else begin
+            req_d[p][v].granted  = 1'b1;
+            req_d[p][v].branches = take[p][v];
+          end
+        end else if (spill_now && !cur_spill) begin
           req_d[p][v] = '0;
-        end else if (done && req_q[p][v].granted) begin
-          req_d[p][v] = '0;
-        end else if (result_take[p][v] && !dead[p][v]) begin
+        end else if (doom) begin
+          req_d[p][v]        = '0;
+          req_d[p][v].valid  = 1'b1;
+          req_d[p][v].doomed = 1'b1;
+        end else if (result_take[p][v]) begin
           req_d[p][v] = act[p][v];
-        end else if (drop) begin
+        end else if (pending[p][v] && commit_event) begin
           req_d[p][v] = '0;
+        end else if (next_valid) begin
+          req_d[p][v].branches = req_q[p][v].branches & ~next_cut;
+          req_d[p][v].lost     = req_q[p][v].lost || next_cut != '0;
         end
 
+        // Spill wait: the buffer shows the spill from the second cycle after
+        // the request, and the rest of the packet must not be matched
+        if (spill_now) begin
+          block_d[p][v] = BLOCK_W'(1);
+        end else if (block_q[p][v] != '0) begin
+          block_d[p][v] = block_q[p][v] - BLOCK_W'(1);
+        end else begin
+          block_d[p][v] = '0;
+        end
+
+        // Multicast wait count and reservation
         if (result_take[p][v]) begin
           wait_d[p][v] = '0;
-        end else if (pending[p][v] && act[p][v].mode == MODE_MCAST &&
+        end else if (pending[p][v] && req_q[p][v].mode == MODE_MCAST &&
                      wait_q[p][v] != MCAST_WAIT_W'(WAIT_MAX)) begin
           wait_d[p][v] = wait_q[p][v] + MCAST_WAIT_W'(1);
         end else begin
           wait_d[p][v] = wait_q[p][v];
         end
 
+        held_d[p][v] = (held_q[p][v] || award[p][v]) && pending[p][v] && live[p][v] &&
+                       !accept[p][v] && (req_q[p][v].ports & ~port_up) == '0;
+
         gar_prio_d[p][v] = gar_prio_q[p][v];
         if (accept[p][v] && act[p][v].mode == MODE_GAR) begin
           gar_prio_d[p][v] = port_prio_after(gar_pick[p][v]);
         end
 
-        // Reservation of a waiting multicast
-        rsv_held_d[p][v]     = rsv_held_q[p][v];
-        rsv_branches_d[p][v] = rsv_branches_q[p][v];
-        if (rsv_award[p][v]) begin
-          rsv_held_d[p][v]     = 1'b1;
-          rsv_branches_d[p][v] = want[p][v];
-        end else if (accept[p][v] || drop || !pending[p][v] ||
-                     (rsv_branches_q[p][v] & ~port_up) != '0) begin
-          rsv_held_d[p][v] = 1'b0;
-        end
-
         relookup_d[p][v] = (result_valid[p][v] && (result_stale[p][v] || result_busy[p][v])) ||
                            (pending[p][v] && commit_event);
-        spill_d[p][v]    = (result_valid[p][v] && !result_stale[p][v] && !result_busy[p][v] &&
-                            result_fail[p][v]) || (act_valid[p][v] && dead[p][v]);
+        spill_d[p][v]    = spill_now;
+
+        // A packet counts once as spilled, at its lookup or at its first
+        // lost branch
+        route_event[p][v] = fail;
+        spill_event[p][v] = doom || (cur_open && !counted_q[p][v] && cur_cut != '0) ||
+                            (promote && (req_q[p][v].lost || next_cut != '0));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Statistics events
+  // ==========================================================================
+  // Several VCs of a port can spill in one cycle, and both lookups can fail
+  // on one port, so events wait in small counts and leave one per cycle
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][SPILL_CNT_W-1:0] spill_cnt_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][SPILL_CNT_W-1:0] spill_cnt_d;
+  logic [NUM_PORTS-1:0][    NUM_VCS-1:0]              spill_wait;
+  logic [NUM_PORTS-1:0][    NUM_VCS-1:0]              spill_pick;
+  logic [NUM_PORTS-1:0][    NUM_VCS-1:0]              spill_prio_q;
+  logic [NUM_PORTS-1:0][    NUM_VCS-1:0]              spill_prio_d;
+  logic [NUM_PORTS-1:0][ROUTE_CNT_W-1:0]              route_cnt_q;
+  logic [NUM_PORTS-1:0][ROUTE_CNT_W-1:0]              route_cnt_d;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stat
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      assign spill_wait[p][v] = spill_cnt_q[p][v] != '0;
+    end
+
+    grm_rr_arb #(
+        .N(NUM_VCS)
+    ) u_arb (
+        .req (spill_wait[p]),
+        .prio(spill_prio_q[p]),
+        .gnt (spill_pick[p])
+    );
+
+    always_comb begin
+      logic [1:0] route_new;
+
+      route_new = '0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        spill_cnt_d[p][v] = spill_cnt_q[p][v] + SPILL_CNT_W'(spill_event[p][v]) -
+                            SPILL_CNT_W'(spill_pick[p][v]);
+        route_new = route_new + 2'(route_event[p][v]);
+      end
+      route_cnt_d[p]  = route_cnt_q[p] + ROUTE_CNT_W'(route_new) -
+                        ROUTE_CNT_W'(route_cnt_q[p] != '0);
+      spill_prio_d[p] = (spill_wait[p] != '0) ? vc_prio_after(spill_pick[p]) : spill_prio_q[p];
+
+      conn_stat_events[p]           = '0;
+      conn_stat_events[p].spill     = spill_wait[p] != '0;
+      conn_stat_events[p].err_route = route_cnt_q[p] != '0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (spill_pick[p][v]) conn_stat_events[p].spill_vc = VC_W'(v);
       end
     end
   end
@@ -520,39 +590,41 @@ module grm_conn
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          cur_q[p][v]          <= '0;
-          req_q[p][v]          <= '0;
-          wait_q[p][v]         <= '0;
-          gar_prio_q[p][v]     <= '0;
-          rsv_held_q[p][v]     <= 1'b0;
-          rsv_branches_q[p][v] <= '0;
-          owner_q[p][v]        <= '0;
-          rsv_q[p][v]          <= '0;
-          ovc_prio_q[p][v]     <= '0;
-        end
-      end
-      rsv_prio_q         <= '0;
+      cur_q              <= '0;
+      lost_q             <= '0;
+      counted_q          <= '0;
+      block_q            <= '0;
+      req_q              <= '0;
+      wait_q             <= '0;
+      gar_prio_q         <= '0;
+      held_q             <= '0;
+      owner_q            <= '0;
+      ovc_prio_q         <= '0;
+      vn_prio_q          <= '0;
+      spill_cnt_q        <= '0;
+      spill_prio_q       <= '0;
+      route_cnt_q        <= '0;
       commit_cnt_q       <= '0;
       conn_ibuf_relookup <= '0;
       conn_ibuf_spill    <= '0;
     end else begin
-      cur_q          <= cur_d;
-      req_q          <= req_d;
-      wait_q         <= wait_d;
-      gar_prio_q     <= gar_prio_d;
-      rsv_held_q     <= rsv_held_d;
-      rsv_branches_q <= rsv_branches_d;
-      owner_q        <= owner_d;
-      rsv_q          <= rsv_d;
-      ovc_prio_q     <= ovc_prio_d;
-      rsv_prio_q     <= rsv_prio_d;
-      commit_cnt_q   <= cfg_conn_commit_cnt;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        conn_ibuf_relookup[p] <= relookup_d[p];
-        conn_ibuf_spill[p]    <= spill_d[p];
-      end
+      cur_q              <= cur_d;
+      lost_q             <= lost_d;
+      counted_q          <= counted_d;
+      block_q            <= block_d;
+      req_q              <= req_d;
+      wait_q             <= wait_d;
+      gar_prio_q         <= gar_prio_d;
+      held_q             <= held_d;
+      owner_q            <= owner_d;
+      ovc_prio_q         <= ovc_prio_d;
+      vn_prio_q          <= vn_prio_d;
+      spill_cnt_q        <= spill_cnt_d;
+      spill_prio_q       <= spill_prio_d;
+      route_cnt_q        <= route_cnt_d;
+      commit_cnt_q       <= cfg_conn_commit_cnt;
+      conn_ibuf_relookup <= relookup_d;
+      conn_ibuf_spill    <= spill_d;
     end
   end
 

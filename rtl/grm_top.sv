@@ -236,9 +236,17 @@ module grm_top
   // Timeouts are not built yet, so no branch is ever closed
   close_branch_t [NUM_PORTS-1:0] tmo_conn_close;
   close_branch_t [NUM_PORTS-1:0] tmo_xsch_close;
+  src_abort_t    [NUM_PORTS-1:0] tmo_conn_abort;
 
   assign tmo_conn_close = '0;
   assign tmo_xsch_close = '0;
+  assign tmo_conn_abort = '0;
+
+  // The input buffer does not report its spill state yet
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0] ibuf_conn_spilling;
+  port_events_t [NUM_PORTS-1:0]              conn_stat_events;
+
+  assign ibuf_conn_spilling = '0;
 
   grm_hdr u_hdr (
     .clk                   (clk),
@@ -262,11 +270,14 @@ module grm_top
     .port_up             (port_up),
     .conn_ibuf_relookup  (conn_ibuf_relookup),
     .conn_ibuf_spill     (conn_ibuf_spill),
+    .ibuf_conn_spilling  (ibuf_conn_spilling),
     .conn_xsch_conn      (conn_xsch_conn),
     .conn_xsch_next      (conn_xsch_next),
     .xsch_conn_release_s5(xsch_conn_release_s5),
     .xsch_conn_done_s5   (xsch_conn_done_s5),
-    .tmo_conn_close      (tmo_conn_close)
+    .tmo_conn_close      (tmo_conn_close),
+    .tmo_conn_abort      (tmo_conn_abort),
+    .conn_stat_events    (conn_stat_events)
   );
 
   // ==========================================================================
@@ -319,14 +330,11 @@ module grm_top
   // ==========================================================================
   // Statistics and interrupts
   // ==========================================================================
-  port_events_t [NUM_PORTS-1:0] conn_stat_events;
   logic                         bcst_stat_babble_event;
   logic                         bcst_stat_time_event;
   logic                         bcst_stat_rx_event;
 
-  // Routing-error and spill events come with grm_tmo, the broadcast events
-  // with grm_bcst
-  assign conn_stat_events       = '0;
+  // Broadcast events come with grm_bcst
   assign bcst_stat_babble_event = 1'b0;
   assign bcst_stat_time_event   = 1'b0;
   assign bcst_stat_rx_event     = 1'b0;

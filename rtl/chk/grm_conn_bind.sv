@@ -2,14 +2,25 @@
 // grm_conn_bind.sv : attaches grm_conn_chk to grm_conn
 // ============================================================================
 
-bind grm_conn grm_conn_chk u_conn_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .cur_q     (cur_q),
-    .req_q     (req_q),
-    .owner_q   (owner_q),
-    .rsv_q     (rsv_q),
-    .rsv_held_q(rsv_held_q),
-    .rsv_live  (rsv_live),
-    .ovc_req   (ovc_req)
+bind grm_conn grm_conn_chk #(
+    .BLOCK_W    (BLOCK_W),
+    .SPILL_CNT_W(SPILL_CNT_W),
+    .ROUTE_CNT_W(ROUTE_CNT_W)
+) u_conn_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cur_q             (cur_q),
+    .req_q             (req_q),
+    .owner_q           (owner_q),
+    .held_q            (held_q),
+    .block_q           (block_q),
+    .ibuf_conn_spilling(ibuf_conn_spilling),
+    .ask_s3            (ask_s3),
+    .grant_s4          (grant_s4),
+    .accept            (accept),
+    .got               (got),
+    .take              (take),
+    .want              (want),
+    .spill_cnt_q       (spill_cnt_q),
+    .route_cnt_q       (route_cnt_q)
 );

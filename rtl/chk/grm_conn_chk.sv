@@ -1,20 +1,32 @@
 // ============================================================================
-// grm_conn_chk.sv : output VC ownership invariants
+// grm_conn_chk.sv : output VC ownership and allocator invariants
 // ============================================================================
 
 module grm_conn_chk
   import grm_pkg::*;
   import grm_sched_pkg::*;
-(
-    input logic                     clk,
-    input logic                     rst_n,
-    input conn_t                    cur_q     [NUM_PORTS][NUM_VCS],
-    input conn_req_t                req_q     [NUM_PORTS][NUM_VCS],
-    input ovc_owner_t               owner_q   [NUM_PORTS][NUM_VCS],
-    input ovc_rsv_t                 rsv_q     [NUM_PORTS][NUM_VCS],
-    input logic                     rsv_held_q[NUM_PORTS][NUM_VCS],
-    input logic                     rsv_live  [NUM_PORTS][NUM_VCS],
-    input logic       [NUM_VCS-1:0] ovc_req   [NUM_PORTS][NUM_VCS][NUM_PORTS]
+  import grm_conn_pkg::*;
+#(
+    parameter int unsigned BLOCK_W     = 2,
+    parameter int unsigned SPILL_CNT_W = 2,
+    parameter int unsigned ROUTE_CNT_W = 4
+) (
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input conn_t      [NUM_PORTS-1:0][  NUM_VCS-1:0]                  cur_q,
+    input conn_pend_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  req_q,
+    input ovc_owner_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  owner_q,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  held_q,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][    BLOCK_W-1:0] block_q,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  ibuf_conn_spilling,
+    input ovc_set_t   [NUM_PORTS-1:0][  NUM_VCS-1:0]                  ask_s3,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] grant_s4,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  accept,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] got,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] take,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] want,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][SPILL_CNT_W-1:0] spill_cnt_q,
+    input logic       [NUM_PORTS-1:0][ROUTE_CNT_W-1:0]                route_cnt_q
 );
 
   // ==========================================================================
@@ -23,24 +35,46 @@ module grm_conn_chk
   logic err_two_owners;
   logic err_owner_missing;
   logic err_owner_unclaimed;
-  logic err_next_without_cur;
-  logic err_rsv_holder;
+  logic err_next_alone;
   logic err_shared_vn;
+  logic err_rsv_holder;
+  logic err_two_rsv;
+  logic err_grant;
+  logic err_mcast_part;
+  logic err_gar_count;
+  logic err_count_full;
+
+  // A next connection alone is taken up in the cycle the spill wait ends
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_alone;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_alone_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_alone_q <= '0;
+    end else begin
+      next_alone_q <= next_alone;
+    end
+  end
 
   always_comb begin
-    int unsigned cur_claims  [NUM_PORTS][NUM_VCS];
-    int unsigned next_claims [NUM_PORTS][NUM_VCS];
-    logic        by_cur      [NUM_PORTS][NUM_VCS];
-    logic        by_next     [NUM_PORTS][NUM_VCS];
-    int unsigned holder_port;
-    int unsigned holder_vc;
+    int unsigned cur_claims [NUM_PORTS][NUM_VCS];
+    int unsigned next_claims[NUM_PORTS][NUM_VCS];
+    logic        by_cur     [NUM_PORTS][NUM_VCS];
+    logic        by_next    [NUM_PORTS][NUM_VCS];
+    int unsigned vn_holders [NUM_VNS];
+    ovc_set_t    port_seen;
 
-    err_two_owners       = 1'b0;
-    err_owner_missing    = 1'b0;
-    err_owner_unclaimed  = 1'b0;
-    err_next_without_cur = 1'b0;
-    err_rsv_holder       = 1'b0;
-    err_shared_vn        = 1'b0;
+    err_two_owners      = 1'b0;
+    err_owner_missing   = 1'b0;
+    err_owner_unclaimed = 1'b0;
+    err_next_alone      = 1'b0;
+    err_shared_vn       = 1'b0;
+    err_rsv_holder      = 1'b0;
+    err_two_rsv         = 1'b0;
+    err_grant           = 1'b0;
+    err_mcast_part      = 1'b0;
+    err_gar_count       = 1'b0;
+    err_count_full      = 1'b0;
 
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
@@ -48,14 +82,40 @@ module grm_conn_chk
         next_claims[q][w] = 0;
         by_cur[q][w]      = 1'b0;
         by_next[q][w]     = 1'b0;
+        if (!$onehot0(grant_s4[q][w])) err_grant = 1'b1;
       end
     end
+    for (int n = 0; n < NUM_VNS; n++) vn_holders[n] = 0;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
+      port_seen = '0;
+      if (route_cnt_q[p] == '1) err_count_full = 1'b1;
       for (int v = 0; v < NUM_VCS; v++) begin
         logic next_valid;
+        logic blocked;
         next_valid = req_q[p][v].valid && req_q[p][v].granted;
-        if (next_valid && !cur_q[p][v].valid) err_next_without_cur = 1'b1;
+        blocked    = block_q[p][v] != '0 || ibuf_conn_spilling[p][v];
+        next_alone[p][v] = next_valid && !cur_q[p][v].valid && !blocked;
+        if (next_alone[p][v] && next_alone_q[p][v]) err_next_alone = 1'b1;
+        if ((port_seen & ask_s3[p][v]) != '0) err_shared_vn = 1'b1;
+        port_seen = port_seen | ask_s3[p][v];
+        if (spill_cnt_q[p][v] == '1) err_count_full = 1'b1;
+
+        if (held_q[p][v]) begin
+          vn_holders[req_q[p][v].vn]++;
+          if (!req_q[p][v].valid || req_q[p][v].granted || req_q[p][v].doomed ||
+              req_q[p][v].mode != MODE_MCAST) begin
+            err_rsv_holder = 1'b1;
+          end
+        end
+
+        if (accept[p][v] && req_q[p][v].mode == MODE_MCAST &&
+            (got[p][v] != want[p][v] || take[p][v] != want[p][v] || want[p][v] == '0)) begin
+          err_mcast_part = 1'b1;
+        end
+        if (accept[p][v] && req_q[p][v].mode == MODE_GAR && !$onehot(take[p][v])) begin
+          err_gar_count = 1'b1;
+        end
 
         for (int q = 0; q < NUM_PORTS; q++) begin
           int w;
@@ -66,9 +126,7 @@ module grm_conn_chk
                 owner_q[q][w].vc != VC_W'(v)) begin
               err_owner_missing = 1'b1;
             end
-            if (owner_q[q][w].port == PORT_W'(p) && owner_q[q][w].vc == VC_W'(v)) begin
-              by_cur[q][w] = 1'b1;
-            end
+            by_cur[q][w] = 1'b1;
           end
           w = int'(req_q[p][v].out_vc[q]);
           if (next_valid && req_q[p][v].branches[q]) begin
@@ -77,9 +135,7 @@ module grm_conn_chk
                 owner_q[q][w].vc != VC_W'(v)) begin
               err_owner_missing = 1'b1;
             end
-            if (owner_q[q][w].port == PORT_W'(p) && owner_q[q][w].vc == VC_W'(v)) begin
-              by_next[q][w] = 1'b1;
-            end
+            by_next[q][w] = 1'b1;
           end
         end
       end
@@ -94,19 +150,10 @@ module grm_conn_chk
             err_owner_unclaimed = 1'b1;
           end
         end
-        holder_port = int'(rsv_q[q][w].port);
-        holder_vc   = int'(rsv_q[q][w].vc);
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (!$onehot0(ovc_req[q][w][p])) err_shared_vn = 1'b1;
-        end
-        if (rsv_live[q][w]) begin
-          if (holder_port >= NUM_PORTS || !rsv_held_q[holder_port][holder_vc] ||
-              !req_q[holder_port][holder_vc].valid || req_q[holder_port][holder_vc].granted ||
-              req_q[holder_port][holder_vc].mode != MODE_MCAST) begin
-            err_rsv_holder = 1'b1;
-          end
-        end
       end
+    end
+    for (int n = 0; n < NUM_VNS; n++) begin
+      if (vn_holders[n] > 1) err_two_rsv = 1'b1;
     end
   end
 
@@ -122,14 +169,29 @@ module grm_conn_chk
   a_owner_claimed :
   assert property (@(posedge clk) disable iff (!rst_n) !err_owner_unclaimed)
   else $error("output VC owned without a connection that uses it");
-  a_one_conn :
-  assert property (@(posedge clk) disable iff (!rst_n) !err_next_without_cur)
-  else $error("next connection prepared without a current one");
+  a_next_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_next_alone)
+  else $error("next connection not taken up after the spill wait");
   a_one_vc_per_vn :
   assert property (@(posedge clk) disable iff (!rst_n) !err_shared_vn)
   else $error("two VCs of one port ask for the same output VC");
   a_rsv_holder :
   assert property (@(posedge clk) disable iff (!rst_n) !err_rsv_holder)
   else $error("reservation held by a VC with no waiting multicast");
+  a_one_rsv_per_vn :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_two_rsv)
+  else $error("two reservations in one VN");
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_grant)
+  else $error("output VC granted to two input ports");
+  a_mcast_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_mcast_part)
+  else $error("multicast accepted without all of its branches");
+  a_gar_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_gar_count)
+  else $error("group adaptive request took other than one port");
+  a_count_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_count_full)
+  else $error("statistics event count full");
 
 endmodule
