@@ -1,0 +1,913 @@
+// ============================================================================
+// tb_conn.sv : grm_conn against a behavioural allocator model
+// ============================================================================
+
+module tb_conn;
+  import grm_pkg::*;
+  import grm_sched_pkg::*;
+
+  localparam int unsigned P = NUM_PORTS;
+  localparam int unsigned V = NUM_VCS;
+  localparam int unsigned MAX_AGE = 5000;
+  localparam int unsigned WATCHDOG = 200000;
+
+  logic                                   clk;
+  logic                                   rst_n;
+
+  lookup_res_t   [NUM_LOOKUPS-1:0]        result;
+  logic          [COMMIT_CNT_W-1:0]       commit_cnt;
+  logic          [MCAST_WAIT_W-1:0]       mcast_wait;
+  logic          [P-1:0]                  port_up;
+  logic          [P-1:0][V-1:0]           relookup;
+  logic          [P-1:0][V-1:0]           spill;
+  logic          [P-1:0][V-1:0]           spilling;
+  conn_t         [P-1:0][V-1:0]           conn;
+  conn_t         [P-1:0][V-1:0]           conn_next;
+  release_t      [P-1:0]                  release_s5;
+  conn_done_t    [P-1:0]                  done_s5;
+  close_branch_t [P-1:0]                  close;
+  src_abort_t    [P-1:0]                  abort;
+  port_events_t  [P-1:0]                  events;
+
+  grm_conn u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .hdr_conn_result     (result),
+      .cfg_conn_commit_cnt (commit_cnt),
+      .cfg_conn_mcast_wait (mcast_wait),
+      .port_up             (port_up),
+      .conn_ibuf_relookup  (relookup),
+      .conn_ibuf_spill     (spill),
+      .ibuf_conn_spilling  (spilling),
+      .conn_xsch_conn      (conn),
+      .conn_xsch_next      (conn_next),
+      .xsch_conn_release_s5(release_s5),
+      .xsch_conn_done_s5   (done_s5),
+      .tmo_conn_close      (close),
+      .tmo_conn_abort      (abort),
+      .conn_stat_events    (events)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+  typedef struct {
+    int          id;
+    route_mode_e mode;
+    logic [P-1:0] ports;
+    logic [P-1:0] del;
+    int          len;
+    bit          err;
+    bit          dead;
+    bit          stale;
+    logic [P-1:0] ports_after;
+    longint      born;
+  } pkt_t;
+
+  // VN of every input VC and output VC of every VN and port
+  int          vn_of      [P][V];
+  int          inv        [P][V];
+
+  pkt_t        waitq      [P][V][$];
+  bit          lk_busy    [P][V];
+  bit          lk_issue   [P][V];
+  bit          hold       [P][V];
+
+  int          cur_id     [P][V];
+  pkt_t        cur_pkt    [P][V];
+  logic [P-1:0] cur_active[P][V];
+  int          remaining  [P][V][P];
+  bit          cur_cut    [P][V];
+  bit          cur_counted[P][V];
+  bit          expect_spill[P][V];
+  bit          done_sent  [P][V];
+
+  int          next_id    [P][V];
+  pkt_t        next_pkt   [P][V];
+  logic [P-1:0] next_branches[P][V];
+  bit          next_cut   [P][V];
+
+  int          holder     [P][V];
+  int          uses       [P][V];
+  int          gar_ptr    [P][V];
+
+  int          exp_spill  [P][V];
+  int          obs_spill  [P][V];
+  int          exp_route  [P];
+  int          obs_route  [P];
+
+  // Loop bounds held in variables keep the simulator from unrolling the
+  // model loops
+  int          np;
+  int          trace_p;
+  int          trace_v;
+  int          nv;
+  bit          pkt_done   [int];
+  int          errors;
+  int          next_pkt_id;
+  longint      cycle;
+  int          connected;
+  int          spilled;
+  int          handovers;
+  bit          random_faults;
+
+  // Watched VCs of the directed cases
+  int          watch_p;
+  int          watch_v;
+  logic [P-1:0] watch_picks[$];
+  longint      watch_connected;
+  bit          check_handover;
+
+  function automatic void fail(string msg);
+
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    errors++;
+    if (errors > 20) $fatal(1, "TEST FAILED");
+  endfunction
+
+  function automatic logic [P-1:0] up_mask();
+    return port_up;
+  endfunction
+
+  // ==========================================================================
+  // Output VC ownership of the model
+  // ==========================================================================
+  function automatic void acquire(int q, int w, int p, int v);
+    int key;
+
+    key = p * V + v;
+    if (holder[q][w] != -1 && holder[q][w] != key) begin
+      fail($sformatf("output VC %0d.%0d given to %0d.%0d while held by input VC %0d", q, w, p,
+                     v, holder[q][w]));
+    end
+    holder[q][w] = key;
+    uses[q][w]++;
+  endfunction
+
+  function automatic void give_back(int q, int w);
+
+    uses[q][w]--;
+    if (uses[q][w] <= 0) begin
+      uses[q][w]   = 0;
+      holder[q][w] = -1;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Expected connection of a packet
+  // ==========================================================================
+  function automatic void check_conn(int p, int v, conn_t c, pkt_t k, string kind);
+    logic [P-1:0] avail;
+    logic [P-1:0] expect_branches;
+    int           pick;
+
+    avail = k.ports & up_mask();
+    if (k.err || k.dead) begin
+      fail($sformatf("%s of %0d.%0d for packet %0d that must be spilled", kind, p, v, k.id));
+    end
+    if (c.mcast != (k.mode == MODE_MCAST)) begin
+      fail($sformatf("%s of %0d.%0d packet %0d: wrong multicast flag", kind, p, v, k.id));
+    end
+    case (k.mode)
+      MODE_SINGLE: expect_branches = k.ports;
+      MODE_MCAST:  expect_branches = avail;
+      default: begin
+        // First port after the pointer among the granted ones, which are
+        // known only in the directed case
+        expect_branches = c.branches;
+        if (!$onehot(c.branches) || (c.branches & ~avail) != '0) begin
+          fail($sformatf("%s of %0d.%0d packet %0d: group adaptive took %b of %b", kind, p, v,
+                         k.id, c.branches, avail));
+        end
+        pick = 0;
+        for (int q = 0; q < np; q++) if (c.branches[q]) pick = q;
+        gar_ptr[p][v] = (pick + 1) % P;
+        if (p == watch_p && v == watch_v) watch_picks.push_back(c.branches);
+      end
+    endcase
+    if (c.branches != expect_branches) begin
+      fail($sformatf("%s of %0d.%0d packet %0d: branches %b, expected %b", kind, p, v, k.id,
+                     c.branches, expect_branches));
+    end
+    for (int q = 0; q < np; q++) begin
+      if (c.branches[q] && int'(c.out_vc[q]) != inv[q][vn_of[p][v]]) begin
+        fail($sformatf("%s of %0d.%0d packet %0d: output VC %0d on port %0d, expected %0d", kind,
+                       p, v, k.id, c.out_vc[q], q, inv[q][vn_of[p][v]]));
+      end
+      if (c.branches[q] && c.del_mask[q] != k.del[q]) begin
+        fail($sformatf("%s of %0d.%0d packet %0d: deletion bit of port %0d", kind, p, v, k.id, q));
+      end
+    end
+    if (cycle - k.born > MAX_AGE) begin
+      fail($sformatf("packet %0d of %0d.%0d waited %0d cycles", k.id, p, v, cycle - k.born));
+    end
+    for (int q = 0; q < np; q++) begin
+      if (c.branches[q]) acquire(q, inv[q][vn_of[p][v]], p, v);
+    end
+    connected++;
+    pkt_done[k.id] = 1'b1;
+    if (p == watch_p && v == watch_v) watch_connected = cycle;
+  endfunction
+
+  function automatic void start_cur(int p, int v, pkt_t k, logic [P-1:0] branches, bit cut);
+
+    cur_id[p][v]      = k.id;
+    cur_pkt[p][v]     = k;
+    cur_active[p][v]  = branches;
+    cur_cut[p][v]     = cut;
+    cur_counted[p][v] = cut;
+    done_sent[p][v]   = 1'b0;
+    for (int q = 0; q < np; q++) remaining[p][v][q] = k.len;
+  endfunction
+
+  // Branch q of the current packet ends by a cut, not by its tail
+  function automatic void cut_branch(int p, int v, int q);
+
+    cur_active[p][v][q] = 1'b0;
+    give_back(q, inv[q][vn_of[p][v]]);
+    if (!cur_counted[p][v]) exp_spill[p][v]++;
+    cur_counted[p][v] = 1'b1;
+    cur_cut[p][v]     = 1'b1;
+    if (cur_active[p][v] == '0) expect_spill[p][v] = 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Observation of the outputs
+  // ==========================================================================
+  task automatic observe();
+    for (int p = 0; p < np; p++) begin
+      if (events[p].spill) obs_spill[p][events[p].spill_vc]++;
+      if (events[p].err_route) obs_route[p]++;
+      for (int v = 0; v < nv; v++) observe_vc(p, v);
+    end
+  endtask
+
+  task automatic observe_vc(int p, int v);
+    conn_t c;
+    conn_t n;
+    c = conn[p][v];
+    n = conn_next[p][v];
+    if (p == trace_p && v == trace_v && (lk_busy[p][v] || c.valid || n.valid)) begin
+      $display("TRACE %0d: held %0d wait %0d want %b got %b pend %0d", cycle, u_dut.held_q[p][v],
+               u_dut.wait_q[p][v], u_dut.want[p][v], u_dut.got[p][v], u_dut.pending[p][v]);
+      $display("TRACE %0d: cur %0d %b next %0d %b | dut cur %0d %b del %b next %0d %b spill %0d relookup %0d front %0d busy %0d",
+               cycle, cur_id[p][v], cur_active[p][v], next_id[p][v], next_branches[p][v], c.valid,
+               c.branches, c.del_mask, n.valid, n.branches, spill[p][v], relookup[p][v],
+               waitq[p][v].size() > 0 ? waitq[p][v][0].id : -1, lk_busy[p][v]);
+    end
+
+    if (done_sent[p][v]) begin
+      cur_id[p][v]    = -1;
+      done_sent[p][v] = 1'b0;
+    end
+
+    // Spills: the current packet that lost every branch, else the
+    // packet at the lookup
+    if (expect_spill[p][v]) begin
+      if (!spill[p][v] || c.valid) begin
+        fail($sformatf("%0d.%0d lost every branch and was not spilled", p, v));
+      end
+      expect_spill[p][v] = 1'b0;
+      cur_id[p][v]       = -1;
+      spilled++;
+    end else if (spill[p][v]) begin
+      if (waitq[p][v].size() == 0 || !lk_busy[p][v] ||
+          !(waitq[p][v][0].err || waitq[p][v][0].dead)) begin
+        fail($sformatf("unexpected spill of %0d.%0d", p, v));
+      end else begin
+        pkt_t k;
+        k = waitq[p][v].pop_front();
+        lk_busy[p][v] = 1'b0;
+        exp_spill[p][v]++;
+        if (k.err) exp_route[p]++;
+        spilled++;
+      end
+    end
+
+    if (relookup[p][v]) begin
+      if (!lk_busy[p][v] || waitq[p][v].size() == 0) begin
+        fail($sformatf("relookup of %0d.%0d with no lookup made", p, v));
+      end else begin
+        lk_busy[p][v] = 1'b0;
+        if (waitq[p][v][0].ports_after != '0) begin
+          waitq[p][v][0].ports       = waitq[p][v][0].ports_after;
+          waitq[p][v][0].ports_after = '0;
+        end
+      end
+    end
+
+    // Promotion of the prepared packet, or a packet accepted straight
+    if (c.valid && cur_id[p][v] == -1) begin
+      if (next_id[p][v] != -1) begin
+        logic [P-1:0] branches;
+        branches = next_branches[p][v];
+        if (c.branches != branches) begin
+          fail($sformatf("%0d.%0d took up packet %0d with branches %b, expected %b", p, v,
+                         next_id[p][v], c.branches, branches));
+        end
+        start_cur(p, v, next_pkt[p][v], branches, next_cut[p][v]);
+        next_id[p][v] = -1;
+        if (n.valid) fail($sformatf("%0d.%0d kept a next packet after taking it up", p, v));
+        if (c.branches == '0) expect_spill[p][v] = 1'b1;
+      end else if (waitq[p][v].size() == 0 || !lk_busy[p][v]) begin
+        fail($sformatf("%0d.%0d connected with no packet looked up", p, v));
+      end else begin
+        pkt_t k;
+        k = waitq[p][v].pop_front();
+        lk_busy[p][v] = 1'b0;
+        check_conn(p, v, c, k, "connection");
+        start_cur(p, v, k, c.branches, 1'b0);
+      end
+    end else if (cur_id[p][v] != -1) begin
+      if (!c.valid) begin
+        fail($sformatf("%0d.%0d lost its connection", p, v));
+        cur_id[p][v] = -1;
+      end else if (c.branches != cur_active[p][v]) begin
+        fail($sformatf("%0d.%0d branches %b, expected %b", p, v, c.branches,
+                       cur_active[p][v]));
+      end
+    end else if (c.valid) begin
+      fail($sformatf("%0d.%0d shows a connection the model does not hold", p, v));
+    end
+
+    if (n.valid && next_id[p][v] == -1) begin
+      if (waitq[p][v].size() == 0 || !lk_busy[p][v]) begin
+        fail($sformatf("%0d.%0d prepared with no packet looked up", p, v));
+      end else begin
+        pkt_t k;
+        k = waitq[p][v].pop_front();
+        lk_busy[p][v] = 1'b0;
+        check_conn(p, v, n, k, "next connection");
+        next_id[p][v]        = k.id;
+        next_pkt[p][v]       = k;
+        next_branches[p][v]  = n.branches;
+        next_cut[p][v]       = 1'b0;
+      end
+    end else if (next_id[p][v] != -1 && !n.valid) begin
+      fail($sformatf("%0d.%0d dropped its prepared packet", p, v));
+    end else if (n.valid && n.branches != next_branches[p][v]) begin
+      fail($sformatf("%0d.%0d next branches %b, expected %b", p, v, n.branches,
+                     next_branches[p][v]));
+    end
+  endtask
+
+  // ==========================================================================
+  // Matcher and timer stand-in
+  // ==========================================================================
+  task automatic drive_matcher();
+    logic [P-1:0] out_used;
+    logic [P-1:0] in_sent;
+    int           start;
+
+    release_s5 = '0;
+    done_s5    = '0;
+    close      = '0;
+    abort      = '0;
+    out_used   = '0;
+    in_sent    = '0;
+    start      = $urandom % V;
+
+    for (int p = 0; p < np; p++) begin
+      if ($urandom % 4 == 0) continue;
+      for (int i = 0; i < nv; i++) begin
+        int           v;
+        logic [P-1:0] sendable;
+        v = (start + i) % V;
+        if (cur_id[p][v] == -1 || hold[p][v] || expect_spill[p][v] || done_sent[p][v]) continue;
+        sendable = cur_active[p][v] & ~out_used;
+        if (sendable == '0) continue;
+        for (int q = 0; q < np; q++) begin
+          if (!sendable[q]) continue;
+          out_used[q] = 1'b1;
+          remaining[p][v][q]--;
+          if (remaining[p][v][q] <= 0) begin
+            release_s5[q].valid  = 1'b1;
+            release_s5[q].out_vc = VC_W'(inv[q][vn_of[p][v]]);
+            cur_active[p][v][q]  = 1'b0;
+            give_back(q, inv[q][vn_of[p][v]]);
+          end
+        end
+        in_sent[p] = 1'b1;
+        if (cur_active[p][v] == '0) begin
+          done_s5[p].valid = 1'b1;
+          done_s5[p].vc    = VC_W'(v);
+          done_sent[p][v]  = 1'b1;
+          if (check_handover && p == watch_p && v == watch_v && waitq[p][v].size() > 0) begin
+            if (next_id[p][v] == -1) fail("tail granted before the next packet was prepared");
+            else handovers++;
+          end
+        end
+        break;
+      end
+    end
+
+    if (!random_faults) return;
+
+    // Sink-stall close of a branch that did not move in this cycle
+    if ($urandom % 150 == 0) begin
+      int q;
+      q = $urandom % P;
+      if (!out_used[q]) begin
+        for (int p = 0; p < P && !close[q].valid; p++) begin
+          for (int v = 0; v < V && !close[q].valid; v++) begin
+            if (cur_id[p][v] != -1 && !done_sent[p][v] && !expect_spill[p][v] &&
+                cur_active[p][v][q]) begin
+              close[q].valid  = 1'b1;
+              close[q].out_vc = VC_W'(inv[q][vn_of[p][v]]);
+              cut_branch(p, v, q);
+            end
+          end
+        end
+      end
+    end
+
+    // Source-stall abort of a packet that did not move in this cycle
+    if ($urandom % 300 == 0) begin
+      int p;
+      int v;
+      p = $urandom % P;
+      v = $urandom % V;
+      if (!in_sent[p] && cur_id[p][v] != -1 && !done_sent[p][v] && !expect_spill[p][v]) begin
+        abort[p].valid = 1'b1;
+        abort[p].vc    = VC_W'(v);
+        for (int q = 0; q < np; q++) if (cur_active[p][v][q]) cut_branch(p, v, q);
+      end
+    end
+  endtask
+
+  // A port going down cuts every branch to it
+  task automatic set_port(int q, bit up);
+    if (!up) begin
+      for (int p = 0; p < np; p++) begin
+        for (int v = 0; v < nv; v++) begin
+          if (cur_id[p][v] != -1 && !done_sent[p][v] && cur_active[p][v][q]) cut_branch(p, v, q);
+          if (next_id[p][v] != -1 && next_branches[p][v][q]) begin
+            next_branches[p][v][q] = 1'b0;
+            give_back(q, inv[q][vn_of[p][v]]);
+            if (!next_cut[p][v]) exp_spill[p][v]++;
+            next_cut[p][v] = 1'b1;
+          end
+        end
+      end
+    end
+    port_up[q] = up;
+  endtask
+
+  // ==========================================================================
+  // Lookups, two per cycle
+  // ==========================================================================
+  int lookup_start;
+  int prio_p[$];
+  int prio_v[$];
+
+  task automatic drive_lookups();
+    int k;
+    result = '0;
+    k      = 0;
+
+    // Directed cases name VCs whose lookups go first, in one cycle
+    while (prio_p.size() > 0 && k < NUM_LOOKUPS) begin
+      int p;
+      int v;
+      p = prio_p.pop_front();
+      v = prio_v.pop_front();
+      issue(k, p, v);
+      k++;
+    end
+
+    for (int i = 0; i < P * V && k < NUM_LOOKUPS; i++) begin
+      int p;
+      int v;
+      p = ((lookup_start + i) / V) % P;
+      v = (lookup_start + i) % V;
+      if (lk_busy[p][v] || waitq[p][v].size() == 0 || next_id[p][v] != -1) continue;
+      if (waitq[p][v][0].born > cycle) continue;
+      if ($urandom % 4 == 0 && !(check_handover && p == watch_p && v == watch_v)) continue;
+      issue(k, p, v);
+      k++;
+    end
+    lookup_start = (lookup_start + 7) % (P * V);
+  endtask
+
+  task automatic issue(int k, int p, int v);
+    pkt_t        pk;
+    lookup_res_t r;
+    pk           = waitq[p][v][0];
+    r            = '0;
+    r.valid      = 1'b1;
+    r.in_port    = PORT_W'(p);
+    r.in_vc      = VC_W'(v);
+    r.mode       = pk.mode;
+    r.vn         = VN_W'(vn_of[p][v]);
+    r.commit_tag = pk.stale ? commit_cnt - 1'b1 : commit_cnt;
+    if (pk.err) begin
+      r.err = LKERR_BAD_ROUTE;
+    end else begin
+      r.err      = LKERR_NONE;
+      r.ports    = pk.ports;
+      r.del_mask = pk.del;
+      for (int q = 0; q < np; q++) begin
+        if (pk.ports[q]) r.out_vc[q] = VC_W'(inv[q][vn_of[p][v]]);
+      end
+    end
+    if (p == trace_p && v == trace_v) begin
+      $display("TRACE %0d: lookup %0d of packet %0d ports %b del %b tag %0d", cycle, k, pk.id,
+               pk.ports, pk.del, r.commit_tag);
+    end
+    waitq[p][v][0].stale = 1'b0;
+    result[k]            = r;
+    lk_busy[p][v]        = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Packets
+  // ==========================================================================
+  function automatic pkt_t make_pkt(route_mode_e mode, logic [P-1:0] ports, int len);
+    pkt_t k;
+    k.id          = next_pkt_id++;
+    k.mode        = mode;
+    k.ports       = ports;
+    k.del         = P'($urandom);
+    k.len         = len;
+    k.err         = 1'b0;
+    k.dead        = 1'b0;
+    k.stale       = 1'b0;
+    k.ports_after = '0;
+    k.born        = cycle;
+    return k;
+  endfunction
+
+  function automatic logic [P-1:0] random_set(int count, int skip);
+    logic [P-1:0] set;
+    set = '0;
+    while ($countones(set) < count) begin
+      int q;
+      q = 1 + $urandom % (P - 1);
+      if (q != skip) set[q] = 1'b1;
+    end
+    return set;
+  endfunction
+
+  function automatic void add_random(int p, int v);
+    pkt_t k;
+    int   pick;
+    pick = $urandom % 100;
+    if (pick < 65) k = make_pkt(MODE_SINGLE, random_set(1, -1), 1 + $urandom % 6);
+    else if (pick < 80) k = make_pkt(MODE_MCAST, random_set(2 + $urandom % 2, -1), 1 + $urandom % 6);
+    else if (pick < 93) k = make_pkt(MODE_GAR, random_set(2 + $urandom % 2, -1), 1 + $urandom % 6);
+    else begin
+      k     = make_pkt(MODE_SINGLE, '0, 1);
+      k.err = 1'b1;
+    end
+    k.stale = ($urandom % 20) == 0;
+    waitq[p][v].push_back(k);
+  endfunction
+
+  // VC of VN n on input port p
+  function automatic int vc_of(int p, int n);
+    for (int v = 0; v < nv; v++) if (vn_of[p][v] == n) return v;
+    return -1;
+  endfunction
+
+  function automatic void add(int p, int n, route_mode_e mode, logic [P-1:0] ports, int len);
+    waitq[p][vc_of(p, n)].push_back(make_pkt(mode, ports, len));
+  endfunction
+
+  function automatic bit idle();
+    for (int p = 0; p < np; p++) begin
+      for (int v = 0; v < nv; v++) begin
+        if (waitq[p][v].size() != 0 || cur_id[p][v] != -1 || next_id[p][v] != -1) return 1'b0;
+        if (expect_spill[p][v]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Clocking
+  // ==========================================================================
+  // Input buffer stand-in: a spill runs for a few cycles from the second
+  // cycle after its request
+  int spill_run[P][V];
+
+  task automatic drive_spilling();
+    for (int p = 0; p < np; p++) begin
+      for (int v = 0; v < nv; v++) begin
+        if (spill[p][v]) spill_run[p][v] = 1 + $urandom % 5;
+        else if (spill_run[p][v] > 0) spill_run[p][v]--;
+        spilling[p][v] = spill_run[p][v] > 0 && !spill[p][v];
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    drive_spilling();
+    observe();
+    drive_matcher();
+    drive_lookups();
+  endtask
+
+  task automatic run_until_idle(int limit, string phase);
+    int n;
+    n = 0;
+    while (!idle()) begin
+      step();
+      n++;
+      if (n > limit) begin
+        fail($sformatf("%s did not finish in %0d cycles", phase, limit));
+        for (int p = 0; p < np; p++) begin
+          for (int v = 0; v < nv; v++) begin
+            if (waitq[p][v].size() != 0 || cur_id[p][v] != -1 || next_id[p][v] != -1) begin
+              $display("  %0d.%0d waiting %0d cur %0d next %0d busy %0d", p, v,
+                       waitq[p][v].size(), cur_id[p][v], next_id[p][v], lk_busy[p][v]);
+            end
+          end
+        end
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    repeat (20) step();
+  endtask
+
+  task automatic wait_connected(int p, int v, int limit, string what);
+    int n;
+    n = 0;
+    while (cur_id[p][v] == -1 && next_id[p][v] == -1) begin
+      step();
+      n++;
+      if (n > limit) begin
+        fail($sformatf("%s: %0d.%0d not connected within %0d cycles", what, p, v, limit));
+        return;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Test cases
+  // ==========================================================================
+  task automatic case_random(int packets);
+    random_faults = 1'b1;
+    for (int i = 0; i < packets; i++) begin
+      add_random($urandom % P, $urandom % V);
+      if (i % 8 == 0) step();
+    end
+    run_until_idle(40000, "random traffic");
+    random_faults = 1'b0;
+  endtask
+
+  // Two multicasts with overlapping port sets in one VN arrive in the same
+  // cycle, among unicast traffic of that VN to the same ports
+  task automatic case_overlap();
+    int n;
+    int p1, v1, p2, v2;
+    int id1, id2;
+    longint t0;
+    n  = 3;
+    p1 = 1;
+    p2 = 2;
+    v1 = vc_of(p1, n);
+    v2 = vc_of(p2, n);
+    for (int i = 0; i < 30; i++) begin
+      add(3, n, MODE_SINGLE, P'(1) << (4 + $urandom % 4), 3 + $urandom % 4);
+      add(8, n, MODE_SINGLE, P'(1) << (4 + $urandom % 4), 3 + $urandom % 4);
+      add(9, n, MODE_SINGLE, P'(1) << (4 + $urandom % 4), 3 + $urandom % 4);
+    end
+    repeat (30) step();
+    id1 = next_pkt_id;
+    waitq[p1][v1].push_back(make_pkt(MODE_MCAST, 10'b0001110000, 4));
+    id2 = next_pkt_id;
+    waitq[p2][v2].push_back(make_pkt(MODE_MCAST, 10'b0011100000, 4));
+    prio_p.push_back(p1);
+    prio_v.push_back(v1);
+    prio_p.push_back(p2);
+    prio_v.push_back(v2);
+    t0 = cycle;
+    while (!pkt_done.exists(id1) || !pkt_done.exists(id2)) begin
+      step();
+      if (cycle - t0 > 400) begin
+        fail("overlapping multicasts not both connected within 400 cycles");
+        break;
+      end
+    end
+    $display("overlap: multicasts connected %0d cycles after their lookups", cycle - t0);
+    run_until_idle(5000, "overlapping multicasts");
+  endtask
+
+  // Two group-adaptive ports free in the same cycle and are used in turn
+  task automatic case_gar();
+    int n;
+    int pa, va;
+    n  = 6;
+    pa = 1;
+    va = vc_of(pa, n);
+    add(2, n, MODE_SINGLE, 10'b0001000000, 1);
+    add(3, n, MODE_SINGLE, 10'b0010000000, 1);
+    hold[2][vc_of(2, n)] = 1'b1;
+    hold[3][vc_of(3, n)] = 1'b1;
+    repeat (10) step();
+    watch_p = pa;
+    watch_v = va;
+    watch_picks.delete();
+    for (int i = 0; i < 6; i++) waitq[pa][va].push_back(make_pkt(MODE_GAR, 10'b0011000000, 3));
+    repeat (10) step();
+    if (cur_id[pa][va] != -1) fail("group adaptive request connected while both ports were held");
+    hold[2][vc_of(2, n)] = 1'b0;
+    hold[3][vc_of(3, n)] = 1'b0;
+    run_until_idle(2000, "group adaptive");
+    if (watch_picks.size() != 6) fail($sformatf("%0d group adaptive picks seen", watch_picks.size()));
+    for (int i = 1; i < watch_picks.size(); i++) begin
+      if (watch_picks[i] == watch_picks[i-1]) begin
+        fail($sformatf("group adaptive took port set %b twice in a row", watch_picks[i]));
+      end
+    end
+    watch_p = -1;
+  endtask
+
+  // A reservation is discarded when a commit makes its lookup stale, so the
+  // old branches serve other inputs again
+  task automatic case_commit_reservation();
+    int n;
+    int pm, vm, pu, vu, pb4, pb5;
+    longint t0;
+    n   = 5;
+    pm  = 1;
+    pu  = 6;
+    pb4 = 2;
+    pb5 = 3;
+    vm  = vc_of(pm, n);
+    vu  = vc_of(pu, n);
+    mcast_wait = MCAST_WAIT_W'(16);
+    add(pb4, n, MODE_SINGLE, 10'b0000010000, 2);
+    add(pb5, n, MODE_SINGLE, 10'b0000100000, 2);
+    hold[pb4][vc_of(pb4, n)] = 1'b1;
+    hold[pb5][vc_of(pb5, n)] = 1'b1;
+    repeat (10) step();
+    begin
+      pkt_t k;
+      k = make_pkt(MODE_MCAST, 10'b0000110000, 2);
+      k.ports_after = 10'b0011000000;
+      waitq[pm][vm].push_back(k);
+    end
+    repeat (60) step();
+    add(pu, n, MODE_SINGLE, 10'b0000010000, 2);
+    repeat (10) step();
+
+    // Port 4 frees while the multicast still waits for port 5
+    hold[pb4][vc_of(pb4, n)] = 1'b0;
+    repeat (40) step();
+    if (cur_id[pu][vu] != -1 || next_id[pu][vu] != -1) begin
+      fail("unicast granted an output VC reserved by a waiting multicast");
+    end
+    if (cur_id[pm][vm] != -1 || next_id[pm][vm] != -1) begin
+      fail("multicast connected while one branch was held");
+    end
+
+    // The commit discards the reservation and the multicast moves
+    commit_cnt = commit_cnt + 1'b1;
+    t0 = cycle;
+    wait_connected(pu, vu, 12, "unicast after commit");
+    $display("commit: unicast connected %0d cycles after the commit", cycle - t0);
+    wait_connected(pm, vm, 50, "multicast after its repeated lookup");
+    hold[pb5][vc_of(pb5, n)] = 1'b0;
+    run_until_idle(2000, "commit and reservation");
+  endtask
+
+  // Port down: single spilled, multicast drops the branch, group adaptive
+  // skips the port, open branches are cut
+  task automatic case_port_down();
+    int n;
+    pkt_t k;
+    n = 2;
+    add(4, n, MODE_SINGLE, 10'b1000000000, 50);
+    add(5, n, MODE_MCAST, 10'b0011000000, 50);
+    hold[4][vc_of(4, n)] = 1'b1;
+    hold[5][vc_of(5, n)] = 1'b1;
+    repeat (20) step();
+    set_port(9, 1'b0);
+    set_port(6, 1'b0);
+    set_port(8, 1'b0);
+    repeat (5) step();
+    hold[5][vc_of(5, n)] = 1'b0;
+
+    k      = make_pkt(MODE_SINGLE, 10'b0100000000, 2);
+    k.dead = 1'b1;
+    waitq[1][vc_of(1, n)].push_back(k);
+    add(2, n, MODE_MCAST, 10'b0110000000, 2);
+    add(3, n, MODE_GAR, 10'b0110000000, 2);
+    add(3, n, MODE_GAR, 10'b0110000000, 2);
+    run_until_idle(3000, "port down");
+    hold[4][vc_of(4, n)] = 1'b0;
+    set_port(9, 1'b1);
+    set_port(6, 1'b1);
+    set_port(8, 1'b1);
+    repeat (5) step();
+  endtask
+
+  // Back-to-back packets of one VC: the next is prepared before the tail
+  task automatic case_handover();
+    int n;
+    n              = 1;
+    watch_p        = 4;
+    watch_v        = vc_of(4, n);
+    check_handover = 1'b1;
+    handovers      = 0;
+    for (int i = 0; i < 12; i++) add(4, n, MODE_SINGLE, 10'b1000000000, 4);
+    run_until_idle(2000, "hand-over");
+    check_handover = 1'b0;
+    if (handovers < 10) fail($sformatf("only %0d prepared hand-overs", handovers));
+    watch_p = -1;
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    np = P;
+    if (!$value$plusargs("trace_p=%d", trace_p)) trace_p = -1;
+    if (!$value$plusargs("trace_v=%d", trace_v)) trace_v = -1;
+    nv = V;
+
+    for (int p = 0; p < np; p++) begin
+      for (int v = 0; v < nv; v++) begin
+        vn_of[p][v]   = (v + p) % V;
+        inv[p][v]     = (v + 3 * p) % V;
+        lk_busy[p][v] = 1'b0;
+        hold[p][v]    = 1'b0;
+        cur_id[p][v]  = -1;
+        next_id[p][v] = -1;
+        holder[p][v]  = -1;
+        uses[p][v]    = 0;
+        gar_ptr[p][v] = 0;
+        exp_spill[p][v] = 0;
+        obs_spill[p][v] = 0;
+        expect_spill[p][v] = 1'b0;
+        done_sent[p][v] = 1'b0;
+        spill_run[p][v] = 0;
+      end
+      exp_route[p] = 0;
+      obs_route[p] = 0;
+    end
+    watch_p        = -1;
+    watch_v        = -1;
+    check_handover = 1'b0;
+    random_faults  = 1'b0;
+    cycle          = 0;
+    errors         = 0;
+
+    rst_n      = 1'b0;
+    result     = '0;
+    commit_cnt = '0;
+    mcast_wait = MCAST_WAIT_W'(16);
+    port_up    = '1;
+    spilling   = '0;
+    release_s5 = '0;
+    done_s5    = '0;
+    close      = '0;
+    abort      = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    case_handover();
+    case_gar();
+    case_overlap();
+    case_commit_reservation();
+    case_port_down();
+    case_random(3000);
+
+    // Event counts drain one per port and cycle
+    repeat (50) step();
+    for (int p = 0; p < np; p++) begin
+      if (obs_route[p] != exp_route[p]) begin
+        fail($sformatf("port %0d: %0d routing errors counted, %0d expected", p, obs_route[p],
+                       exp_route[p]));
+      end
+      for (int v = 0; v < nv; v++) begin
+        if (obs_spill[p][v] != exp_spill[p][v]) begin
+          fail($sformatf("%0d.%0d: %0d spills counted, %0d expected", p, v, obs_spill[p][v],
+                         exp_spill[p][v]));
+        end
+      end
+    end
+
+    $display("connected %0d, spilled %0d, hand-overs %0d, cycles %0d", connected, spilled,
+             handovers, cycle);
+    if (errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $fatal(1, "TEST FAILED: watchdog");
+  end
+
+endmodule
