@@ -28,24 +28,29 @@ registers they own read as stated.
        stored. TIME_LO, TIME_HI, BABBLE and BC_RX read 0.
    * - Timeouts and spilling (``grm_tmo``)
      - TIMEOUT is stored and has no effect. No source-stall or sink-stall
-       timer runs, so a stalled wormhole is never released, and routing
-       errors and spills are not counted.
+       timer runs, so a stalled wormhole is never released.
    * - In-band configuration on port 0
      - Port 0 is held down, so a packet to path address 0 is not served.
    * - Table scrubbing
      - No scrubber runs. SCRUB_INFO reads 0 and ERROR bits 4 and 6 are
        never set.
    * - Multicast reservation
-     - Reservations after MCAST_WAIT are in the connection allocator and
-       occur in the matcher unit test, but no top-level test checks them.
-       The allocator awards one reservation per cycle across all inputs,
-       because the lookup result does not carry the VN, so the rule of one
-       reservation per VN in round-robin order is not built and the
-       two-pair starvation case of the design review may still occur.
+     - One reservation per VN, awarded in round-robin order, is built in the
+       connection allocator and checked in its unit test, including the
+       commit case of DR-8 and five overlapping streams against the wait
+       bound. No top-level test checks it yet.
    * - Spill completion
-     - The connection allocator has no input that tells it a spilled
-       packet has ended, so a connection whose branches were all closed
-       cannot end. It comes with the timeout and spill unit.
+     - The connection allocator holds a VC's next connection until the
+       input buffer reports the end of a spill on ``ibuf_conn_spilling``.
+       The input buffer does not drive it yet, so ``grm_top`` ties it low
+       and the next connection takes effect one cycle after the spill
+       request, while words of the spilled packet may still wait in the
+       window. The descriptor queue also ends a running spill at the first
+       tail, so a second spill request of the same VC made during it (a cut
+       packet followed by a failed lookup) is lost.
+   * - Source-stall abort
+     - ``tmo_conn_abort`` is tied low in ``grm_top`` until the timeout unit
+       drives it. The allocator handles it and the unit test covers it.
 
 Targets Not Yet Measured
 ========================
@@ -73,11 +78,6 @@ list stays current.
    * - ``known-fail:logical_unicast``
      - The same checker fires on deleted packets of the first phase. When
        the run goes on past it, every packet arrives correctly.
-   * - ``known-fail:link_down``
-     - When ``link_up`` of an output port falls in mid-packet, its branch is
-       not closed and the rest of the packet is sent as a new packet after
-       the link returns. Closing branches on port down comes with the
-       timeout and spill unit.
    * - ``known-fail:one_credit``
      - A deleted tail with its end marker past byte 0 needs two credits at
        once, which a codec that holds one credit per VC never gives, so the

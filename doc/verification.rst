@@ -60,6 +60,19 @@ The unit testbenches are listed in the following table.
    * - ``unit_hdr``
      - Lookups of every address class and error against a table model with
        random contents and bad parity
+   * - ``unit_conn``
+     - Connections against a behavioural allocator model with a matcher,
+       timer and input-buffer stand-in: fields and branches of every
+       connection, one owner per output VC, order per input VC, random
+       unicast, multicast and group-adaptive traffic with stale and failed
+       lookups, sink-stall closes and source-stall aborts, the next packet
+       prepared before every tail of a back-to-back stream (DR-11), two
+       group-adaptive ports freeing in the same cycle used in turn, two
+       overlapping multicasts arriving together, five overlapping multicast
+       streams of one VN checked against the wait bound (SR-5), a commit
+       while a multicast holds a reservation followed by unicast to the old
+       branches (DR-8), ports going down under open, prepared and waiting
+       packets, and the spill and routing-error counts
    * - ``unit_xsch``
      - Random connections with random multicast residues under contention
        and credit withholding, each word once per branch and in order, no

@@ -65,6 +65,7 @@ module tb_conn;
     bit          stale;
     logic [P-1:0] ports_after;
     longint      born;
+    longint      looked;
   } pkt_t;
 
   // VN of every input VC and output VC of every VN and port
@@ -106,6 +107,10 @@ module tb_conn;
   int          trace_v;
   int          nv;
   bit          pkt_done   [int];
+  longint      cur_time   [P][V];
+  longint      next_time  [P][V];
+  longint      hold_max;
+  longint      mcast_wait_max;
   int          errors;
   int          next_pkt_id;
   longint      cycle;
@@ -209,6 +214,9 @@ module tb_conn;
     end
     connected++;
     pkt_done[k.id] = 1'b1;
+    if (k.mode == MODE_MCAST && cycle - k.looked > mcast_wait_max) begin
+      mcast_wait_max = cycle - k.looked;
+    end
     if (p == watch_p && v == watch_v) watch_connected = cycle;
   endfunction
 
@@ -309,6 +317,7 @@ module tb_conn;
                          next_id[p][v], c.branches, branches));
         end
         start_cur(p, v, next_pkt[p][v], branches, next_cut[p][v]);
+        cur_time[p][v] = next_time[p][v];
         next_id[p][v] = -1;
         if (n.valid) fail($sformatf("%0d.%0d kept a next packet after taking it up", p, v));
         if (c.branches == '0) expect_spill[p][v] = 1'b1;
@@ -320,6 +329,7 @@ module tb_conn;
         lk_busy[p][v] = 1'b0;
         check_conn(p, v, c, k, "connection");
         start_cur(p, v, k, c.branches, 1'b0);
+        cur_time[p][v] = cycle;
       end
     end else if (cur_id[p][v] != -1) begin
       if (!c.valid) begin
@@ -343,6 +353,7 @@ module tb_conn;
         check_conn(p, v, n, k, "next connection");
         next_id[p][v]        = k.id;
         next_pkt[p][v]       = k;
+        next_time[p][v]      = cycle;
         next_branches[p][v]  = n.branches;
         next_cut[p][v]       = 1'b0;
       end
@@ -388,6 +399,7 @@ module tb_conn;
             release_s5[q].out_vc = VC_W'(inv[q][vn_of[p][v]]);
             cur_active[p][v][q]  = 1'b0;
             give_back(q, inv[q][vn_of[p][v]]);
+            if (cycle - cur_time[p][v] > hold_max) hold_max = cycle - cur_time[p][v];
           end
         end
         in_sent[p] = 1'b1;
@@ -517,6 +529,7 @@ module tb_conn;
       $display("TRACE %0d: lookup %0d of packet %0d ports %b del %b tag %0d", cycle, k, pk.id,
                pk.ports, pk.del, r.commit_tag);
     end
+    if (pk.looked < 0 || pk.stale) waitq[p][v][0].looked = cycle;
     waitq[p][v][0].stale = 1'b0;
     result[k]            = r;
     lk_busy[p][v]        = 1'b1;
@@ -537,6 +550,7 @@ module tb_conn;
     k.stale       = 1'b0;
     k.ports_after = '0;
     k.born        = cycle;
+    k.looked      = -1;
     return k;
   endfunction
 
@@ -808,6 +822,35 @@ module tb_conn;
     repeat (5) step();
   endtask
 
+  // Five overlapping multicast streams in one VN, each multicast accepted
+  // within the wait bound of the reservation rule
+  task automatic case_reservation_bound();
+    int           n;
+    longint       bound;
+    logic [P-1:0] sets[5];
+    n          = 4;
+    mcast_wait = MCAST_WAIT_W'(16);
+    sets[0]    = 10'b0000110000;
+    sets[1]    = 10'b0011000000;
+    sets[2]    = 10'b0001100000;
+    sets[3]    = 10'b0010010000;
+    sets[4]    = 10'b0011110000;
+    hold_max       = 0;
+    mcast_wait_max = 0;
+    for (int i = 0; i < 12; i++) begin
+      for (int s = 0; s < 5; s++) add(1 + s, n, MODE_MCAST, sets[s], 2 + $urandom % 4);
+      add(8, n, MODE_SINGLE, P'(1) << (4 + $urandom % 4), 2 + $urandom % 4);
+      add(9, n, MODE_SINGLE, P'(1) << (4 + $urandom % 4), 2 + $urandom % 4);
+    end
+    run_until_idle(20000, "overlapping multicast streams");
+    bound = 16 + 10 * (hold_max + 2);
+    $display("reservation: longest multicast wait %0d cycles, bound %0d (hold %0d)",
+             mcast_wait_max, bound, hold_max);
+    if (mcast_wait_max > bound) begin
+      fail($sformatf("multicast waited %0d cycles, bound %0d", mcast_wait_max, bound));
+    end
+  endtask
+
   // Back-to-back packets of one VC: the next is prepared before the tail
   task automatic case_handover();
     int n;
@@ -852,6 +895,8 @@ module tb_conn;
         expect_spill[p][v] = 1'b0;
         done_sent[p][v] = 1'b0;
         spill_run[p][v] = 0;
+        cur_time[p][v]  = 0;
+        next_time[p][v] = 0;
       end
       exp_route[p] = 0;
       obs_route[p] = 0;
@@ -879,6 +924,7 @@ module tb_conn;
     case_handover();
     case_gar();
     case_overlap();
+    case_reservation_bound();
     case_commit_reservation();
     case_port_down();
     case_random(3000);
