@@ -259,7 +259,7 @@ module grm_conn
   logic [  NUM_VNS-1:0][NUM_PORTS-1:0]              vn_ask;
   logic [  NUM_VNS-1:0][NUM_PORTS-1:0]              vn_gnt;
   logic [NUM_PORTS-1:0][  NUM_VNS-1:0]              port_vn_gnt;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                award;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                rsv_award;
 
   always_comb begin
     vn_busy = '0;
@@ -292,10 +292,15 @@ module grm_conn
     assign vn_prio_d[n] = (vn_ask[n] != '0) ? port_prio_after(vn_gnt[n]) : vn_prio_q[n];
   end
 
+  // The VN map keeps one VC per VN on a port, but a port's grant still goes
+  // to its lowest VC alone, so a VN never holds two reservations
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [NUM_VNS-1:0] vn_seen;
+      vn_seen = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        award[p][v] = (elig_vn[p][v] & port_vn_gnt[p]) != '0;
+        rsv_award[p][v] = (elig_vn[p][v] & port_vn_gnt[p] & ~vn_seen) != '0;
+        vn_seen         = vn_seen | elig_vn[p][v];
       end
     end
   end
@@ -515,7 +520,7 @@ module grm_conn
           wait_d[p][v] = wait_q[p][v];
         end
 
-        held_d[p][v] = (held_q[p][v] || award[p][v]) && pending[p][v] && live[p][v] &&
+        held_d[p][v] = (held_q[p][v] || rsv_award[p][v]) && pending[p][v] && live[p][v] &&
                        !accept[p][v] && (req_q[p][v].ports & ~port_up) == '0;
 
         gar_prio_d[p][v] = gar_prio_q[p][v];
