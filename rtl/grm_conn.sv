@@ -35,6 +35,19 @@ module grm_conn
   localparam int unsigned SPILL_CNT_W = 2;
   localparam int unsigned ROUTE_CNT_W = 4;
 
+  // Input VCs whose port or VC number has bit b set
+  function automatic logic [NUM_IN_VCS-1:0] in_port_bit_mask(int b);
+    logic [NUM_IN_VCS-1:0] mask;
+    for (int i = 0; i < NUM_IN_VCS; i++) mask[i] = 1'((i / NUM_VCS) >> b);
+    return mask;
+  endfunction
+
+  function automatic logic [NUM_IN_VCS-1:0] in_vc_bit_mask(int b);
+    logic [NUM_IN_VCS-1:0] mask;
+    for (int i = 0; i < NUM_IN_VCS; i++) mask[i] = 1'((i % NUM_VCS) >> b);
+    return mask;
+  endfunction
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -261,22 +274,34 @@ module grm_conn
   logic [NUM_PORTS-1:0][  NUM_VNS-1:0]              port_vn_gnt;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                rsv_award;
 
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][  NUM_VNS-1:0] held_vn;
+
   always_comb begin
-    vn_busy = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_vn_ask[p] = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
         eligible[p][v] = pending[p][v] && live[p][v] && req_q[p][v].mode == MODE_MCAST &&
                          !held_q[p][v] && wait_q[p][v] >= cfg_conn_mcast_wait;
         elig_vn[p][v]  = eligible[p][v] ? NUM_VNS'(1) << req_q[p][v].vn : '0;
-        port_vn_ask[p] = port_vn_ask[p] | elig_vn[p][v];
-        vn_busy        = vn_busy | (held_q[p][v] ? NUM_VNS'(1) << req_q[p][v].vn : '0);
+        held_vn[p][v]  = held_q[p][v] ? NUM_VNS'(1) << req_q[p][v].vn : '0;
       end
     end
   end
 
+  // Wide ORs are written as reductions so that they form trees
   for (genvar n = 0; n < NUM_VNS; n++) begin : g_vn
+    logic [NUM_IN_VCS-1:0] held_by_in;
+
+    for (genvar i = 0; i < NUM_IN_VCS; i++) begin : g_held
+      assign held_by_in[i] = held_vn[i/NUM_VCS][i%NUM_VCS][n];
+    end
+    assign vn_busy[n] = |held_by_in;
+
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
+      logic [NUM_VCS-1:0] ask_by_vc;
+      for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+        assign ask_by_vc[v] = elig_vn[p][v][n];
+      end
+      assign port_vn_ask[p][n] = |ask_by_vc;
       assign vn_ask[n][p]      = port_vn_ask[p][n] && !vn_busy[n];
       assign port_vn_gnt[p][n] = vn_gnt[n][p];
     end
@@ -327,30 +352,43 @@ module grm_conn
       down_set[q]    = port_up[q] ? '0 : '1;
     end
 
-    abort_set     = '0;
-    taken         = '0;
-    new_port_bits = '0;
-    new_vc_bits   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         cur_set[p][v]   = cur_q[p][v].valid ? ovc_decode(cur_q[p][v].branches, cur_q[p][v].out_vc) : '0;
         abort_hit[p][v] = tmo_conn_abort[p].valid && tmo_conn_abort[p].vc == VC_W'(v) &&
                           cur_q[p][v].valid;
-        abort_set       = abort_set | (abort_hit[p][v] ? cur_set[p][v] : '0);
-        taken           = taken | take_set[p][v];
-        for (int b = 0; b < PORT_W; b++) begin
-          new_port_bits[b] = new_port_bits[b] | (p[b] ? take_set[p][v] : '0);
-        end
-        for (int b = 0; b < VC_W; b++) begin
-          new_vc_bits[b] = new_vc_bits[b] | (v[b] ? take_set[p][v] : '0);
-        end
       end
     end
-
-    // A tail release, a sink-stall close or a source abort ends the current
-    // use of an output VC, and a port going down ends every use
-    end_set = release_set | close_set | abort_set;
   end
+
+  // Acceptances and aborts gathered per output VC. The input VC index i
+  // stands for port i / NUM_VCS and VC i % NUM_VCS.
+  for (genvar q = 0; q < NUM_PORTS; q++) begin : g_gather_port
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_gather
+      logic [NUM_IN_VCS-1:0] take_by_in;
+      logic [NUM_IN_VCS-1:0] abort_by_in;
+
+      for (genvar i = 0; i < NUM_IN_VCS; i++) begin : g_in
+        assign take_by_in[i]  = take_set[i/NUM_VCS][i%NUM_VCS][q][w];
+        assign abort_by_in[i] = abort_hit[i/NUM_VCS][i%NUM_VCS] &&
+                                cur_set[i/NUM_VCS][i%NUM_VCS][q][w];
+      end
+
+      assign taken[q][w]     = |take_by_in;
+      assign abort_set[q][w] = |abort_by_in;
+
+      for (genvar b = 0; b < PORT_W; b++) begin : g_port_bit
+        assign new_port_bits[b][q][w] = |(take_by_in & in_port_bit_mask(b));
+      end
+      for (genvar b = 0; b < VC_W; b++) begin : g_vc_bit
+        assign new_vc_bits[b][q][w] = |(take_by_in & in_vc_bit_mask(b));
+      end
+    end
+  end
+
+  // A tail release, a sink-stall close or a source abort ends the current
+  // use of an output VC, and a port going down ends every use
+  assign end_set = release_set | close_set | abort_set;
 
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin

@@ -26,13 +26,17 @@ module grm_conn_grant
   ovc_set_t [NUM_PORTS-1:0] port_ask;
   ovc_set_t [NUM_PORTS-1:0] port_rsv;
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_ask[p] = '0;
-      port_rsv[p] = '0;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        port_ask[p] = port_ask[p] | conn_ask_s3[p][v];
-        port_rsv[p] = port_rsv[p] | conn_rsv_s3[p][v];
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_merge_port
+    for (genvar q = 0; q < NUM_PORTS; q++) begin : g_merge_out
+      for (genvar w = 0; w < NUM_VCS; w++) begin : g_merge
+        logic [NUM_VCS-1:0] ask_by_vc;
+        logic [NUM_VCS-1:0] rsv_by_vc;
+        for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+          assign ask_by_vc[v] = conn_ask_s3[p][v][q][w];
+          assign rsv_by_vc[v] = conn_rsv_s3[p][v][q][w];
+        end
+        assign port_ask[p][q][w] = |ask_by_vc;
+        assign port_rsv[p][q][w] = |rsv_by_vc;
       end
     end
   end
