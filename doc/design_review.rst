@@ -117,7 +117,7 @@ The findings of the review are listed in the following table.
        going down or being flushed.
      - Top-level test that commits a route change while a multicast holds
        a reservation, then sends unicast to the old branches
-     - Not built
+     - Allocator unit test passes, top-level test not built
    * - DR-9
      - Two parallel links join two routers. The second copy of each message
        is a repeat that also fails the rate check, so the healthy link is
@@ -221,7 +221,7 @@ more faults. They are listed in the following table.
        bound on the wait.
      - Top-level test of five overlapping multicasts in one VN, checking
        each against the wait bound
-     - Not built
+     - Allocator unit test passes, top-level test not built
    * - SR-6
      - A broadcast echo arriving after a newer message could mark a healthy
        port as babbling or be forwarded again.

@@ -84,10 +84,11 @@ list stays current.
        packet stalls. The second output word is to become a grant of its own
        that takes the next credit, as an owed EEP does.
    * - ``known-fail:rate_one_vc``
-     - Back-to-back packets on one VC take at least three cycles each (one
-       extra for a deleted packet), so one VC of packets shorter than about
-       four words misses line rate (0.335 words per cycle for one-word
-       packets). The hand-over to the next packet still costs slots.
+     - Back-to-back packets on one VC take at least four cycles each, so one
+       VC of packets shorter than four words misses line rate (0.251
+       words per cycle for one-word packets). The allocator's grant and
+       accept stages make the next connection ready one cycle later than
+       the matcher's hand-over expects.
 
 Deliberate Test Faults
 ======================
@@ -117,8 +118,8 @@ minutes and each mutant rebuilds its unit testbench.
 Area
 ====
 
-The matcher elaborates to about 135,000 generic two-input gates and the
-connection allocator to about 112,000 before synthesis, against an expected
-150,000 cells for the whole block. Neither has been through synthesis or
-timing, so the area and the depth of the allocator's group-adaptive path in
-cycle 3 are open.
+The matcher elaborates to about 135,000 generic two-input gates before
+synthesis, against an expected 150,000 cells for the whole block. The
+connection allocator, with its grant and accept stages, has not been
+through synthesis or timing, so its area and its depth at the slow corner
+are open.

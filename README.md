@@ -41,7 +41,7 @@ are not built yet are listed in `doc/known_issues.rst`.
 | SECDED on buffered words | built, unit test |
 | Two header lookups per cycle, table parity | built, unit test |
 | Output-VC ownership and pipelined two-iteration matcher | built, unit and top-level tests, random traffic still fails |
-| Multicast all-or-none and group adaptive routing | built, top-level test |
+| Multicast all-or-none, reservations per VN and group adaptive routing | built, unit and top-level tests |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
 | Statistics counters and interrupt registers | built, unit test |
 | Timeouts, spilling, broadcast, time, in-band configuration, scrubbing | not built |
@@ -50,9 +50,9 @@ are not built yet are listed in `doc/known_issues.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, unicast without deletion | within 10 cycles | 8 cycles | `make latency` |
-| Latency, unicast with deletion | within 10 cycles | 9 cycles | `make latency` |
-| Sustained rate, one VC of one-word packets | line rate (0.814 words per cycle) | 0.335 words per cycle, missed | `make test` (`rate_one_vc`) |
+| Latency, unicast without deletion | within 10 cycles | 9 cycles | `make latency` |
+| Latency, unicast with deletion | within 10 cycles | 10 cycles | `make latency` |
+| Sustained rate, one VC of one-word packets | line rate (0.814 words per cycle) | 0.251 words per cycle, missed | `make test` (`rate_one_vc`) |
 
 Throughput, isolation and release are not measured yet. The known-issues list
 gives every failing test and missed target.
