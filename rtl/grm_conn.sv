@@ -169,6 +169,24 @@ module grm_conn
     end
   end
 
+  // The same condition for a waiting request alone, taken from the register
+  // and not through the result mux, for the shorter accept and award paths
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] pend_live;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic pend_dead;
+        unique case (req_q[p][v].mode)
+          MODE_SINGLE: pend_dead = req_q[p][v].ports == '0 || (req_q[p][v].ports & ~port_up) != '0;
+          MODE_MCAST, MODE_GAR: pend_dead = (req_q[p][v].ports & port_up) == '0;
+          default: pend_dead = 1'b1;
+        endcase
+        pend_live[p][v] = pending[p][v] && !commit_event && !pend_dead;
+      end
+    end
+  end
+
   // ==========================================================================
   // Grant stage
   // ==========================================================================
@@ -242,7 +260,7 @@ module grm_conn
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         logic asked;
-        asked = pending[p][v] && live[p][v];
+        asked = pend_live[p][v];
         unique case (act[p][v].mode)
           MODE_GAR: begin
             take[p][v]   = gar_pick[p][v];
@@ -279,7 +297,7 @@ module grm_conn
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        eligible[p][v] = pending[p][v] && live[p][v] && req_q[p][v].mode == MODE_MCAST &&
+        eligible[p][v] = pend_live[p][v] && req_q[p][v].mode == MODE_MCAST &&
                          !held_q[p][v] && wait_q[p][v] >= cfg_conn_mcast_wait;
         elig_vn[p][v]  = eligible[p][v] ? NUM_VNS'(1) << req_q[p][v].vn : '0;
         held_vn[p][v]  = held_q[p][v] ? NUM_VNS'(1) << req_q[p][v].vn : '0;
@@ -333,16 +351,16 @@ module grm_conn
   // ==========================================================================
   // Output VC state
   // ==========================================================================
-  ovc_set_t                                          cur_set [NUM_PORTS][NUM_VCS];
-  ovc_set_t                                          release_set;
-  ovc_set_t                                          close_set;
-  ovc_set_t                                          down_set;
-  ovc_set_t                                          abort_set;
-  ovc_set_t                                          end_set;
-  ovc_set_t                                          taken;
-  ovc_set_t [PORT_W-1:0]                             new_port_bits;
-  ovc_set_t [  VC_W-1:0]                             new_vc_bits;
-  logic     [NUM_PORTS-1:0][NUM_VCS-1:0]             abort_hit;
+  ovc_set_t                              cur_set      [NUM_PORTS][NUM_VCS];
+  ovc_set_t                              release_set;
+  ovc_set_t                              close_set;
+  ovc_set_t                              down_set;
+  ovc_set_t                              abort_set;
+  ovc_set_t                              end_set;
+  ovc_set_t                              taken;
+  ovc_set_t [   PORT_W-1:0]              new_port_bits;
+  ovc_set_t [     VC_W-1:0]              new_vc_bits;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0] abort_hit;
 
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
@@ -558,7 +576,7 @@ module grm_conn
           wait_d[p][v] = wait_q[p][v];
         end
 
-        held_d[p][v] = (held_q[p][v] || rsv_award[p][v]) && pending[p][v] && live[p][v] &&
+        held_d[p][v] = (held_q[p][v] || rsv_award[p][v]) && pend_live[p][v] &&
                        !accept[p][v] && (req_q[p][v].ports & ~port_up) == '0;
 
         gar_prio_d[p][v] = gar_prio_q[p][v];
