@@ -28,16 +28,19 @@ registers they own read as stated.
        released. Routing errors are not counted. Spilled packets are
        counted by the input buffer.
    * - Multicast reservation
-     - Reservations after MCAST_WAIT are in the connection allocator. The
-       top-level tests ``mcast_overlap`` and ``mcast_route_commit`` pass,
-       with the wait bound of the specification held. The allocator awards one reservation per cycle across all inputs,
-       because the lookup result does not carry the VN, so the rule of one
-       reservation per VN in round-robin order is not built and the
-       two-pair starvation case of the design review may still occur.
+     - One reservation per VN, awarded in round-robin order, is built in the
+       connection allocator and checked in its unit test, including the
+       commit case of DR-8 and five overlapping streams against the wait
+       bound. No top-level test checks it yet.
    * - Spill completion
-     - The connection allocator has no input that tells it a spilled
-       packet has ended, so a connection whose branches were all closed
-       cannot end. It comes with the timeout and spill unit.
+     - The connection allocator holds a VC's next connection until the
+       input buffer reports the end of a spill on ``ibuf_conn_spilling``.
+       The input buffer does not drive it yet, so ``grm_top`` ties it low
+       and the next connection takes effect one cycle after the spill
+       request, while words of the spilled packet may still wait in the
+       window. The descriptor queue also ends a running spill at the first
+       tail, so a second spill request of the same VC made during it (a cut
+       packet followed by a failed lookup) is lost.
    * - Open branches after an integrity flush
      - A flush empties the input buffer, and the EEP words that end the
        port's open packets are dropped with it. A packet whose head has
@@ -133,21 +136,17 @@ list stays current.
        packets of one input VC makes the matcher's checker report a buffer
        word freed twice about 45 cycles into the run, before the spilled
        packet is discarded.
-   * - ``known-fail:link_down``
-     - When ``link_up`` of an output port falls in mid-packet, its branch is
-       not closed and the rest of the packet is sent as a new packet after
-       the link returns. Closing branches on port down comes with the
-       timeout and spill unit.
    * - ``known-fail:one_credit``
      - A deleted tail with its end marker past byte 0 needs two credits at
        once, which a codec that holds one credit per VC never gives, so the
        packet stalls. The second output word is to become a grant of its own
        that takes the next credit, as an owed EEP does.
    * - ``known-fail:rate_one_vc``
-     - Back-to-back packets on one VC take at least three cycles each (one
-       extra for a deleted packet), so one VC of packets shorter than about
-       four words misses line rate (0.335 words per cycle for one-word
-       packets). The hand-over to the next packet still costs slots.
+     - Back-to-back packets on one VC take at least four cycles each, so one
+       VC of packets shorter than four words misses line rate (0.251
+       words per cycle for one-word packets). The allocator's grant and
+       accept stages make the next connection ready one cycle later than
+       the matcher's hand-over expects.
    * - ``known-fail:bcst_forward``
      - Broadcast is not built, so ``bc_rx_ready`` stays low and no message
        offered by a link port is taken.
@@ -241,11 +240,11 @@ minutes and each mutant rebuilds its unit testbench.
 Area
 ====
 
-The matcher elaborates to about 135,000 generic two-input gates and the
-connection allocator to about 112,000 before synthesis, against an expected
-150,000 cells for the whole block. Neither has been through synthesis or
-timing, so the area and the depth of the allocator's group-adaptive path in
-cycle 3 are open.
+The matcher elaborates to about 135,000 generic two-input gates before
+synthesis, against an expected 150,000 cells for the whole block. The
+connection allocator, with its grant and accept stages, has not been
+through synthesis or timing, so its area and its depth at the slow corner
+are open.
 
 The stall timers (``grm_tmo``) were synthesized alone with Yosys and ABC
 onto the typical-corner SG13G2 library. The 160 timers and their port

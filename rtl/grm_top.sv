@@ -272,6 +272,12 @@ module grm_top
       .tmo_conn_abort   (tmo_conn_abort)
   );
 
+  // The input buffer does not report its spill state yet
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0] ibuf_conn_spilling;
+  port_events_t [NUM_PORTS-1:0]              conn_stat_events;
+
+  assign ibuf_conn_spilling = '0;
+
   grm_hdr u_hdr (
     .clk                   (clk),
     .rst_n                 (rst_sync_n),
@@ -294,11 +300,14 @@ module grm_top
     .port_up             (port_up),
     .conn_ibuf_relookup  (conn_ibuf_relookup),
     .conn_ibuf_spill     (conn_ibuf_spill),
+    .ibuf_conn_spilling  (ibuf_conn_spilling),
     .conn_xsch_conn      (conn_xsch_conn),
     .conn_xsch_next      (conn_xsch_next),
     .xsch_conn_release_s5(xsch_conn_release_s5),
     .xsch_conn_done_s5   (xsch_conn_done_s5),
-    .tmo_conn_close      (tmo_conn_close)
+    .tmo_conn_close      (tmo_conn_close),
+    .tmo_conn_abort      (tmo_conn_abort),
+    .conn_stat_events    (conn_stat_events)
   );
 
   // ==========================================================================
@@ -388,11 +397,7 @@ module grm_top
   // ==========================================================================
   // Statistics and interrupts
   // ==========================================================================
-  port_events_t [NUM_PORTS-1:0] conn_stat_events;
   port_events_t [NUM_PORTS-1:0] route_stat_events;
-
-  // Routing errors come from the allocator
-  assign conn_stat_events = '0;
 
   // Spills are counted where the words are discarded, in the input buffer,
   // and reach grm_stat on the routing-event vector
@@ -440,11 +445,11 @@ module grm_top
   );
 
   // ==========================================================================
-  // Source-stall aborts, which the matcher and allocator do not take yet
+  // Source-stall aborts, which the matcher does not take yet
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_later;
-  assign unused_later = ^{tmo_xsch_abort, tmo_conn_abort};
+  assign unused_later = ^tmo_xsch_abort;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

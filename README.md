@@ -41,7 +41,7 @@ are not built yet are listed in `doc/known_issues.rst`.
 | SECDED on buffered words | built, unit test |
 | Two header lookups per cycle, table parity | built, unit test |
 | Output-VC ownership and pipelined two-iteration matcher | built, unit and top-level tests, random traffic still fails |
-| Multicast all-or-none and group adaptive routing | built, top-level test |
+| Multicast all-or-none, reservations per VN and group adaptive routing | built, unit and top-level tests |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
 | In-band configuration on port 0 | built, unit test |
 | Table scrubbing with repair from the shadow tables | built, unit test |
