@@ -82,7 +82,7 @@ mutants:
 latency: top
 	$(BUILD)/top/Vtb +test=latency +seed=$(SEED) | grep -E '^LATENCY|TEST PASSED'
 
-# =====================================================================
+# ============================================================================
 # Performance figures, each a long run outside make test
 # ============================================================================
 # A missed target fails the target after its figures are printed
@@ -99,7 +99,7 @@ isolation: top
 
 min_packet: top
 	set -o pipefail; $(BUILD)/top/Vtb +test=min_packet +seed=$(SEED) +max_cycles=4000000 | grep -E $(FIGURE_LINES)
-=======
+
 # Release of a stalled wormhole past its timeout, source and sink stalls
 release: top
 	set -o pipefail; $(BUILD)/top/Vtb +test=release +seed=$(SEED) | grep -E '^RELEASE|^ERROR|TEST PASSED'

@@ -277,43 +277,6 @@ The top-level tests are listed in the following table.
      - A bit upset in live ``ROUTE`` and ``VN_MAP`` entries whose shadow
        entries hold uncommitted writes, the entry invalidated and its packet
        spilled and counted, the written value after the commit
-
-Performance Figures
-============
-The performance targets of the interface specification are measured by the
-make targets in the following table. Each prints its figures and fails when
-the target is missed. They run outside ``make test`` because of their length.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 82
-
-   * - Target
-     - Measurement
-   * - ``make rate``
-     - One VC of 160 back-to-back packets of one size, whole and deleted,
-       from an unpaced codec. The rate is input words per cycle over the
-       output span of the last 144 packets, against the line rate of that
-       size. The one-word, 16-byte and 24-byte figures are printed apart.
-   * - ``make throughput``
-     - Every link port paced at line rate with packets of 16 to 2,048 bytes
-       to uniform link ports and VCs, codecs never stalling. Over 200,000
-       cycles after 10,000 cycles of warm-up, the offered load of an output
-       is the words each input sent it, scaled up by that input's shortfall
-       from line rate. Every output must deliver 99 % of it.
-   * - ``make isolation``
-     - The same traffic at 90 % of line rate, each input VC fed on a
-       schedule of its own, run twice from one seed: once free and once
-       with VN 0 stalled at port 1 (the codec returns no credit). The words
-       delivered per VN over 100,000 cycles must change by less than 1 %
-       for every other VN.
-   * - ``make min_packet``
-     - Every link port sends packets of one size to the next link port on
-       its VCs in turn, for every size from 16 to 40 bytes. A size holds
-       line rate when every input is accepted at 99 % of line rate or more
-       over 5,000 cycles. The figure is the smallest size from which every
-       larger size of the sweep holds, against 24 bytes.
-=======
    * - ``source_stall``
      - Source stall on unicast with and without deletion, and on a
        multicast whose deleting branch is starved of credit with the sink
@@ -379,6 +342,42 @@ may be cut. The tests count the cut branches against the number their
 stimulus must produce. In the flush test the packets of the flushed port that
 were in flight may also be cut or lost, and packets to it may be spilled,
 so the model forgets what is still owed once the flush is over.
+
+Performance Figures
+===================
+The performance targets of the interface specification are measured by the
+make targets in the following table. Each prints its figures and fails when
+the target is missed. They run outside ``make test`` because of their length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Measurement
+   * - ``make rate``
+     - One VC of 160 back-to-back packets of one size, whole and deleted,
+       from an unpaced codec. The rate is input words per cycle over the
+       output span of the last 144 packets, against the line rate of that
+       size. The one-word, 16-byte and 24-byte figures are printed apart.
+   * - ``make throughput``
+     - Every link port paced at line rate with packets of 16 to 2,048 bytes
+       to uniform link ports and VCs, codecs never stalling. Over 200,000
+       cycles after 10,000 cycles of warm-up, the offered load of an output
+       is the words each input sent it, scaled up by that input's shortfall
+       from line rate. Every output must deliver 99 % of it.
+   * - ``make isolation``
+     - The same traffic at 90 % of line rate, each input VC fed on a
+       schedule of its own, run twice from one seed: once free and once
+       with VN 0 stalled at port 1 (the codec returns no credit). The words
+       delivered per VN over 100,000 cycles must change by less than 1 %
+       for every other VN.
+   * - ``make min_packet``
+     - Every link port sends packets of one size to the next link port on
+       its VCs in turn, for every size from 16 to 40 bytes. A size holds
+       line rate when every input is accepted at 99 % of line rate or more
+       over 5,000 cycles. The figure is the smallest size from which every
+       larger size of the sweep holds, against 24 bytes.
 
 Planned Tests
 =============
