@@ -55,6 +55,8 @@ module grm_conn
   logic        [COMMIT_CNT_W-1:0] commit_cnt_q;
   logic        [     NUM_VCS-1:0] relookup_d    [NUM_PORTS];
   logic        [     NUM_VCS-1:0] spill_d       [NUM_PORTS];
+  logic                           spill_wait_q  [NUM_PORTS] [NUM_VCS];
+  logic                           spill_wait_d  [NUM_PORTS] [NUM_VCS];
 
   // ==========================================================================
   // Lookup results
@@ -509,8 +511,16 @@ module grm_conn
 
         relookup_d[p][v] = (result_valid[p][v] && (result_stale[p][v] || result_busy[p][v])) ||
                            (pending[p][v] && commit_event);
-        spill_d[p][v]    = (result_valid[p][v] && !result_stale[p][v] && !result_busy[p][v] &&
-                            result_fail[p][v]) || (act_valid[p][v] && dead[p][v]);
+
+        // The buffer spills from the oldest word of the VC, so the next
+        // packet is spilled only once the current one has left
+        spill_wait_d[p][v] = spill_wait_q[p][v] ||
+                             (result_valid[p][v] && !result_stale[p][v] && !result_busy[p][v] &&
+                              result_fail[p][v]) || (act_valid[p][v] && dead[p][v]);
+        spill_d[p][v]      = spill_wait_d[p][v] && (!cur_q[p][v].valid || done);
+        if (spill_d[p][v]) begin
+          spill_wait_d[p][v] = 1'b0;
+        end
       end
     end
   end
@@ -528,6 +538,7 @@ module grm_conn
           gar_prio_q[p][v]     <= '0;
           rsv_held_q[p][v]     <= 1'b0;
           rsv_branches_q[p][v] <= '0;
+          spill_wait_q[p][v]   <= 1'b0;
           owner_q[p][v]        <= '0;
           rsv_q[p][v]          <= '0;
           ovc_prio_q[p][v]     <= '0;
@@ -544,6 +555,7 @@ module grm_conn
       gar_prio_q     <= gar_prio_d;
       rsv_held_q     <= rsv_held_d;
       rsv_branches_q <= rsv_branches_d;
+      spill_wait_q   <= spill_wait_d;
       owner_q        <= owner_d;
       rsv_q          <= rsv_d;
       ovc_prio_q     <= ovc_prio_d;

@@ -135,18 +135,28 @@ module grm_ibuf_descq
   // Spill
   // ==========================================================================
   // A spill request names the packet after a tail popped in the same cycle,
-  // so the request wins over the end of the current spill.
+  // so the request wins over the end of the current spill. The next packet
+  // is looked up once the spilled head has gone, so its own spill request
+  // may come before the spilled tail and is kept until then.
   logic spilling_q;
+  logic spill_next_q;
+  logic tail_popped;
+
+  assign tail_popped = pop && valid_q[0] && entry_q[0].tail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spilling_q <= 1'b0;
+      spilling_q   <= 1'b0;
+      spill_next_q <= 1'b0;
     end else if (clear) begin
-      spilling_q <= 1'b0;
+      spilling_q   <= 1'b0;
+      spill_next_q <= 1'b0;
     end else if (conn_ibuf_spill) begin
-      spilling_q <= 1'b1;
-    end else if (pop && valid_q[0] && entry_q[0].tail) begin
-      spilling_q <= 1'b0;
+      spilling_q   <= 1'b1;
+      spill_next_q <= spilling_q && !tail_popped;
+    end else if (tail_popped) begin
+      spilling_q   <= spill_next_q;
+      spill_next_q <= 1'b0;
     end
   end
 
