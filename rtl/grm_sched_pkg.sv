@@ -63,14 +63,15 @@ package grm_sched_pkg;
   } out_charge_t;
 
   // --------------------------------------------------------------------------
-  // Output words and credits taken by one word on one branch
+  // Credits taken by the first output word of one word on one branch. A
+  // deleted tail past byte 0 owes a second output word, granted on its own.
   // --------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
   function automatic charge_t word_charge(logic head, logic tail, logic tail_past0, logic del);
-    if (!del) return charge_t'(1);
-    if (head) return tail ? charge_t'(1) : charge_t'(0);
-    if (tail && tail_past0) return charge_t'(2);
+    if (del && head && !tail) return charge_t'(0);
     return charge_t'(1);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic word_second(logic head, logic tail, logic tail_past0, logic del);
     return del && !head && tail && tail_past0;

@@ -236,9 +236,11 @@ module grm_top
   // Timeouts are not built yet, so no branch is ever closed
   close_branch_t [NUM_PORTS-1:0] tmo_conn_close;
   close_branch_t [NUM_PORTS-1:0] tmo_xsch_close;
+  src_abort_t    [NUM_PORTS-1:0] tmo_xsch_abort;
 
   assign tmo_conn_close = '0;
   assign tmo_xsch_close = '0;
+  assign tmo_xsch_abort = '0;
 
   grm_hdr u_hdr (
     .clk                   (clk),
@@ -275,6 +277,12 @@ module grm_top
   out_grant_t [NUM_PORTS-1:0] xsch_xbar_grant_s5;
   tx_slot_t   [NUM_PORTS-1:0] xbar_txp_slot_s8;
 
+  // Timer run conditions, read by the timeout unit
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run;
+  // verilator lint_on UNUSEDSIGNAL
+
   grm_xsch u_xsch (
     .clk                 (clk),
     .rst_n               (rst_sync_n),
@@ -287,10 +295,13 @@ module grm_top
     .txp_xsch_credit_return(txp_xsch_credit_return),
     .port_up             (port_up),
     .tmo_xsch_close      (tmo_xsch_close),
+    .tmo_xsch_abort      (tmo_xsch_abort),
     .xsch_ibuf_rd_s5     (xsch_ibuf_rd_s5),
     .xsch_conn_release_s5(xsch_conn_release_s5),
     .xsch_conn_done_s5   (xsch_conn_done_s5),
-    .xsch_xbar_grant_s5  (xsch_xbar_grant_s5)
+    .xsch_xbar_grant_s5  (xsch_xbar_grant_s5),
+    .xsch_tmo_src_run    (xsch_tmo_src_run),
+    .xsch_tmo_sink_run   (xsch_tmo_sink_run)
   );
 
   grm_xbar u_xbar (

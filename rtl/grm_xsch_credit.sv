@@ -1,5 +1,5 @@
 // ============================================================================
-// grm_xsch_credit.sv : credit counters and owed EEPs of one output port
+// grm_xsch_credit.sv : credit counters and owed words of one output port
 // ============================================================================
 
 module grm_xsch_credit
@@ -13,58 +13,63 @@ module grm_xsch_credit
     input logic [NUM_VCS-1:0] codec_credit,
     input logic [NUM_VCS-1:0] credit_return,
 
-    input logic                     charge_valid,
-    input logic          [VC_W-1:0] charge_vc,
-    input charge_t                  charge,
-    input logic                     ahead_valid,
-    input logic          [VC_W-1:0] ahead_vc,
-    input charge_t                  ahead_charge,
-    input close_branch_t            close,
-    input logic                     eep_grant,
+    input logic                  charge_valid,
+    input logic       [VC_W-1:0] charge_vc,
+    input logic                  charge_second,
+    input logic                  ahead_valid,
+    input logic       [VC_W-1:0] ahead_vc,
+    input logic [NUM_VCS-1:0] close_vc,
 
     output logic [NUM_VCS-1:0] ovc_open,
     output logic [NUM_VCS-1:0] credit_ge1,
-    output logic [NUM_VCS-1:0] credit_ge2,
     output logic [NUM_VCS-1:0] ahead_ge1,
-    output logic [NUM_VCS-1:0] ahead_ge2,
-    output logic               eep_ready,
-    output logic [   VC_W-1:0] eep_vc
+    output logic [NUM_VCS-1:0] second_owed,
+    output logic               extra_valid,
+    output slot_kind_e         extra_kind,
+    output logic [   VC_W-1:0] extra_vc
 );
 
   credit_t [NUM_VCS-1:0] credit_q;
   credit_t [NUM_VCS-1:0] credit_d;
   logic    [NUM_VCS-1:0] eep_owed_q;
   logic    [NUM_VCS-1:0] eep_owed_d;
-  logic    [NUM_VCS-1:0] eep_ready_vc;
-  logic    [NUM_VCS-1:0] eep_pick;
+  logic    [NUM_VCS-1:0] second_owed_q;
+  logic    [NUM_VCS-1:0] second_owed_d;
+  logic    [NUM_VCS-1:0] eep_ready;
+  logic    [NUM_VCS-1:0] extra_ready;
+  logic    [NUM_VCS-1:0] extra_pick;
 
   // ==========================================================================
   // Flags for the request logic
   // ==========================================================================
+  // The next match sees the credit left after the word this match granted
+  // in its first iteration, which always charges one
   always_comb begin
     for (int w = 0; w < NUM_VCS; w++) begin
-      credit_t ahead_credit;
-      ahead_credit = credit_q[w];
-      if (ahead_valid && ahead_vc == VC_W'(w)) begin
-        ahead_credit = credit_q[w] - credit_t'(ahead_charge);
-      end
-      credit_ge1[w]   = credit_q[w] >= credit_t'(1);
-      credit_ge2[w]   = credit_q[w] >= credit_t'(2);
-      ahead_ge1[w]    = ahead_credit >= credit_t'(1);
-      ahead_ge2[w]    = ahead_credit >= credit_t'(2);
-      ovc_open[w]     = !eep_owed_q[w];
-      eep_ready_vc[w] = eep_owed_q[w] && credit_q[w] >= credit_t'(0);
+      credit_ge1[w]  = credit_q[w] >= credit_t'(1);
+      ahead_ge1[w]   = ahead_valid && ahead_vc == VC_W'(w) ? credit_q[w] >= credit_t'(2) :
+                                                             credit_q[w] >= credit_t'(1);
+      ovc_open[w]    = !eep_owed_q[w] && !second_owed_q[w];
+      eep_ready[w]   = eep_owed_q[w] && credit_q[w] >= credit_t'(0);
+      extra_ready[w] = eep_ready[w] || (second_owed_q[w] && credit_ge1[w]);
     end
   end
 
-  assign eep_pick  = eep_ready_vc & (~eep_ready_vc + NUM_VCS'(1));
-  assign eep_ready = eep_ready_vc != '0;
+  assign second_owed = second_owed_q;
+
+  // ==========================================================================
+  // Owed EEP or second word, ahead of any word of the port
+  // ==========================================================================
+  assign extra_pick  = extra_ready & (~extra_ready + NUM_VCS'(1));
+  assign extra_valid = extra_ready != '0;
 
   always_comb begin
-    eep_vc = '0;
+    extra_vc   = '0;
+    extra_kind = SLOT_SECOND;
     for (int w = 0; w < NUM_VCS; w++) begin
-      if (eep_pick[w]) begin
-        eep_vc = VC_W'(w);
+      if (extra_pick[w]) begin
+        extra_vc   = VC_W'(w);
+        extra_kind = eep_owed_q[w] ? SLOT_EEP : SLOT_SECOND;
       end
     end
   end
@@ -72,39 +77,49 @@ module grm_xsch_credit
   // ==========================================================================
   // Counters
   // ==========================================================================
-  // A close takes the credit of its EEP at once, so the count may reach -1
+  // A close takes the credit of its EEP at once, so the count may reach -1.
+  // A close drops a second word still owed, whose bytes are discarded.
   always_comb begin
     for (int w = 0; w < NUM_VCS; w++) begin
-      logic closing;
-      closing = close.valid && close.out_vc == VC_W'(w);
+      logic charging;
+      logic sending_second;
+      charging       = charge_valid && charge_vc == VC_W'(w);
+      sending_second = extra_pick[w] && !eep_owed_q[w];
 
       credit_d[w] = credit_q[w] + credit_t'(codec_credit[w]) + credit_t'(credit_return[w]) -
-                    credit_t'(closing);
-      if (charge_valid && charge_vc == VC_W'(w)) begin
-        credit_d[w] = credit_d[w] - credit_t'(charge);
-      end
+                    credit_t'(close_vc[w]) - credit_t'(charging) - credit_t'(sending_second);
 
-      eep_owed_d[w] = eep_owed_q[w];
-      if (closing) begin
-        eep_owed_d[w] = 1'b1;
-      end else if (eep_grant && eep_pick[w]) begin
-        eep_owed_d[w] = 1'b0;
+      eep_owed_d[w]    = eep_owed_q[w];
+      second_owed_d[w] = second_owed_q[w];
+      if (extra_pick[w]) begin
+        eep_owed_d[w]    = 1'b0;
+        second_owed_d[w] = 1'b0;
+      end
+      if (charging && charge_second) begin
+        second_owed_d[w] = 1'b1;
+      end
+      if (close_vc[w]) begin
+        eep_owed_d[w]    = 1'b1;
+        second_owed_d[w] = 1'b0;
       end
 
       if (!port_up) begin
-        credit_d[w]   = '0;
-        eep_owed_d[w] = 1'b0;
+        credit_d[w]      = '0;
+        eep_owed_d[w]    = 1'b0;
+        second_owed_d[w] = 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_q   <= '0;
-      eep_owed_q <= '0;
+      credit_q      <= '0;
+      eep_owed_q    <= '0;
+      second_owed_q <= '0;
     end else begin
-      credit_q   <= credit_d;
-      eep_owed_q <= eep_owed_d;
+      credit_q      <= credit_d;
+      eep_owed_q    <= eep_owed_d;
+      second_owed_q <= second_owed_d;
     end
   end
 

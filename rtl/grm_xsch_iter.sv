@@ -12,55 +12,34 @@ module grm_xsch_iter
     output in_match_t                 in_match[NUM_PORTS]
 );
 
-  logic [  NUM_VCS-1:0] vc_req  [NUM_PORTS];
-  logic [  NUM_VCS-1:0] cand    [NUM_PORTS];
-  logic [NUM_PORTS-1:0] cand_req[NUM_PORTS];
-  logic [NUM_PORTS-1:0] out_req [NUM_PORTS];
-  logic [NUM_PORTS-1:0] out_gnt [NUM_PORTS];
+  logic [NUM_PORTS-1:0] in_req [NUM_PORTS];
+  logic [NUM_PORTS-1:0] out_req[NUM_PORTS];
+  logic [NUM_PORTS-1:0] out_gnt[NUM_PORTS];
+  logic [NUM_PORTS-1:0] in_gnt [NUM_PORTS];
+  logic [  NUM_VCS-1:0] vc_got [NUM_PORTS];
+  logic [  NUM_VCS-1:0] vc_acc [NUM_PORTS];
 
   // ==========================================================================
-  // Candidate VC per input port
+  // Requests
   // ==========================================================================
+  // An input asks every output that any of its VCs has a word for
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
+      in_req[i] = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        vc_req[i][v] = req[i][v] != '0;
+        in_req[i] = in_req[i] | req[i][v];
       end
     end
-  end
-
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
-    grm_rr_arb #(
-        .N(NUM_VCS)
-    ) u_vc_arb (
-        .req (vc_req[i]),
-        .prio(vc_prio[i]),
-        .gnt (cand[i])
-    );
-  end
-
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      cand_req[i] = '0;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (cand[i][v]) begin
-          cand_req[i] = cand_req[i] | req[i][v];
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Output grants
-  // ==========================================================================
-  always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        out_req[j][i] = cand_req[i][j];
+        out_req[j][i] = in_req[i][j];
       end
     end
   end
 
+  // ==========================================================================
+  // Grants
+  // ==========================================================================
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_out
     grm_rr_arb #(
         .N(NUM_PORTS)
@@ -71,23 +50,44 @@ module grm_xsch_iter
     );
   end
 
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        in_gnt[i][j] = out_gnt[j][i];
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        vc_got[i][v] = (req[i][v] & in_gnt[i]) != '0;
+      end
+    end
+  end
+
   // ==========================================================================
   // Acceptance
   // ==========================================================================
-  // The candidate asks only for branches of its own word, so an input takes
-  // every grant it gets
+  // One VC per input, which takes every branch granted to it
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    grm_rr_arb #(
+        .N(NUM_VCS)
+    ) u_vc_arb (
+        .req (vc_got[i]),
+        .prio(vc_prio[i]),
+        .gnt (vc_acc[i])
+    );
+  end
+
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
+      logic [NUM_PORTS-1:0] outs;
       in_match[i].vc = '0;
+      outs           = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (cand[i][v]) begin
-          in_match[i].vc = VC_W'(v);
+        if (vc_acc[i][v]) begin
+          in_match[i].vc = in_match[i].vc | VC_W'(v);
+          outs           = outs | req[i][v];
         end
       end
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        in_match[i].outs[j] = out_gnt[j][i];
-      end
-      in_match[i].valid = in_match[i].outs != '0;
+      in_match[i].outs  = outs & in_gnt[i];
+      in_match[i].valid = vc_acc[i] != '0;
     end
   end
 

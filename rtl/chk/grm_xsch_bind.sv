@@ -12,6 +12,7 @@ bind grm_xsch grm_xsch_chk u_xsch_chk (
     .txp_xsch_credit_return(txp_xsch_credit_return),
     .port_up               (port_up),
     .tmo_xsch_close        (tmo_xsch_close),
+    .tmo_xsch_abort        (tmo_xsch_abort),
     .xsch_ibuf_rd_s5       (xsch_ibuf_rd_s5),
     .xsch_conn_release_s5  (xsch_conn_release_s5),
     .xsch_conn_done_s5     (xsch_conn_done_s5),

@@ -15,21 +15,28 @@ module grm_xsch_chk
     input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0] txp_xsch_credit_return,
     input logic          [NUM_PORTS-1:0]                port_up,
     input close_branch_t [NUM_PORTS-1:0]                tmo_xsch_close,
+    input src_abort_t    [NUM_PORTS-1:0]                tmo_xsch_abort,
     input rd_grant_t     [NUM_PORTS-1:0]                xsch_ibuf_rd_s5,
     input release_t      [NUM_PORTS-1:0]                xsch_conn_release_s5,
     input conn_done_t    [NUM_PORTS-1:0]                xsch_conn_done_s5,
     input out_grant_t    [NUM_PORTS-1:0]                xsch_xbar_grant_s5
 );
 
-  // Every output word a slot carries, by the charging rule
+  // Credits a slot takes when it is granted. An EEP took its credit at the
+  // close, and a deleted tail past byte 0 takes one now and one with its
+  // second word.
   function automatic int unsigned slot_words(out_grant_t grant);
     if (!grant.valid) return 0;
     unique case (grant.kind)
-      SLOT_WORD:
-      return (grant.del && grant.head && !grant.tail) ? 0 :
-                          (grant.del && !grant.head && grant.tail && grant.tail_past0) ? 2 : 1;
-      default: return 0;
+      SLOT_WORD:   return (grant.del && grant.head && !grant.tail) ? 0 : 1;
+      SLOT_SECOND: return 1;
+      default:     return 0;
     endcase
+  endfunction
+
+  function automatic logic owes_second(out_grant_t grant);
+    return grant.valid && grant.kind == SLOT_WORD && grant.del && !grant.head && grant.tail &&
+           grant.tail_past0;
   endfunction
 
   // ==========================================================================
@@ -41,10 +48,15 @@ module grm_xsch_chk
   int                          model_credit       [NUM_PORTS] [  NUM_VCS];
   int                          arrived_prev       [NUM_PORTS] [  NUM_VCS];
   logic                        eep_owed           [NUM_PORTS] [  NUM_VCS];
+  logic                        second_owed        [NUM_PORTS] [  NUM_VCS];
+  logic       [ NUM_PORTS-1:0] dropped            [NUM_PORTS] [  NUM_VCS];
+  logic       [ NUM_PORTS-1:0] dead_prev          [NUM_PORTS];
+  logic       [   NUM_VCS-1:0] closing            [NUM_PORTS];
   rd_grant_t                   rd_prev            [NUM_PORTS];
   conn_t                       conn_prev          [NUM_PORTS] [  NUM_VCS];
   logic       [ NUM_PORTS-1:0] delivered          [NUM_PORTS] [  NUM_VCS];
   logic                        win0_valid_prev    [NUM_PORTS] [  NUM_VCS];
+  logic       [BUF_ADDR_W-1:0] win0_addr_prev     [NUM_PORTS] [  NUM_VCS];
   logic                        popped_prev        [NUM_PORTS] [  NUM_VCS];
   logic       [BUF_ADDR_W-1:0] popped_addr_prev   [NUM_PORTS] [  NUM_VCS];
   logic                        live               [NUM_PORTS] [BUF_WORDS];
@@ -55,9 +67,11 @@ module grm_xsch_chk
   // ==========================================================================
   logic                        err_no_credit;
   logic                        err_negative;
-  logic                        err_second_missing;
+  logic                        err_second_order;
   logic                        err_second_stray;
   logic                        err_eep_stray;
+  logic                        err_eep_order;
+  logic                        err_abort_read;
   logic                        err_unread;
   logic                        err_branch;
   logic                        err_twice;
@@ -71,11 +85,34 @@ module grm_xsch_chk
 
   logic                        fresh              [NUM_PORTS] [  NUM_VCS];
 
-  // A word becomes live when it first shows at the head of its window
+  // Output VCs closed in this cycle: a sink close, and every branch of an
+  // aborted input VC whose port is up and was not cut during the packet
+  always_comb begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      closing[q] = '0;
+      if (tmo_xsch_close[q].valid) closing[q][tmo_xsch_close[q].out_vc] = 1'b1;
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      conn_t c;
+      c = conn_xsch_conn[i][tmo_xsch_abort[i].vc];
+      if (tmo_xsch_abort[i].valid && c.valid) begin
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          if (c.branches[q] && port_up[q] && !dropped[i][tmo_xsch_abort[i].vc][q]) begin
+            closing[q][c.out_vc[q]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A word becomes live when it first shows at the head of its window. The
+  // buffer also moves a window on by itself when it spills a packet.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        fresh[i][v] = ibuf_xsch_win0[i][v].valid && (!win0_valid_prev[i][v] || popped_prev[i][v]);
+        fresh[i][v] = ibuf_xsch_win0[i][v].valid &&
+                      (!win0_valid_prev[i][v] || popped_prev[i][v] ||
+                       ibuf_xsch_win0[i][v].desc.addr != win0_addr_prev[i][v]);
       end
     end
   end
@@ -83,9 +120,11 @@ module grm_xsch_chk
   always_comb begin
     err_no_credit      = 1'b0;
     err_negative       = 1'b0;
-    err_second_missing = 1'b0;
+    err_second_order   = 1'b0;
     err_second_stray   = 1'b0;
     err_eep_stray      = 1'b0;
+    err_eep_order      = 1'b0;
+    err_abort_read     = 1'b0;
     err_unread         = 1'b0;
     err_branch         = 1'b0;
     err_twice          = 1'b0;
@@ -100,18 +139,12 @@ module grm_xsch_chk
     // Output slots
     for (int q = 0; q < NUM_PORTS; q++) begin
       out_grant_t g;
-      out_grant_t g_prev;
-      logic       second_due;
       int         i;
       g = xsch_xbar_grant_s5[q];
-      g_prev = grant_prev[q];
-      second_due = g_prev.valid && g_prev.kind == SLOT_WORD && g_prev.del && !g_prev.head &&
-                   g_prev.tail && g_prev.tail_past0;
-      if (second_due && !(g.valid && g.kind == SLOT_SECOND && g.out_vc == g_prev.out_vc)) begin
-        err_second_missing = 1'b1;
-      end
-      if (!second_due && g.valid && g.kind == SLOT_SECOND) err_second_stray = 1'b1;
+      if (g.valid && g.kind == SLOT_SECOND && !second_owed[q][g.out_vc]) err_second_stray = 1'b1;
       if (g.valid && g.kind == SLOT_EEP && !eep_owed[q][g.out_vc]) err_eep_stray = 1'b1;
+      if (g.valid && g.kind == SLOT_WORD && second_owed[q][g.out_vc]) err_second_order = 1'b1;
+      if (g.valid && g.kind == SLOT_WORD && eep_owed[q][g.out_vc]) err_eep_order = 1'b1;
 
       i = int'(g.in_port);
       if (g.valid && g.kind == SLOT_WORD) begin
@@ -122,9 +155,10 @@ module grm_xsch_chk
                      conn_prev[i][g.in_vc].del_mask[q] != g.del) begin
           err_branch = 1'b1;
         end
-        if (model_credit[q][g.out_vc] - arrived_prev[q][g.out_vc] < int'(slot_words(g))) begin
-          err_no_credit = 1'b1;
-        end
+      end
+      if (g.valid && model_credit[q][g.out_vc] - arrived_prev[q][g.out_vc] < int'(slot_words(g)))
+      begin
+        err_no_credit = 1'b1;
       end
     end
 
@@ -136,7 +170,8 @@ module grm_xsch_chk
       end
     end
 
-    // Each read reaches each branch once, and the last read all of them
+    // Each read reaches each branch once, and the last read all of them.
+    // Branches cut by port down take the word without a slot.
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0] outs;
       logic [NUM_PORTS-1:0] sent;
@@ -147,9 +182,9 @@ module grm_xsch_chk
           outs[q] = 1'b1;
         end
       end
-      sent = delivered[i][rd_prev[i].vc] | outs;
+      sent = delivered[i][rd_prev[i].vc] | outs | dead_prev[i];
       if (rd_prev[i].valid) begin
-        if (outs == '0) err_idle_read = 1'b1;
+        if (outs == '0 && dead_prev[i] == '0) err_idle_read = 1'b1;
         if ((delivered[i][rd_prev[i].vc] & outs) != '0) err_twice = 1'b1;
         if (rd_prev[i].last && (conn_prev[i][rd_prev[i].vc].branches & ~sent) != '0) begin
           err_lost = 1'b1;
@@ -159,6 +194,10 @@ module grm_xsch_chk
 
     // Buffer words and windows
     for (int i = 0; i < NUM_PORTS; i++) begin
+      if (xsch_ibuf_rd_s5[i].valid && tmo_xsch_abort[i].valid &&
+          tmo_xsch_abort[i].vc == xsch_ibuf_rd_s5[i].vc) begin
+        err_abort_read = 1'b1;
+      end
       if (xsch_ibuf_rd_s5[i].valid) begin
         if (ibuf_xsch_bank_veto[i][xsch_ibuf_rd_s5[i].addr[0]]) err_veto = 1'b1;
         if (xsch_ibuf_rd_s5[i].last && !live[i][xsch_ibuf_rd_s5[i].addr] &&
@@ -208,13 +247,16 @@ module grm_xsch_chk
           model_credit[q][w] <= 0;
           arrived_prev[q][w] <= 0;
           eep_owed[q][w]     <= 1'b0;
+          second_owed[q][w]  <= 1'b0;
         end
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           conn_prev[i][v]        <= '0;
+          dropped[i][v]          <= '0;
           delivered[i][v]        <= '0;
           win0_valid_prev[i][v]  <= 1'b0;
+          win0_addr_prev[i][v]   <= '0;
           popped_prev[i][v]      <= 1'b0;
           popped_addr_prev[i][v] <= '0;
         end
@@ -223,29 +265,38 @@ module grm_xsch_chk
         end
         rd_prev[i]    <= '0;
         grant_prev[i] <= '0;
+        dead_prev[i]  <= '0;
       end
     end else begin
       for (int q = 0; q < NUM_PORTS; q++) begin
         for (int w = 0; w < NUM_VCS; w++) begin
-          int   arriving;
-          int   next;
-          logic closing;
-          closing  = tmo_xsch_close[q].valid && tmo_xsch_close[q].out_vc == VC_W'(w);
+          int         arriving;
+          int         next;
+          logic       this_vc;
+          out_grant_t g;
+          g        = xsch_xbar_grant_s5[q];
+          this_vc  = g.valid && g.out_vc == VC_W'(w);
           arriving = int'(codec_xsch_credit[q][w]) + int'(txp_xsch_credit_return[q][w]);
-          next     = model_credit[q][w] + arriving - int'(closing);
-          if (xsch_xbar_grant_s5[q].out_vc == VC_W'(w)) begin
-            next = next - int'(slot_words(xsch_xbar_grant_s5[q]));
-          end
+          next     = model_credit[q][w] + arriving - int'(closing[q][w]);
+          if (this_vc) next = next - int'(slot_words(g));
           if (!port_up[q]) next = 0;
           model_credit[q][w] <= next;
           arrived_prev[q][w] <= port_up[q] ? arriving : 0;
+
+          // The grant register shows last cycle's final stage, whose closes
+          // already count, so a close wins over the slot it meets
           if (!port_up[q]) begin
+            eep_owed[q][w]    <= 1'b0;
+            second_owed[q][w] <= 1'b0;
+          end else if (closing[q][w]) begin
+            eep_owed[q][w]    <= 1'b1;
+            second_owed[q][w] <= 1'b0;
+          end else if (this_vc && g.kind == SLOT_EEP) begin
             eep_owed[q][w] <= 1'b0;
-          end else if (closing) begin
-            eep_owed[q][w] <= 1'b1;
-          end else if (xsch_xbar_grant_s5[q].valid && xsch_xbar_grant_s5[q].kind == SLOT_EEP &&
-                       xsch_xbar_grant_s5[q].out_vc == VC_W'(w)) begin
-            eep_owed[q][w] <= 1'b0;
+          end else if (this_vc && g.kind == SLOT_SECOND) begin
+            second_owed[q][w] <= 1'b0;
+          end else if (this_vc && owes_second(g)) begin
+            second_owed[q][w] <= 1'b1;
           end
         end
       end
@@ -272,6 +323,7 @@ module grm_xsch_chk
           end
           if (popping) live[i][xsch_ibuf_rd_s5[i].addr] <= 1'b0;
           win0_valid_prev[i][v]  <= ibuf_xsch_win0[i][v].valid;
+          win0_addr_prev[i][v]   <= ibuf_xsch_win0[i][v].desc.addr;
           popped_prev[i][v]      <= popping;
           popped_addr_prev[i][v] <= xsch_ibuf_rd_s5[i].addr;
         end
@@ -279,8 +331,18 @@ module grm_xsch_chk
 
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
+          logic ending;
+          ending = xsch_conn_done_s5[i].valid && xsch_conn_done_s5[i].vc == VC_W'(v);
           conn_prev[i][v] <= conn_xsch_conn[i][v];
+          if (!conn_xsch_conn[i][v].valid || ending ||
+              (tmo_xsch_abort[i].valid && tmo_xsch_abort[i].vc == VC_W'(v))) begin
+            dropped[i][v] <= '0;
+          end else begin
+            dropped[i][v] <= dropped[i][v] | (conn_xsch_conn[i][v].branches & ~port_up);
+          end
         end
+        dead_prev[i] <= conn_xsch_conn[i][xsch_ibuf_rd_s5[i].vc].branches &
+                        (dropped[i][xsch_ibuf_rd_s5[i].vc] | ~port_up);
         rd_prev[i]    <= xsch_ibuf_rd_s5[i];
         grant_prev[i] <= xsch_xbar_grant_s5[i];
       end
@@ -296,15 +358,21 @@ module grm_xsch_chk
   a_negative :
   assert property (@(posedge clk) disable iff (!rst_n) !err_negative)
   else $error("credit count below zero without an owed EEP");
-  a_second :
-  assert property (@(posedge clk) disable iff (!rst_n) !err_second_missing)
-  else $error("deleted tail past byte 0 without its second slot");
+  a_second_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_second_order)
+  else $error("word sent on an output VC ahead of the second word it owes");
   a_second_stray :
   assert property (@(posedge clk) disable iff (!rst_n) !err_second_stray)
   else $error("second slot without a deleted tail before it");
   a_eep :
   assert property (@(posedge clk) disable iff (!rst_n) !err_eep_stray)
   else $error("EEP slot on an output VC that owes none");
+  a_eep_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_eep_order)
+  else $error("word sent on an output VC ahead of the EEP it owes");
+  a_abort_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_abort_read)
+  else $error("word read from an input VC in the cycle of its abort");
   a_unread :
   assert property (@(posedge clk) disable iff (!rst_n) !err_unread)
   else $error("output slot carries a word its input did not read");

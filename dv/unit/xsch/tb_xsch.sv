@@ -33,6 +33,9 @@ module tb_xsch;
   release_t      [           P-1:0]                release_s5;
   conn_done_t    [           P-1:0]                done_s5;
   close_branch_t [           P-1:0]                close;
+  src_abort_t    [           P-1:0]                abort;
+  logic          [           P-1:0][        V-1:0] src_run;
+  logic          [           P-1:0][        V-1:0] sink_run;
   win_entry_t    [           P-1:0][        V-1:0] win0;
   win_entry_t    [           P-1:0][        V-1:0] win1;
   logic          [           P-1:0][NUM_BANKS-1:0] veto;
@@ -42,6 +45,7 @@ module tb_xsch;
   out_grant_t    [           P-1:0]                grant;
 
   assign port_up = '1;
+  assign abort   = '0;
 
   grm_conn u_conn (
       .clk                 (clk),
@@ -71,10 +75,13 @@ module tb_xsch;
       .txp_xsch_credit_return(txp_credit),
       .port_up               (port_up),
       .tmo_xsch_close        (close),
+      .tmo_xsch_abort        (abort),
       .xsch_ibuf_rd_s5       (rd),
       .xsch_conn_release_s5  (release_s5),
       .xsch_conn_done_s5     (done_s5),
-      .xsch_xbar_grant_s5    (grant)
+      .xsch_xbar_grant_s5    (grant),
+      .xsch_tmo_src_run      (src_run),
+      .xsch_tmo_sink_run     (sink_run)
   );
 
   // ==========================================================================
@@ -115,6 +122,7 @@ module tb_xsch;
   int    cfg_veto_pct;
   int    cfg_commit_gap;
   int    cfg_close_pct;
+  int    cfg_bad_pct;
   int    cfg_pattern;  // 0 random, 1 permutation, 2 alternating pairs
   int    cfg_active_ports;
 
@@ -152,6 +160,10 @@ module tb_xsch;
   logic        [P-1:0] pk_ports      [   MAX_PKTS];
   logic        [P-1:0] pk_del        [   MAX_PKTS];
   int                  pk_gar        [   MAX_PKTS];
+  bit                  pk_bad        [   MAX_PKTS];
+  bit                  spilling      [          P] [V];
+  bit                  spill_next    [          P] [V];
+  int                  cov_spill;
   int                  pk_branch_done[   MAX_PKTS];
   int                  pk_got        [   MAX_PKTS] [P];
 
@@ -177,10 +189,9 @@ module tb_xsch;
   int                  ov_announce   [          P] [V];
   int                  ov_drain      [          P] [V];
   bit                  ov_stall      [          P] [V];
-  bit                  exp_second    [          P];
+  bit                  second_owed   [          P] [V];
   bit                  eep_owed      [          P] [V];
   int                  cov_eep;
-  int                  exp_second_vc [          P];
 
   int                  lk_stage_valid[NUM_LOOKUPS];
   int                  lk_stage_port [NUM_LOOKUPS];
@@ -225,6 +236,7 @@ module tb_xsch;
     pk_vc[id] = v;
     pk_len[id] = len;
     pk_gar[id] = -1;
+    pk_bad[id] = chance(cfg_bad_pct);
     pk_branch_done[id] = 0;
     for (int q = 0; q < P; q++) pk_got[id][q] = 0;
 
@@ -320,15 +332,15 @@ module tb_xsch;
     for (int q = 0; q < P; q++) begin
       out_grant_t g;
       g = grant[q];
-      if (exp_second[q]) begin
-        if (!(g.valid && g.kind == SLOT_SECOND && int'(g.out_vc) == exp_second_vc[q])) begin
-          fail($sformatf("port %0d: second slot of a deleted tail missing", q));
+      if (!g.valid) continue;
+      if (g.kind == SLOT_SECOND) begin
+        if (!second_owed[q][g.out_vc]) begin
+          fail($sformatf("port %0d: second slot on VC %0d that owes none", q, g.out_vc));
         end
-        exp_second[q] = 1'b0;
+        second_owed[q][g.out_vc] = 1'b0;
         add_output_word(q, int'(g.out_vc));
         continue;
       end
-      if (!g.valid) continue;
       if (g.kind == SLOT_EEP) begin
         if (!eep_owed[q][g.out_vc]) fail($sformatf("port %0d: EEP on a VC that owes none", q));
         eep_owed[q][g.out_vc] = 1'b0;
@@ -353,7 +365,14 @@ module tb_xsch;
         id = wd.pkt;
 
         // Branch and output VC of the packet, after any EEP it owes
+        if (pk_bad[id]) begin
+          fail($sformatf("word %0d of spilled packet %0d from (%0d,%0d) sent to %0d", wd.idx, id, i,
+                         g.in_vc, q));
+        end
         if (eep_owed[q][w]) fail($sformatf("output VC (%0d,%0d) sent a word before its EEP", q, w));
+        if (second_owed[q][w]) begin
+          fail($sformatf("output VC (%0d,%0d) sent a word before its second word", q, w));
+        end
         if (pk_mode[id] == MODE_GAR) begin
           if (!pk_ports[id][q]) fail("group adaptive packet sent to a port outside its group");
           if (pk_gar[id] < 0) pk_gar[id] = q;
@@ -395,10 +414,7 @@ module tb_xsch;
 
         // Output words by the charging rule
         if (!(g.del && wd.head && !wd.tail)) add_output_word(q, w);
-        if (g.del && !wd.head && wd.tail && wd.past0) begin
-          exp_second[q]    = 1'b1;
-          exp_second_vc[q] = w;
-        end
+        if (g.del && !wd.head && wd.tail && wd.past0) second_owed[q][w] = 1'b1;
 
         if (wd.tail) begin
           ov_open[q][w] = -1;
@@ -460,6 +476,31 @@ module tb_xsch;
         end
       end
     end
+
+    // The buffer spills one word per port and cycle from the oldest word of
+    // a spilling VC up to its tail, never from the VC read in that cycle
+    for (int i = 0; i < P; i++) begin
+      for (int v = 0; v < V; v++) begin
+        word_rec_t wd;
+        if (!spilling[i][v] || arrived[i][v] == 0 || (rd[i].valid && int'(rd[i].vc) == v)) continue;
+        wd = vcq[i][v].pop_front();
+        arrived[i][v]--;
+        free_addr[i].push_back(wd.addr);
+        if (!pk_bad[wd.pkt]) begin
+          fail($sformatf("input %0d VC %0d spilled word %0d of routed packet %0d", i, v, wd.idx,
+                         wd.pkt));
+        end
+        if (wd.head) head_pops[i][v]++;
+        if (wd.tail) begin
+          spilling[i][v]   = spill_next[i][v];
+          spill_next[i][v] = 1'b0;
+          pkts_done++;
+          last_progress = cycle;
+        end
+        cov_spill++;
+        break;
+      end
+    end
   endfunction
 
   // ==========================================================================
@@ -471,7 +512,15 @@ module tb_xsch;
   task automatic process_lookups();
     for (int p = 0; p < P; p++) begin
       for (int v = 0; v < V; v++) begin
-        if (spill[p][v]) fail($sformatf("unexpected spill on input %0d VC %0d", p, v));
+        // A request during a spill names the packet after the one spilled
+        if (spill[p][v]) begin
+          if (spill_next[p][v] || lk_state[p][v] != 2 || !pk_bad[vc_pkts[p][v][lk_ord[p][v]]])
+          begin
+            fail($sformatf("unexpected spill on input %0d VC %0d", p, v));
+          end
+          if (spilling[p][v]) spill_next[p][v] = 1'b1;
+          else spilling[p][v] = 1'b1;
+        end
         if (relookup[p][v]) begin
           if (lk_state[p][v] != 2) fail("lookup repeated for a VC without a held result");
           lk_state[p][v] = 0;
@@ -495,7 +544,7 @@ module tb_xsch;
         r.mode       = pk_mode[id];
         r.ports      = pk_ports[id];
         r.del_mask   = pk_del[id];
-        r.err        = LKERR_NONE;
+        r.err        = pk_bad[id] ? LKERR_BAD_PATH : LKERR_NONE;
         r.commit_tag = commit_cnt;
         for (int q = 0; q < P; q++) begin
           r.out_vc[q] = VC_W'(ovc_of[q][vn_of[lk_stage_port[k]][lk_stage_vc[k]]]);
@@ -681,7 +730,7 @@ module tb_xsch;
       q = rnd(P);
       w = rnd(V);
       if (!u_conn.owner_q[q][w].valid && !u_conn.owner_d[q][w].valid && ov_open[q][w] < 0 &&
-          !eep_owed[q][w]) begin
+          !eep_owed[q][w] && !second_owed[q][w]) begin
         c[q].valid = 1'b1;
         c[q].out_vc = VC_W'(w);
         eep_owed[q][w] = 1'b1;
@@ -752,6 +801,7 @@ module tb_xsch;
     cov_partial  = 0;
     cov_second   = 0;
     cov_eep      = 0;
+    cov_spill    = 0;
     for (int k = 0; k < NUM_LOOKUPS; k++) lk_stage_valid[k] = 0;
     for (int p = 0; p < P; p++) begin
       int perm[V];
@@ -792,9 +842,11 @@ module tb_xsch;
         free_addr[p][k] = t;
       end
       prev_rd[p].valid = 1'b0;
+      for (int v = 0; v < V; v++) spilling[p][v] = 1'b0;
+      for (int v = 0; v < V; v++) spill_next[p][v] = 1'b0;
       for (int w = 0; w < V; w++) eep_owed[p][w] = 1'b0;
+      for (int w = 0; w < V; w++) second_owed[p][w] = 1'b0;
       for (int w = 0; w < V; w++) shared_prev[p][w] = 1'b0;
-      exp_second[p] = 1'b0;
       words_out[p]  = 0;
       in_words[p]   = 0;
     end
@@ -817,13 +869,14 @@ module tb_xsch;
         if (conn[p][v].valid || conn_next[p][v].valid) fail("connection left open after the phase");
         if (ov_open[p][v] >= 0) fail("output VC left inside a packet after the phase");
         if (eep_owed[p][v]) fail("owed EEP never sent");
+        if (second_owed[p][v]) fail("second word of a deleted tail never sent");
       end
     end
     $display("phase %-10s %6d packets %7d words in %7d cycles", phase_name, num_pkts, num_words,
              cycle);
     $display("    reservations %0d, handovers %0d, cancelled grants %0d, partial reads %0d, %s %0d",
              cov_rsv, cov_handover, cov_cancel, cov_partial, "second slots", cov_second);
-    $display("    owed EEPs sent %0d", cov_eep);
+    $display("    owed EEPs sent %0d, words spilled %0d", cov_eep, cov_spill);
   endtask
 
   // Output words per cycle over the measurement window, worst port
@@ -856,6 +909,7 @@ module tb_xsch;
     cfg_veto_pct     = 0;
     cfg_commit_gap   = 0;
     cfg_close_pct    = 0;
+    cfg_bad_pct      = 0;
     measure_start    = 500;
     measure_end      = 2500;
     reset_phase();
@@ -884,15 +938,15 @@ module tb_xsch;
     cfg_len_min    = 1;
     cfg_len_max    = 8;
     cfg_arrive_pct = 80;
-    // A deleted tail with its end marker past byte 0 takes two credits at
-    // once, so every output VC is given at least two
-    cfg_cap_min    = 2;
+    // One credit per output VC is enough, also for a deleted tail past byte 0
+    cfg_cap_min    = 1;
     cfg_cap_max    = 6;
     cfg_drain_min  = 20;
     cfg_stall_pct  = 1;
     cfg_veto_pct   = 10;
     cfg_commit_gap = 400;
     cfg_close_pct  = 2;
+    cfg_bad_pct    = 0;
     run_phase();
 
     // Unicast only, heavy deletion, scarce credit
@@ -901,7 +955,7 @@ module tb_xsch;
     cfg_single_pct = 100;
     cfg_mcast_pct  = 0;
     cfg_del_pct    = 60;
-    cfg_cap_min    = 2;
+    cfg_cap_min    = 1;
     cfg_cap_max    = 3;
     cfg_veto_pct   = 5;
     run_phase();
@@ -912,9 +966,22 @@ module tb_xsch;
     cfg_single_pct = 0;
     cfg_mcast_pct  = 100;
     cfg_del_pct    = 30;
-    cfg_cap_min    = 2;
+    cfg_cap_min    = 1;
     cfg_cap_max    = 6;
     run_phase();
+
+    // Failed lookups of packets queued behind open ones, which the buffer
+    // spills only after the open packet has left
+    phase_name     = "spill";
+    cfg_pkts       = 1500;
+    cfg_single_pct = 60;
+    cfg_mcast_pct  = 30;
+    cfg_bad_pct    = 25;
+    cfg_len_min    = 1;
+    cfg_len_max    = 12;
+    run_phase();
+    if (cov_spill == 0) fail("no packet was spilled");
+    cfg_bad_pct    = 0;
 
     // Line rate
     run_rate("permute", 1, 8, 8, P, 0.97);
