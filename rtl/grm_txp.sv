@@ -85,27 +85,30 @@ module grm_txp
   // ==========================================================================
   // Per output VC state
   // ==========================================================================
-  vc_state_e [NUM_VCS-1:0]            vc_state;
-  logic      [NUM_VCS-1:0]            res_valid;
-  logic      [NUM_VCS-1:0][RES_W-1:0] res_data;
-  logic                               second_valid;
-  word_t                              second_word;
+  vc_state_e [NUM_VCS-1:0]                vc_state;
+  logic      [NUM_VCS-1:0]                res_valid;
+  logic      [NUM_VCS-1:0][    RES_W-1:0] res_data;
+  logic      [NUM_VCS-1:0][RES_BYTES-1:0] res_flag;
+  logic      [NUM_VCS-1:0]                second_valid;
 
   vc_state_e                          state_now;
   vc_state_e                          state_next;
-  logic                               res_valid_now;
   logic      [  RES_W-1:0]            res_data_now;
+  logic      [RES_BYTES-1:0]          res_flag_now;
+  logic                               second_now;
   logic                               res_load;
   logic                               res_clear;
   logic                               second_load;
+  logic                               second_clear;
 
   logic                               send_valid;
   word_t                              send_word;
   logic                               drop_credit;
 
   assign state_now     = vc_state[out_vc];
-  assign res_valid_now = res_valid[out_vc];
   assign res_data_now  = res_data[out_vc];
+  assign res_flag_now  = res_flag[out_vc];
+  assign second_now    = second_valid[out_vc];
 
   // ==========================================================================
   // Slot actions
@@ -118,6 +121,7 @@ module grm_txp
     res_load    = 1'b0;
     res_clear   = 1'b0;
     second_load = 1'b0;
+    second_clear = 1'b0;
 
     if (is_word) begin
       if (state_now == VC_DROP) begin
@@ -151,27 +155,30 @@ module grm_txp
         send_valid     = 1'b1;
         send_word.data = {in_word.data[7:0], res_data_now};
         send_word.flag = {in_word.flag[0], {RES_BYTES{1'b0}}};
-        res_load       = !grant.tail;
-        res_clear      = grant.tail;
         second_load    = grant.tail && grant.tail_past0;
+        res_load       = !grant.tail || second_load;
+        res_clear      = grant.tail && !second_load;
       end
     end
 
+    // The second word of a deleted tail is the tail's bytes 1 to 7 held in
+    // the residue, granted later with a credit of its own
     if (is_second) begin
-      send_valid  = second_valid;
-      send_word   = second_word;
-      drop_credit = !second_valid;
+      send_valid     = second_now;
+      send_word.data = {8'(CTRL_FILL), res_data_now};
+      send_word.flag = {1'b1, res_flag_now};
+      drop_credit    = !second_now;
+      res_clear      = 1'b1;
+      second_clear   = 1'b1;
     end
 
+    // Bytes held back by header deletion are discarded
     if (is_eep) begin
-      res_clear  = 1'b1;
-      state_next = VC_PASS;
+      res_clear    = 1'b1;
+      second_clear = 1'b1;
+      state_next   = VC_PASS;
       if (state_now == VC_DROP) begin
         drop_credit = 1'b1;
-      end else if (res_valid_now) begin
-        send_valid     = 1'b1;
-        send_word.data = {8'(CTRL_EEP), res_data_now};
-        send_word.flag = {1'b1, {RES_BYTES{1'b0}}};
       end else begin
         send_valid = 1'b1;
         send_word  = EEP_WORD;
@@ -202,27 +209,22 @@ module grm_txp
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        res_data[v] <= '0;
-      end else if (this_vc && res_load) begin
-        res_data[v] <= in_word.data[DATA_W-1:8];
+        second_valid[v] <= 1'b0;
+      end else if (!txp_port_up) begin
+        second_valid[v] <= 1'b0;
+      end else if (this_vc) begin
+        second_valid[v] <= second_load || (second_valid[v] && !second_clear);
       end
     end
-  end
 
-  // The second word of a deleted tail waits one cycle for its own slot
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      second_valid <= 1'b0;
-    end else begin
-      second_valid <= second_load;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      second_word <= '0;
-    end else if (second_load) begin
-      second_word <= shifted;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        res_data[v] <= '0;
+        res_flag[v] <= '0;
+      end else if (this_vc && res_load) begin
+        res_data[v] <= in_word.data[DATA_W-1:8];
+        res_flag[v] <= in_word.flag[BYTES_W-1:1];
+      end
     end
   end
 

@@ -110,36 +110,36 @@ module grm_txp_chk
   end
 
   // ==========================================================================
-  // Second slot of a deleted tail
+  // Second word of a deleted tail
   // ==========================================================================
-  out_grant_t            grant;
-  logic                  needs_second;
-  logic                  needs_second_q;
-  logic       [VC_W-1:0] second_vc_q;
+  // Owed from the deleted tail until its own slot, an EEP or port down, and
+  // no word of the VC goes before it
+  out_grant_t               grant;
+  logic                     owes_second;
+  logic       [NUM_VCS-1:0] second_owed_q;
 
   assign grant = xbar_txp_slot_s8.grant;
-  assign needs_second = grant.valid && (grant.kind == SLOT_WORD) && grant.del && !grant.head &&
+  assign owes_second = grant.valid && (grant.kind == SLOT_WORD) && grant.del && !grant.head &&
       grant.tail && grant.tail_past0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      needs_second_q <= 1'b0;
-      second_vc_q    <= '0;
-    end else begin
-      needs_second_q <= needs_second && up_settled;
-      second_vc_q    <= grant.out_vc;
+      second_owed_q <= '0;
+    end else if (!up_settled) begin
+      second_owed_q <= '0;
+    end else if (grant.valid && grant.kind != SLOT_IDLE) begin
+      second_owed_q[grant.out_vc] <= owes_second;
     end
   end
 
-  a_second_follows :
+  a_second_owed :
   assert property (@(posedge clk) disable iff (!active_q || !up_settled)
-    needs_second_q |->
-      grant.valid && (grant.kind == SLOT_SECOND) && (grant.out_vc == second_vc_q))
-  else $error("grm_txp %0d: no second slot after a deleted tail", PORT);
-
-  a_second_expected :
-  assert property (@(posedge clk) disable iff (!active_q || !up_settled)
-    (grant.valid && (grant.kind == SLOT_SECOND)) |-> needs_second_q)
+    (grant.valid && (grant.kind == SLOT_SECOND)) |-> second_owed_q[grant.out_vc])
   else $error("grm_txp %0d: second slot without a deleted tail before it", PORT);
+
+  a_second_first :
+  assert property (@(posedge clk) disable iff (!active_q || !up_settled)
+    (grant.valid && (grant.kind == SLOT_WORD)) |-> !second_owed_q[grant.out_vc])
+  else $error("grm_txp %0d: word sent ahead of the second word its VC owes", PORT);
 
 endmodule

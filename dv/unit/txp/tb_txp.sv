@@ -109,8 +109,7 @@ module tb_txp;
   int                        sent           [   NUM_VCS];
   int                        returned       [   NUM_VCS];
 
-  logic                      second_due;
-  logic        [   VC_W-1:0] second_vc;
+  logic        [NUM_VCS-1:0] second_due;
   int                        stale_slots;
   logic                      port_up_q;
   int                        up_run;
@@ -155,12 +154,12 @@ module tb_txp;
     past0 = pkt.bytes.size() % BYTES_W != 0;
     if (!pkt.del) return 1;
     if (head && !tail) return 0;
-    if (!head && tail && past0) return 2;
     return 1;
   endfunction
 
   // Expected stream of a finished packet: its bytes, less the address when
-  // deleted, cut short by an uncorrectable word or a close
+  // deleted, cut short by an uncorrectable word or a close. A close discards
+  // the bytes that deletion holds back.
   function automatic expect_c expect_of(packet_c pkt, logic closed);
     expect_c exp;
     int      first;
@@ -171,7 +170,7 @@ module tb_txp;
       last       = pkt.del ? (BYTES_W * (pkt.fatal_word - 1)) : (BYTES_W * pkt.fatal_word - 1);
       exp.marker = 8'(CTRL_EEP);
     end else if (closed) begin
-      last       = BYTES_W * pkt.granted - 1;
+      last       = pkt.del ? (BYTES_W * (pkt.granted - 1)) : (BYTES_W * pkt.granted - 1);
       exp.marker = 8'(CTRL_EEP);
     end else begin
       last       = pkt.bytes.size() - 1;
@@ -214,21 +213,15 @@ module tb_txp;
       return;
     end
 
-    if (second_due) begin
-      grant.valid  = 1'b1;
-      grant.kind   = SLOT_SECOND;
-      grant.out_vc = second_vc;
-      slot.grant   = grant;
-      second_due   = 1'b0;
-      num_second++;
-      return;
-    end
-
     // A slot is granted three cycles ahead, with the port up all along
     if (up_run <= CREDIT_LAG || ($urandom % 16) < idle_per_16) return;
 
+    // The second word of a deleted tail takes a credit and a slot of its
+    // own, and no word of its VC goes before it
     for (int c = 0; c < NUM_VCS; c++) begin
-      if (current[c] == null && waiting[c].size() > 0) begin
+      if (second_due[c]) begin
+        if (matcher_credit[c] >= 1) choices.push_back(c);
+      end else if (current[c] == null && waiting[c].size() > 0) begin
         if (matcher_credit[c] >= charge_of(waiting[c][0], 0)) choices.push_back(c);
       end else if (current[c] != null) begin
         if (matcher_credit[c] >= charge_of(
@@ -241,6 +234,17 @@ module tb_txp;
     if (choices.size() == 0) return;
 
     v = choices[$urandom%choices.size()];
+    if (second_due[v]) begin
+      matcher_credit[v]--;
+      charged[v]++;
+      grant.valid   = 1'b1;
+      grant.kind    = SLOT_SECOND;
+      grant.out_vc  = VC_W'(v);
+      slot.grant    = grant;
+      second_due[v] = 1'b0;
+      num_second++;
+      return;
+    end
     if (current[v] == null) current[v] = waiting[v].pop_front();
     pkt = current[v];
     index = pkt.granted;
@@ -285,10 +289,7 @@ module tb_txp;
     end
     pkt.granted++;
 
-    if (cost == 2) begin
-      second_due = 1'b1;
-      second_vc  = VC_W'(v);
-    end
+    if (pkt.del && !grant.head && grant.tail && grant.tail_past0) second_due[v] = 1'b1;
     if (grant.tail) begin
       int size = pkt.bytes.size();
       seen_shape[pkt.del][size]++;
@@ -392,7 +393,7 @@ module tb_txp;
 
   // Every charged output word is sent or returned
   task automatic check_accounts();
-    if (second_due) return;
+    if (second_due != '0) return;
     for (int v = 0; v < NUM_VCS; v++) begin
       if (charged[v] != sent[v] + returned[v]) begin
         fail(
@@ -439,8 +440,7 @@ module tb_txp;
     fatal_per_1024 = 0;
     close_per_1024 = 0;
     idle_per_16    = 2;
-    second_due     = 1'b0;
-    second_vc      = '0;
+    second_due     = '0;
     stale_slots    = 0;
     down_cycles    = 0;
     drain          = 0;
@@ -489,7 +489,7 @@ module tb_txp;
       if (down_cycles > 0) begin
         down_cycles--;
         port_up = down_cycles > 0 ? 1'b0 : 1'b1;
-      end else if (packets_done >= CLEAN_PACKETS && packets_made < NUM_PACKETS && !second_due &&
+      end else if (packets_done >= CLEAN_PACKETS && packets_made < NUM_PACKETS && second_due == '0 &&
                    stale_slots == 0 && ($urandom % 1500) == 0) begin
         take_port_down();
         down_cycles = 1 + $urandom % 5;
