@@ -363,10 +363,29 @@ module grm_xsch
   logic       [NUM_PORTS-1:0] final_last;
   conn_t                      final_conn [NUM_PORTS];
   win_entry_t                 final_word [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] closed_word[NUM_PORTS];
+  logic       [  NUM_VCS-1:0] closed_pick[NUM_PORTS];
+
+  // A word whose last owed branches were closed has reached every branch
+  // left. It is freed by a read without an output in a cycle in which its
+  // input reads nothing else.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        closed_word[i][v] = conn_now[i][v].valid && win0[i][v].valid &&
+                            conn_now[i][v].branches != '0 && served_q[i][v] != '0 &&
+                            owed_now[i][v] == '0;
+      end
+      closed_pick[i] = closed_word[i] & (~closed_word[i] + NUM_VCS'(1));
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0] owed;
+      logic                 freeing;
+      logic [     VC_W-1:0] rd_vc;
+      logic                 rd_last;
       logic                 done;
 
       final_vc[i]   = in_taken[i] ? iter1_q[i].vc : match2[i].vc;
@@ -376,27 +395,37 @@ module grm_xsch
       final_outs[i] = usable[i] | match2[i].outs;
       final_dead[i] = final_outs[i] & (dropped_q[i][final_vc[i]] | ~port_up);
       final_last[i] = final_outs[i] != '0 && (owed & ~final_outs[i]) == '0;
-      done          = final_last[i] && final_word[i].desc.tail;
 
-      xsch_ibuf_rd_s5[i].valid   = final_outs[i] != '0;
-      xsch_ibuf_rd_s5[i].vc      = final_vc[i];
-      xsch_ibuf_rd_s5[i].addr    = final_word[i].desc.addr;
-      xsch_ibuf_rd_s5[i].last    = final_last[i];
+      freeing = final_outs[i] == '0 && closed_word[i] != '0;
+      rd_vc   = final_vc[i];
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (freeing && closed_pick[i][v]) begin
+          rd_vc = VC_W'(v);
+        end
+      end
+      rd_last = final_last[i] || freeing;
+      done    = rd_last && win0[i][rd_vc].desc.tail;
+
+      xsch_ibuf_rd_s5[i].valid   = final_outs[i] != '0 || freeing;
+      xsch_ibuf_rd_s5[i].vc      = rd_vc;
+      xsch_ibuf_rd_s5[i].addr    = win0[i][rd_vc].desc.addr;
+      xsch_ibuf_rd_s5[i].last    = rd_last;
 
       xsch_conn_done_s5[i].valid = done;
-      xsch_conn_done_s5[i].vc    = final_vc[i];
+      xsch_conn_done_s5[i].vc    = rd_vc;
 
       // Residue, cut branches and packet state per input VC
       for (int v = 0; v < NUM_VCS; v++) begin
         logic this_vc;
         logic granted;
-        this_vc = final_vc[i] == VC_W'(v);
-        granted = this_vc && final_outs[i] != '0;
+        this_vc = rd_vc == VC_W'(v);
+        granted = final_vc[i] == VC_W'(v) && final_outs[i] != '0;
 
         served_d[i][v] = served_q[i][v];
         if (granted) begin
           served_d[i][v] = final_last[i] ? '0 : served_q[i][v] | final_outs[i];
-        end else if (owed_now[i][v] == '0) begin
+        end else if ((freeing && this_vc) || !conn_now[i][v].valid ||
+                     conn_now[i][v].branches == '0) begin
           served_d[i][v] = '0;
         end
 

@@ -184,7 +184,11 @@ module grm_xsch_chk
       end
       sent = delivered[i][rd_prev[i].vc] | outs | dead_prev[i];
       if (rd_prev[i].valid) begin
-        if (outs == '0 && dead_prev[i] == '0) err_idle_read = 1'b1;
+        // A read without an output frees a word that every branch left has
+        if (outs == '0 && dead_prev[i] == '0 &&
+            !(rd_prev[i].last && (conn_prev[i][rd_prev[i].vc].branches & ~sent) == '0)) begin
+          err_idle_read = 1'b1;
+        end
         if ((delivered[i][rd_prev[i].vc] & outs) != '0) err_twice = 1'b1;
         if (rd_prev[i].last && (conn_prev[i][rd_prev[i].vc].branches & ~sent) != '0) begin
           err_lost = 1'b1;
