@@ -57,22 +57,22 @@ The findings of the review are listed in the following table.
        word has no slot, and it collides with the next owner of the released
        output VC.
      - High
-     - Slots are charged per output word, and such a tail takes two
-       consecutive slots of its port. The descriptor marks the end-marker
-       position.
+     - Slots are charged per output word, and the second output word of
+       such a tail is granted on its own, ahead of any word of the output
+       VC's next owner. The descriptor marks the end-marker position.
      - Top-level test of deleted packets at every end-marker position on a
        busy port, with the output VC handed at once to a non-deleted packet
-     - Fails, see the known-issues list
+     - Passes
    * - DR-4
      - A codec with a one-word VC buffer. The deleted head takes the only
        credit and sends nothing, the next word has no credit, and the sink
        timer spills a healthy packet.
      - Medium
-     - Credits are charged per output word. A deleted head takes none and a
-       tail past byte 0 takes two.
+     - Credits are charged per output word. A deleted head takes none, and
+       the second output word of a tail past byte 0 takes the next credit.
      - Top-level test with a one-credit codec model and deleted packets of
        one, two and three words
-     - Fails for tails past byte 0, see the known-issues list
+     - Passes
    * - DR-5
      - Iteration 2 of one match sends word k to a multicast branch while
        iteration 1 of the next match, reading stale residue, sends it there
@@ -83,7 +83,7 @@ The findings of the review are listed in the following table.
      - xsch unit test with random multicast residues under contention,
        checking one delivery per word and branch, and the top-level
        multicast scoreboard
-     - xsch unit test passes, top-level random test fails
+     - Passes
    * - DR-6
      - After a sink timeout, the first returned credit of the released
        output VC is spent both by the new owner's head and by the owed EEP.
@@ -106,7 +106,7 @@ The findings of the review are listed in the following table.
      - Top-level tests of reset alone in mid-traffic, disable and enable
        in mid-packet and a forced integrity flush, each followed by traffic
        and an APB access in the first cycle after
-     - Reset test passes, link-down test fails, disable and flush not built
+     - Reset and link-down tests pass, disable and flush not built
    * - DR-8
      - A multicast reserves two output VCs, a commit moves its route, it
        completes on the new ports, and the old reservation blocks the VN on

@@ -501,10 +501,14 @@ one slot (cycle) of its output port.
      - 1 word
    * - Tail, end marker past byte 0
      - 1 word
-     - 2 words in consecutive cycles of the port
+     - 2 words
 
 A deleting branch therefore needs no credit before the packet's second input
-word and never sends a word without its credit.
+word and never sends a word without its credit. The second output word of a
+deleted tail past byte 0 is granted on its own, as an owed EEP is, and takes
+the next credit of its output VC and a slot of its port. No word of the output
+VC's next owner is sent before it, so a codec that holds one credit per VC
+receives every packet.
 
 Arbitration
 -----------
@@ -577,9 +581,8 @@ count is at least the live limit. The timers are given in the following table.
      - Every branch of the packet is closed, including those waiting for
        credit, and the input VC spills the rest of the packet.
    * - Sink stall
-     - The output VC's owner has a word for it and the output VC holds fewer
-       credits than that word needs (two for a deleted tail past byte 0, one
-       otherwise).
+     - The output VC's owner has a word for it, or the output VC owes the
+       second word of a deleted tail, and the output VC holds no credit.
      - That branch alone is closed. The input VC continues with its other
        branches and spills the rest of the packet when none remains.
 

@@ -29,7 +29,10 @@ registers they own read as stated.
    * - Timeouts and spilling (``grm_tmo``)
      - TIMEOUT is stored and has no effect. No source-stall or sink-stall
        timer runs, so a stalled wormhole is never released, and routing
-       errors and spills are not counted.
+       errors and spills are not counted. The matcher drives both run
+       conditions and takes sink closes and source aborts, but the abort
+       input is tied to zero and the allocator does not take aborts yet, so
+       no test drives a close or an abort through the whole switch.
    * - In-band configuration on port 0
      - Port 0 is held down, so a packet to path address 0 is not served.
    * - Table scrubbing
@@ -65,29 +68,13 @@ list stays current.
 
    * - Test
      - Reason
-   * - ``known-fail:random_traffic``
-     - Under random unicast with backpressure the matcher's checker reports
-       a buffer word freed twice, and packets on header-deleting branches
-       arrive with wrong bytes. The fault is in the matcher's rebasing of a
-       match on the one before it.
-   * - ``known-fail:logical_unicast``
-     - The same checker fires on deleted packets of the first phase. When
-       the run goes on past it, every packet arrives correctly.
-   * - ``known-fail:link_down``
-     - When ``link_up`` of an output port falls in mid-packet, its branch is
-       not closed and the rest of the packet is sent as a new packet after
-       the link returns. Closing branches on port down comes with the
-       timeout and spill unit.
-   * - ``known-fail:one_credit``
-     - A deleted tail with its end marker past byte 0 needs two credits at
-       once, which a codec that holds one credit per VC never gives, so the
-       packet stalls. The second output word is to become a grant of its own
-       that takes the next credit, as an owed EEP does.
    * - ``known-fail:rate_one_vc``
-     - Back-to-back packets on one VC take at least three cycles each (one
-       extra for a deleted packet), so one VC of packets shorter than about
-       four words misses line rate (0.335 words per cycle for one-word
-       packets). The hand-over to the next packet still costs slots.
+     - Back-to-back packets on one VC still take at least three cycles each,
+       because the lookup of the next packet starts only when the head
+       before it has left, so one VC of one-word and two-word packets misses
+       line rate (0.335 words per cycle for one-word packets). On a deleting
+       branch the held head takes a slot of its port, so deleted packets of
+       23 and 31 bytes reach 0.751 and 0.801 words per cycle against 0.814.
 
 Deliberate Test Faults
 ======================

@@ -62,12 +62,16 @@ The unit testbenches are listed in the following table.
        random contents and bad parity
    * - ``unit_xsch``
      - Random connections with random multicast residues under contention
-       and credit withholding, each word once per branch and in order, no
-       word without credit, one word per output slot (DR-5)
+       and credit withholding down to one credit per output VC, each word
+       once per branch and in order, no word without credit, one word per
+       output slot, second words of deleted tails granted on their own
+       (DR-4, DR-5), failed lookups of packets queued behind open packets
+       spilled only after the open packet has left
    * - ``unit_txp``
      - Deleted and whole packets of every end-marker position and length,
-       VCs interleaved, second slots, ECC-fatal words, closes and port-down
-       pulses, the sent byte stream checked per VC
+       VCs interleaved, second words granted later with their own credit,
+       ECC-fatal words, closes and port-down pulses, the sent byte stream
+       checked per VC
    * - ``unit_cfg``
      - Every register against a register model, VN_MAP and ROUTE rejection,
        strobe rejection, commit of written entries only with a forced upset

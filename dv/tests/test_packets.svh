@@ -571,7 +571,7 @@ task automatic measure_rate(input int address, input int nbytes, input string la
 endtask
 
 task automatic test_rate_one_vc();
-  int sizes[7] = '{7, 8, 15, 16, 23, 31, 63};
+  int sizes[8] = '{7, 8, 15, 16, 23, 24, 31, 63};
 
   set_pacing(1'b0);
   cfg_route(40, 1 << 2, MODE_SINGLE, 0);

@@ -40,10 +40,11 @@ are not built yet are listed in `doc/known_issues.rst`.
 | 512-word shared input buffer per port, per-VC lists, quota, pool and share limit | built, unit test |
 | SECDED on buffered words | built, unit test |
 | Two header lookups per cycle, table parity | built, unit test |
-| Output-VC ownership and pipelined two-iteration matcher | built, unit and top-level tests, random traffic still fails |
+| Output-VC ownership and pipelined two-iteration request, grant and accept matcher | built, unit and top-level tests |
 | Multicast all-or-none and group adaptive routing | built, top-level test |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
 | Statistics counters and interrupt registers | built, unit test |
+| Timer run conditions, sink closes and source aborts in the matcher | built, not yet driven by a timer |
 | Timeouts, spilling, broadcast, time, in-band configuration, scrubbing | not built |
 
 ## Measured results
@@ -53,6 +54,8 @@ are not built yet are listed in `doc/known_issues.rst`.
 | Latency, unicast without deletion | within 10 cycles | 8 cycles | `make latency` |
 | Latency, unicast with deletion | within 10 cycles | 9 cycles | `make latency` |
 | Sustained rate, one VC of one-word packets | line rate (0.814 words per cycle) | 0.335 words per cycle, missed | `make test` (`rate_one_vc`) |
+| Sustained rate, one VC of 16 and 24-byte packets | line rate (0.977 and 0.930 words per cycle) | 1.000 words per cycle, whole and deleted | `make test` (`rate_one_vc`) |
+| Sustained rate, one VC of deleted 23 and 31-byte packets | line rate (0.814 words per cycle) | 0.751 and 0.801 words per cycle, missed | `make test` (`rate_one_vc`) |
 
 Throughput, isolation and release are not measured yet. The known-issues list
 gives every failing test and missed target.
