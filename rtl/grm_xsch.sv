@@ -367,13 +367,13 @@ module grm_xsch
   logic       [  NUM_VCS-1:0] closed_pick[NUM_PORTS];
 
   // A word whose last owed branches were closed has reached every branch
-  // left. It is freed by a read without an output in a cycle in which its
-  // input reads nothing else.
+  // left. It is freed at once by a read without an output, ahead of any
+  // grant of its input, so that a spill of the rest of the packet that the
+  // close may start never meets it.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        closed_word[i][v] = conn_now[i][v].valid && win0[i][v].valid &&
-                            conn_now[i][v].branches != '0 && served_q[i][v] != '0 &&
+        closed_word[i][v] = conn_now[i][v].valid && win0[i][v].valid && served_q[i][v] != '0 &&
                             owed_now[i][v] == '0;
       end
       closed_pick[i] = closed_word[i] & (~closed_word[i] + NUM_VCS'(1));
@@ -392,11 +392,11 @@ module grm_xsch
       final_conn[i] = conn_now[i][final_vc[i]];
       final_word[i] = win0[i][final_vc[i]];
       owed          = owed_now[i][final_vc[i]];
-      final_outs[i] = usable[i] | match2[i].outs;
+      freeing       = closed_word[i] != '0;
+      final_outs[i] = freeing ? '0 : usable[i] | match2[i].outs;
       final_dead[i] = final_outs[i] & (dropped_q[i][final_vc[i]] | ~port_up);
       final_last[i] = final_outs[i] != '0 && (owed & ~final_outs[i]) == '0;
 
-      freeing = final_outs[i] == '0 && closed_word[i] != '0;
       rd_vc   = final_vc[i];
       for (int v = 0; v < NUM_VCS; v++) begin
         if (freeing && closed_pick[i][v]) begin
@@ -424,8 +424,7 @@ module grm_xsch
         served_d[i][v] = served_q[i][v];
         if (granted) begin
           served_d[i][v] = final_last[i] ? '0 : served_q[i][v] | final_outs[i];
-        end else if ((freeing && this_vc) || !conn_now[i][v].valid ||
-                     conn_now[i][v].branches == '0) begin
+        end else if ((freeing && this_vc) || !conn_now[i][v].valid) begin
           served_d[i][v] = '0;
         end
 
