@@ -374,7 +374,8 @@ module grm_xsch
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         closed_word[i][v] = conn_now[i][v].valid && win0[i][v].valid && served_q[i][v] != '0 &&
-                            owed_now[i][v] == '0;
+                            owed_now[i][v] == '0 &&
+                            !ibuf_xsch_bank_veto[i][win0[i][v].desc.addr[0]];
       end
       closed_pick[i] = closed_word[i] & (~closed_word[i] + NUM_VCS'(1));
     end

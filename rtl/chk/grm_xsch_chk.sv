@@ -49,6 +49,7 @@ module grm_xsch_chk
   int                          arrived_prev       [NUM_PORTS] [  NUM_VCS];
   logic                        eep_owed           [NUM_PORTS] [  NUM_VCS];
   logic                        second_owed        [NUM_PORTS] [  NUM_VCS];
+  logic                        second_late        [NUM_PORTS] [  NUM_VCS];
   logic       [ NUM_PORTS-1:0] dropped            [NUM_PORTS] [  NUM_VCS];
   logic       [ NUM_PORTS-1:0] dead_prev          [NUM_PORTS];
   logic       [   NUM_VCS-1:0] closing            [NUM_PORTS];
@@ -141,7 +142,10 @@ module grm_xsch_chk
       out_grant_t g;
       int         i;
       g = xsch_xbar_grant_s5[q];
-      if (g.valid && g.kind == SLOT_SECOND && !second_owed[q][g.out_vc]) err_second_stray = 1'b1;
+      if (g.valid && g.kind == SLOT_SECOND && !second_owed[q][g.out_vc] &&
+          !second_late[q][g.out_vc]) begin
+        err_second_stray = 1'b1;
+      end
       if (g.valid && g.kind == SLOT_EEP && !eep_owed[q][g.out_vc]) err_eep_stray = 1'b1;
       if (g.valid && g.kind == SLOT_WORD && second_owed[q][g.out_vc]) err_second_order = 1'b1;
       if (g.valid && g.kind == SLOT_WORD && eep_owed[q][g.out_vc]) err_eep_order = 1'b1;
@@ -156,8 +160,9 @@ module grm_xsch_chk
           err_branch = 1'b1;
         end
       end
-      if (g.valid && model_credit[q][g.out_vc] - arrived_prev[q][g.out_vc] < int'(slot_words(g)))
-      begin
+      // A second word granted with a close took its credit before the close
+      if (g.valid && model_credit[q][g.out_vc] - arrived_prev[q][g.out_vc] +
+          int'(g.kind == SLOT_SECOND && second_late[q][g.out_vc]) < int'(slot_words(g))) begin
         err_no_credit = 1'b1;
       end
     end
@@ -252,6 +257,7 @@ module grm_xsch_chk
           arrived_prev[q][w] <= 0;
           eep_owed[q][w]     <= 1'b0;
           second_owed[q][w]  <= 1'b0;
+          second_late[q][w]  <= 1'b0;
         end
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -288,7 +294,9 @@ module grm_xsch_chk
           arrived_prev[q][w] <= port_up[q] ? arriving : 0;
 
           // The grant register shows last cycle's final stage, whose closes
-          // already count, so a close wins over the slot it meets
+          // already count, so a close wins over the slot it meets. A second
+          // word owed at the close may still have been granted with it.
+          second_late[q][w] <= closing[q][w] && (second_owed[q][w] || (this_vc && owes_second(g)));
           if (!port_up[q]) begin
             eep_owed[q][w]    <= 1'b0;
             second_owed[q][w] <= 1'b0;

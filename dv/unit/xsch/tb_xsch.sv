@@ -161,6 +161,11 @@ module tb_xsch;
   logic        [P-1:0] pk_del        [   MAX_PKTS];
   int                  pk_gar        [   MAX_PKTS];
   bit                  pk_bad        [   MAX_PKTS];
+  logic        [P-1:0] pk_closed     [   MAX_PKTS];
+  logic        [P-1:0] pk_tails      [   MAX_PKTS];
+  int                  cfg_cut_pct;
+  int                  cut_cycle     [          P] [V];
+  int                  cov_cut;
   bit                  spilling      [          P] [V];
   bit                  spill_next    [          P] [V];
   int                  cov_spill;
@@ -238,6 +243,8 @@ module tb_xsch;
     pk_gar[id] = -1;
     pk_bad[id] = chance(cfg_bad_pct);
     pk_branch_done[id] = 0;
+    pk_closed[id] = '0;
+    pk_tails[id] = '0;
     for (int q = 0; q < P; q++) pk_got[id][q] = 0;
 
     unique case (cfg_pattern)
@@ -344,6 +351,14 @@ module tb_xsch;
       if (g.kind == SLOT_EEP) begin
         if (!eep_owed[q][g.out_vc]) fail($sformatf("port %0d: EEP on a VC that owes none", q));
         eep_owed[q][g.out_vc] = 1'b0;
+        if (ov_open[q][g.out_vc] >= 0) begin
+          pk_branch_done[ov_open[q][g.out_vc]]++;
+          if (pk_branch_done[ov_open[q][g.out_vc]] ==
+              $countones(required_branches(ov_open[q][g.out_vc]))) begin
+            pkts_done++;
+          end
+          ov_open[q][g.out_vc] = -1;
+        end
         add_output_word(q, int'(g.out_vc));
         cov_eep++;
         continue;
@@ -355,6 +370,7 @@ module tb_xsch;
         int        w;
         int        id;
         word_rec_t wd;
+        bit        in_flight;
         i = int'(g.in_port);
         w = int'(g.out_vc);
         if (!prev_rd[i].valid || prev_rd[i].vc != int'(g.in_vc)) begin
@@ -365,11 +381,19 @@ module tb_xsch;
         id = wd.pkt;
 
         // Branch and output VC of the packet, after any EEP it owes
+        // A word granted in the cycle the close arrives still goes, ahead of
+        // the EEP
+        in_flight = pk_closed[id][q] && cycle <= cut_cycle[q][w] + 1;
+        if (pk_closed[id][q] && !in_flight) begin
+          fail($sformatf("packet %0d sent to its closed branch %0d", id, q));
+        end
         if (pk_bad[id]) begin
           fail($sformatf("word %0d of spilled packet %0d from (%0d,%0d) sent to %0d", wd.idx, id, i,
                          g.in_vc, q));
         end
-        if (eep_owed[q][w]) fail($sformatf("output VC (%0d,%0d) sent a word before its EEP", q, w));
+        if (eep_owed[q][w] && !in_flight) begin
+          fail($sformatf("output VC (%0d,%0d) sent a word before its EEP", q, w));
+        end
         if (second_owed[q][w]) begin
           fail($sformatf("output VC (%0d,%0d) sent a word before its second word", q, w));
         end
@@ -417,6 +441,7 @@ module tb_xsch;
         if (g.del && !wd.head && wd.tail && wd.past0) second_owed[q][w] = 1'b1;
 
         if (wd.tail) begin
+          pk_tails[id][q] = 1'b1;
           ov_open[q][w] = -1;
           if (pk_got[id][q] != pk_len[id]) fail("tail delivered before the whole packet");
           pk_branch_done[id]++;
@@ -427,7 +452,9 @@ module tb_xsch;
     end
 
     for (int i = 0; i < P; i++) begin
-      if (prev_rd[i].valid && refs[i] == 0) begin
+      // A word whose last owed branches were closed is freed without output
+      if (prev_rd[i].valid && refs[i] == 0 &&
+          !(prev_rd[i].last && pk_closed[prev_rd[i].word.pkt] != '0)) begin
         fail($sformatf("input %0d read a word that no output was granted", i));
       end
     end
@@ -435,8 +462,10 @@ module tb_xsch;
     // A freed word must have reached every branch
     foreach (popped[k]) begin
       logic [P-1:0] need;
-      need = required_branches(popped[k].pkt);
-      if (!wmask.exists(popped[k].wid) || wmask[popped[k].wid] != need) begin
+      // Branches closed in mid-packet may or may not have the word
+      need = required_branches(popped[k].pkt) & ~pk_closed[popped[k].pkt];
+      if (!wmask.exists(popped[k].wid) ||
+          (wmask[popped[k].wid] & ~pk_closed[popped[k].pkt]) != need) begin
         fail($sformatf(
              "word %0d of packet %0d freed before reaching every branch",
              popped[k].idx,
@@ -736,6 +765,26 @@ module tb_xsch;
         eep_owed[q][w] = 1'b1;
       end
     end
+
+    // A branch of a multicast closed in mid-packet ends with the EEP, and
+    // the packet goes on on its other branches
+    if (c == '0 && pkts_done < cfg_pkts && chance(cfg_cut_pct)) begin
+      int q;
+      int w;
+      int id;
+      q  = rnd(P);
+      w  = rnd(V);
+      id = ov_open[q][w];
+      if (id >= 0 && pk_mode[id] == MODE_MCAST && !eep_owed[q][w] &&
+          (pk_ports[id] & ~pk_closed[id] & ~pk_tails[id] & ~(P'(1) << q)) != '0) begin
+        c[q].valid      = 1'b1;
+        c[q].out_vc     = VC_W'(w);
+        eep_owed[q][w]   = 1'b1;
+        pk_closed[id][q] = 1'b1;
+        cut_cycle[q][w]  = cycle;
+        cov_cut++;
+      end
+    end
     close <= c;
   endtask
 
@@ -802,6 +851,7 @@ module tb_xsch;
     cov_second   = 0;
     cov_eep      = 0;
     cov_spill    = 0;
+    cov_cut      = 0;
     for (int k = 0; k < NUM_LOOKUPS; k++) lk_stage_valid[k] = 0;
     for (int p = 0; p < P; p++) begin
       int perm[V];
@@ -876,7 +926,8 @@ module tb_xsch;
              cycle);
     $display("    reservations %0d, handovers %0d, cancelled grants %0d, partial reads %0d, %s %0d",
              cov_rsv, cov_handover, cov_cancel, cov_partial, "second slots", cov_second);
-    $display("    owed EEPs sent %0d, words spilled %0d", cov_eep, cov_spill);
+    $display("    owed EEPs sent %0d, words spilled %0d, branches cut %0d", cov_eep, cov_spill,
+             cov_cut);
   endtask
 
   // Output words per cycle over the measurement window, worst port
@@ -910,6 +961,7 @@ module tb_xsch;
     cfg_commit_gap   = 0;
     cfg_close_pct    = 0;
     cfg_bad_pct      = 0;
+    cfg_cut_pct      = 0;
     measure_start    = 500;
     measure_end      = 2500;
     reset_phase();
@@ -947,6 +999,7 @@ module tb_xsch;
     cfg_commit_gap = 400;
     cfg_close_pct  = 2;
     cfg_bad_pct    = 0;
+    cfg_cut_pct    = 0;
     run_phase();
 
     // Unicast only, heavy deletion, scarce credit
@@ -969,6 +1022,14 @@ module tb_xsch;
     cfg_cap_min    = 1;
     cfg_cap_max    = 6;
     run_phase();
+
+    // Multicast branches closed in mid-packet by a sink timeout
+    phase_name     = "cut";
+    cfg_pkts       = 1500;
+    cfg_cut_pct    = 5;
+    run_phase();
+    if (cov_cut == 0) fail("no branch was closed in mid-packet");
+    cfg_cut_pct    = 0;
 
     // Failed lookups of packets queued behind open ones, which the buffer
     // spills only after the open packet has left
