@@ -256,10 +256,6 @@ module grm_top
   src_abort_t    [NUM_PORTS-1:0]              tmo_conn_abort;
   src_abort_t    [NUM_PORTS-1:0]              tmo_xsch_abort;
 
-  // The matcher does not drive the run conditions yet, so no timer runs
-  assign xsch_tmo_src_run  = '0;
-  assign xsch_tmo_sink_run = '0;
-
   grm_tmo u_tmo (
       .clk              (clk),
       .rst_n            (rst_sync_n),
@@ -328,10 +324,13 @@ module grm_top
     .txp_xsch_credit_return(txp_xsch_credit_return),
     .port_up             (port_up),
     .tmo_xsch_close      (tmo_xsch_close),
+    .tmo_xsch_abort      (tmo_xsch_abort),
     .xsch_ibuf_rd_s5     (xsch_ibuf_rd_s5),
     .xsch_conn_release_s5(xsch_conn_release_s5),
     .xsch_conn_done_s5   (xsch_conn_done_s5),
-    .xsch_xbar_grant_s5  (xsch_xbar_grant_s5)
+    .xsch_xbar_grant_s5  (xsch_xbar_grant_s5),
+    .xsch_tmo_src_run    (xsch_tmo_src_run),
+    .xsch_tmo_sink_run   (xsch_tmo_sink_run)
   );
 
   grm_xbar u_xbar (
@@ -443,13 +442,5 @@ module grm_top
     .stat_cfg_rdata        (stat_cfg_rdata),
     .stat_irq              (irq)
   );
-
-  // ==========================================================================
-  // Source-stall aborts, which the matcher does not take yet
-  // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_later;
-  assign unused_later = ^tmo_xsch_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
