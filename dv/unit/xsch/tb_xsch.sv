@@ -60,7 +60,10 @@ module tb_xsch;
       .conn_xsch_next      (conn_next),
       .xsch_conn_release_s5(release_s5),
       .xsch_conn_done_s5   (done_s5),
-      .tmo_conn_close      (close)
+      .tmo_conn_close      (close),
+      .tmo_conn_abort      (abort),
+      .ibuf_conn_spilling  ('0),
+      .conn_stat_events    ()
   );
 
   grm_xsch u_xsch (
@@ -727,12 +730,11 @@ module tb_xsch;
     end
     for (int q = 0; q < P; q++) begin
       for (int w = 0; w < V; w++) begin
-        if (u_conn.owner_q[q][w].valid || ov_open[q][w] >= 0 || u_conn.rsv_q[q][w].valid) begin
+        if (u_conn.owner_q[q][w].valid || ov_open[q][w] >= 0) begin
           $display(
-              "out (%0d,%0d) owner %0d (%0d,%0d) shared %0d rsv %0d (%0d,%0d) open pkt %0d occ %0d/%0d stall %0d",
+              "out (%0d,%0d) owner %0d (%0d,%0d) shared %0d open pkt %0d occ %0d/%0d stall %0d",
               q, w, u_conn.owner_q[q][w].valid, u_conn.owner_q[q][w].port, u_conn.owner_q[q][w].vc,
-              u_conn.owner_q[q][w].shared, u_conn.rsv_q[q][w].valid, u_conn.rsv_q[q][w].port,
-              u_conn.rsv_q[q][w].vc, ov_open[q][w], ov_occ[q][w], ov_cap[q][w], ov_stall[q][w]);
+              u_conn.owner_q[q][w].shared, ov_open[q][w], ov_occ[q][w], ov_cap[q][w], ov_stall[q][w]);
           if (ov_open[q][w] >= 0) begin
             int id;
             id = ov_open[q][w];
