@@ -40,7 +40,7 @@ The findings of the review are listed in the following table.
        at most one free word. Quota plus share is capped at 128 words per VC.
      - ibuf unit test with the alternating stalled and flowing pattern on a
        near-full buffer, top-level isolation run with one stalled VN
-     - ibuf unit test passes, isolation run not built
+     - ibuf unit test passes, isolation run measured at 1.51 % (missed)
    * - DR-2
      - A VC sends packet A to a port with slow credits and packet B to
        another port. B is connected while A is open, and A's middle words
@@ -62,7 +62,7 @@ The findings of the review are listed in the following table.
        position.
      - Top-level test of deleted packets at every end-marker position on a
        busy port, with the output VC handed at once to a non-deleted packet
-     - Fails, see the known-issues list
+     - Passes (deleted_handover)
    * - DR-4
      - A codec with a one-word VC buffer. The deleted head takes the only
        credit and sends nothing, the next word has no credit, and the sink
@@ -72,7 +72,7 @@ The findings of the review are listed in the following table.
        tail past byte 0 takes two.
      - Top-level test with a one-credit codec model and deleted packets of
        one, two and three words
-     - Fails for tails past byte 0, see the known-issues list
+     - Passes (one_credit)
    * - DR-5
      - Iteration 2 of one match sends word k to a multicast branch while
        iteration 1 of the next match, reading stale residue, sends it there
@@ -83,7 +83,8 @@ The findings of the review are listed in the following table.
      - xsch unit test with random multicast residues under contention,
        checking one delivery per word and branch, and the top-level
        multicast scoreboard
-     - xsch unit test passes, top-level random test fails
+     - Top-level random and multicast tests pass on three seeds, xsch
+       unit test fails (see the known-issues list)
    * - DR-6
      - After a sink timeout, the first returned credit of the released
        output VC is spent both by the new owner's head and by the owed EEP.
@@ -94,7 +95,7 @@ The findings of the review are listed in the following table.
        port slot, and the new owner waits until it has gone.
      - Top-level test of a sink timeout followed at once by a new packet on
        the same output VC, with credits returned one at a time
-     - Not built
+     - Passes (owed_eep)
    * - DR-7
      - ``rst_n`` pulses alone with ``link_up`` high. The router's credits
        are zero and the codec never announces again, so every output is
@@ -106,8 +107,8 @@ The findings of the review are listed in the following table.
      - Top-level tests of reset alone in mid-traffic, disable and enable
        in mid-packet and a forced integrity flush, each followed by traffic
        and an APB access in the first cycle after
-     - Reset test passes, link-down test fails, disable and flush not built.
-       The rxp unit test covers reset and every fall.
+     - Reset, link-down and disable tests pass, integrity flush test
+       fails (see the known-issues list)
    * - DR-8
      - A multicast reserves two output VCs, a commit moves its route, it
        completes on the new ports, and the old reservation blocks the VN on
@@ -118,7 +119,7 @@ The findings of the review are listed in the following table.
        going down or being flushed.
      - Top-level test that commits a route change while a multicast holds
        a reservation, then sends unicast to the old branches
-     - Allocator unit test passes, top-level test not built
+     - Allocator unit test and mcast_route_commit pass
    * - DR-9
      - Two parallel links join two routers. The second copy of each message
        is a repeat that also fails the rate check, so the healthy link is
@@ -128,7 +129,7 @@ The findings of the review are listed in the following table.
        rate state alone.
      - Top-level broadcast test delivering every message on two ports in
        quick succession
-     - bcst unit test passes, top-level test not built
+     - bcst unit test and bcst_babble pass
    * - DR-10
      - A multicast's last word reached one branch and not yet another,
        which has no credit, and the source stops. The source timer never
@@ -139,7 +140,7 @@ The findings of the review are listed in the following table.
      - Top-level test of a source stall on a multicast with one branch
        starved of credit and a long or disabled sink timeout, checking
        release within the timeout plus 16 cycles
-     - Not built
+     - Fails for the multicast case (see the known-issues list)
    * - DR-11
      - Allocation after the tail's grant leaves two idle slots per packet,
        so one VC of 16 to 83-byte packets misses line rate.
@@ -148,7 +149,7 @@ The findings of the review are listed in the following table.
        smallest packet size at line rate on all link ports is stated.
      - Measured run of back-to-back short packets on one VC and on all
        eight link ports, reporting the sustained rate per size
-     - Fails, see the known-issues list
+     - Missed, see the known-issues list
    * - DR-12
      - One-word packets on many ports give several counter events per
        cycle, more than one RAM update per cycle can absorb.
@@ -157,7 +158,7 @@ The findings of the review are listed in the following table.
        RAM.
      - Top-level test of one-word packets on every port through all VCs,
        comparing every counter with the reference model
-     - stat unit test passes, top-level counter test not built
+     - stat unit test and stat_counters pass
 
 Second Reading
 ==============
@@ -194,7 +195,8 @@ more faults. They are listed in the following table.
        owner's next word needs.
      - Top-level test of a deleted tail past byte 0 with the codec holding
        back its second credit
-     - Not built
+     - sink_stall covers it and fails on a spill count (see the
+       known-issues list)
    * - SR-3
      - After a framing or credit error the rest of the packet was routed as
        a new packet, or the packet was delivered short with a good EOP.
@@ -211,7 +213,7 @@ more faults. They are listed in the following table.
      - Medium
      - A commit copies only the entries written since the last commit.
      - cfg unit test that corrupts an unwritten shadow entry and commits
-     - cfg unit test passes
+     - cfg unit test, scrub_restore and scrub_invalidate pass
    * - SR-5
      - A multicast that needs all its branches unreserved at once starves
        behind two disjoint pairs of multicasts that keep reserving its
@@ -222,7 +224,8 @@ more faults. They are listed in the following table.
        bound on the wait.
      - Top-level test of five overlapping multicasts in one VN, checking
        each against the wait bound
-     - Allocator unit test passes, top-level test not built
+     - Allocator unit test passes with five streams, mcast_overlap passes
+       with two
    * - SR-6
      - A broadcast echo arriving after a newer message could mark a healthy
        port as babbling or be forwarded again.
@@ -232,4 +235,77 @@ more faults. They are listed in the following table.
        sequence is forgotten after ``BC_QUIET``.
      - Top-level broadcast test on a ring with delayed echoes and a
        restarted source
-     - bcst unit test passes, top-level test not built
+     - bcst unit test and bcst_forward pass
+
+Code Review
+===========
+
+A code review of the RTL and the verification environment, once the packet
+path ran end to end, found the six faults below. Each is tracked with its fix
+and the run that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - CR-1
+     - The allocator and the matcher each did two arbitration levels with
+       wide muxing in one cycle, and neither had been through synthesis.
+     - High
+     - The allocator is split into a grant stage and an accept stage, one
+       arbitration level each (generic-gate depth 45 levels, 168 before).
+       The matcher keeps one grant and one accept arbiter per stage.
+     - ``make synth`` at full size, with the cell count per unit
+     - Open: both synthesis runs were stopped before a netlist (see the
+       known-issues list)
+   * - CR-2
+     - The matcher picked one candidate VC per input before the output
+       grant, so an input whose VCs held words for several free outputs
+       requested only one VC's outputs in an iteration.
+     - High
+     - Request, grant and accept: every input requests every output that
+       any of its VCs has a word for, outputs grant by round robin, inputs
+       accept one VC and all its granted branches, and pointers move only
+       on first-iteration accepts.
+     - ``make throughput`` before and after, random top-level tests
+     - Built. Worst output 96.0 % before, 95.35 % after (target 99 %)
+   * - CR-3
+     - Back-to-back packets on one VC cost at least three cycles each, so
+       one VC of short packets missed line rate.
+     - Medium
+     - The matcher requests the next head in the slot after the tail. The
+       allocator must have the next connection ready by then.
+     - ``make rate`` with 16-byte, 24-byte and one-word packets
+     - Missed: 0.751, 0.668 and 0.251 words per cycle with the two-stage
+       allocator
+   * - CR-4
+     - Random traffic used ports 1 to 8 and one seed, so the internal
+       stream port was never a source or a destination.
+     - Medium
+     - Port 9 takes part in every random test, checked by the test, and
+       each random test runs on three fixed seeds.
+     - ``random_traffic``, ``multicast_group`` and ``mixed_traffic``, seeds
+       1 to 3
+     - Built. random_traffic and multicast_group pass, mixed_traffic fails
+   * - CR-5
+     - ``make elab`` did not check undriven and multiply driven nets in
+       Yosys.
+     - Medium
+     - ``check -assert`` runs module by module before flattening, with the
+       RAM wrappers as black boxes. The flattened loop check stays.
+     - ``make elab``
+     - Passes in about two minutes
+   * - CR-6
+     - ``make lint test elab mutants`` took about 25 minutes on eight cores.
+     - Medium
+     - The four targets run in parallel (``make -j4``), simulator builds
+       reuse unchanged objects through ccache, and mutant copies share the
+       cache.
+     - ``.ci/run`` in a clean clone
+     - CITIME on eight cores

@@ -386,40 +386,6 @@ the target is missed. They run outside ``make test`` because of their length.
 Planned Tests
 =============
 
-The tests below wait for units that are not built yet. Each is named after
-the case it covers.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Case
-   * - ``mcast_reservation``
-     - The two-pair starvation case (SR-5)
-   * - ``broadcast``
-     - Forwarding on every mask, a message delivered on two ports in quick
-       succession (DR-9), a late echo behind the last sequence (SR-6),
-       babbling detection and clear, full output buffer, port 0, time
-   * - ``counters``
-     - Every counter against the model, one-word packets on every port
-       through every VC (DR-12), each interrupt source
-   * - ``inband``
-     - In-band configuration of every table with a multi-hop reply path, a
-       read reply, an EEP-ended and an oversized command packet, APB and
-       in-band writes to one entry in one cycle
-   * - ``scrub``
-     - A flipped live-table bit restored from a clean shadow entry, and one
-       invalidated
-     - Two multicasts with overlapping sets arriving together, a route
-       change committed while a multicast holds a reservation followed by
-       unicast to the old branches (DR-8), and the two-pair starvation case
-       (SR-5)
-   * - ``group_adaptive_tie``
-     - Two group-adaptive ports freeing in the same cycle
-   * - ``vn_remap_open``
-     - A VN remap committed while a wormhole on that VC is open
-   * - ``mcast_eep``
-     - An EEP arriving mid-packet on a multicast
-   * - ``throughput``, ``isolation``
-     - The throughput and isolation targets
+One test is planned and not yet built. ``mcast_reservation`` will cover the
+two-pair starvation case (SR-5) at the top level. The allocator unit test
+covers it today with five overlapping multicast streams.

@@ -1,12 +1,14 @@
 # Mutant table
 
 The rows of `mutants.tsv` are deliberate test bugs: one-line faults in the RTL,
-drawn with `scripts/mutant_draw.sh` (seed 2026) and applied only to a copy of
-the source by `scripts/mutant_run.sh`. A row names the file and line, the old
+drawn with `scripts/mutant_draw.sh` (seed 2026 for the first draw, 2027 for
+M21 to M30) and applied only to a copy of the source by
+`scripts/mutant_run.sh`. A row names the file and line, the old
 and new text, and the test that must catch it. A mutant is caught when its
 test fails through a check, an assertion or the testbench's cycle watchdog. A
 build error or a wall-clock time-out is not a catch. Survivors that are proved
-equivalent are listed with their reason in `waivers.tsv`.
+equivalent, or shown equivalent by reading where stated, are listed with
+their reason in `waivers.tsv` (at most two).
 
-Units that are not yet built draw their share in later draws, which only add
-rows.
+Later draws only add rows. A unit's rows take part in `make mutants` once its
+own tests pass.
