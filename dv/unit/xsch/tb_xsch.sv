@@ -166,6 +166,7 @@ module tb_xsch;
   bit                  pk_bad        [   MAX_PKTS];
   logic        [P-1:0] pk_closed     [   MAX_PKTS];
   logic        [P-1:0] pk_tails      [   MAX_PKTS];
+  bit                  pk_cut_spill  [   MAX_PKTS];
   int                  cfg_cut_pct;
   int                  cut_cycle     [          P] [V];
   int                  cov_cut;
@@ -248,6 +249,7 @@ module tb_xsch;
     pk_branch_done[id] = 0;
     pk_closed[id] = '0;
     pk_tails[id] = '0;
+    pk_cut_spill[id] = 1'b0;
     for (int q = 0; q < P; q++) pk_got[id][q] = 0;
 
     unique case (cfg_pattern)
@@ -518,15 +520,18 @@ module tb_xsch;
         wd = vcq[i][v].pop_front();
         arrived[i][v]--;
         free_addr[i].push_back(wd.addr);
-        if (!pk_bad[wd.pkt]) begin
+        if (!pk_bad[wd.pkt] && !pk_cut_spill[wd.pkt]) begin
           fail($sformatf("input %0d VC %0d spilled word %0d of routed packet %0d", i, v, wd.idx,
                          wd.pkt));
         end
         if (wd.head) head_pops[i][v]++;
+        // A spilled word of a cut packet must have reached its other branches
+        if (pk_cut_spill[wd.pkt]) popped.push_back(wd);
         if (wd.tail) begin
           spilling[i][v]   = spill_next[i][v];
           spill_next[i][v] = 1'b0;
-          pkts_done++;
+          // A cut packet is counted done by its branches
+          if (pk_bad[wd.pkt]) pkts_done++;
           last_progress = cycle;
         end
         cov_spill++;
@@ -544,14 +549,24 @@ module tb_xsch;
   task automatic process_lookups();
     for (int p = 0; p < P; p++) begin
       for (int v = 0; v < V; v++) begin
-        // A request during a spill names the packet after the one spilled
         if (spill[p][v]) begin
-          if (spill_next[p][v] || lk_state[p][v] != 2 || !pk_bad[vc_pkts[p][v][lk_ord[p][v]]])
-          begin
-            fail($sformatf("unexpected spill on input %0d VC %0d", p, v));
+          int cur;
+          cur = arrived[p][v] > 0 ? vcq[p][v][0].pkt : -1;
+          // A cut packet whose other branches all have their tail spills the
+          // words still buffered for its closed branches
+          if (cur >= 0 && !spilling[p][v] && pk_closed[cur] != '0 && !pk_cut_spill[cur] &&
+              (required_branches(cur) & ~pk_closed[cur] & ~pk_tails[cur]) == '0) begin
+            pk_cut_spill[cur] = 1'b1;
+            spilling[p][v] = 1'b1;
+          end else begin
+            // A request during a spill names the packet after the one spilled
+            if (spill_next[p][v] || lk_state[p][v] != 2 || !pk_bad[vc_pkts[p][v][lk_ord[p][v]]])
+            begin
+              fail($sformatf("unexpected spill on input %0d VC %0d", p, v));
+            end
+            if (spilling[p][v]) spill_next[p][v] = 1'b1;
+            else spilling[p][v] = 1'b1;
           end
-          if (spilling[p][v]) spill_next[p][v] = 1'b1;
-          else spilling[p][v] = 1'b1;
         end
         if (relookup[p][v]) begin
           if (lk_state[p][v] != 2) fail("lookup repeated for a VC without a held result");
