@@ -70,11 +70,14 @@ list stays current. A name without a seed covers every seed of the test.
    * - Test
      - Reason
    * - ``known-fail:unit_xsch``
-     - The matcher testbench models the allocator's spill timing of the
-       one-stage allocator. With the two-stage allocator it reports an
-       unexpected spill on input 5 VC 0 in cycle 237 of seed 1, raised by
-       its own lookup model. Its deliberate test faults are left out of
-       ``make mutants`` until it passes again.
+     - The unicast, multicast and mixed phases pass on seeds 1 to 3, and the
+       phase that closes branches fails. On seeds 1 and 3 the matcher's
+       checker reports a word sent twice to one branch shortly after a
+       packet that lost a branch spills its last word; on seed 2 the
+       testbench keeps the second word of a deleted tail owed after its
+       branch was closed. It is not yet known whether the checker, the
+       testbench or the matcher is at fault. The matcher's deliberate test
+       faults are left out of ``make mutants`` until it passes.
    * - ``known-fail:mixed_traffic``
      - An output port drives ``tx_valid`` in the second cycle after its
        ``link_up`` falls (port 1 in cycle 1374 of seed 1, port 9 in cycle
