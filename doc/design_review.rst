@@ -308,4 +308,5 @@ and the run that shows it.
        reuse unchanged objects through ccache, and mutant copies share the
        cache.
      - ``.ci/run`` in a clean clone
-     - CITIME on eight cores
+     - 16 min 54 s on eight cores in a clean clone (25 min before),
+       past the aim of ten

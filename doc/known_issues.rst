@@ -184,6 +184,10 @@ minutes. The Verilator lint of the build with the bound checkers is not part
 of ``make lint``, because it takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.
 
+``make -j4 lint test elab mutants`` takes 16 min 54 s on eight cores in a
+clean clone, past the aim of ten minutes. The Verilator lint alone takes
+about four minutes in one thread, and the top-level build about seven.
+
 ``make elab`` reads the RAM wrappers as black boxes, because their
 simulation models stand in for IHP macros in the shipped build.
 

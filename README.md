@@ -76,7 +76,8 @@ through synthesis: `make synth` did not finish (see the known-issues list).
 ## Use
 
 The test command is `make -j4 lint test elab mutants`, which CI runs through
-`.ci/run`. A clean run took CITIME on eight cores.
+`.ci/run`. A run in a clean clone with an empty HOME took 16 min 54 s on eight
+cores, past the aim of ten minutes.
 
 | Target | Function |
 |---|---|
