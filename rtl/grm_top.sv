@@ -349,6 +349,7 @@ module grm_top
       .rst_n            (rst_sync_n),
       .xbar_txp_slot_s8 (xbar_txp_slot_s8[p]),
       .txp_port_up      (port_up[p]),
+      .codec_txp_link_up(codec_link_up[p]),
       .codec_txp_credit (codec_tx_credit[p]),
       .txp_codec_word   (txp_codec_word[p]),
       .txp_xsch_credit_return(txp_xsch_credit_return[p]),

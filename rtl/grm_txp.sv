@@ -15,6 +15,7 @@ module grm_txp
 
     input tx_slot_t               xbar_txp_slot_s8,
     input logic                   txp_port_up,
+    input logic                   codec_txp_link_up,
     input logic     [NUM_VCS-1:0] codec_txp_credit,
 
     output link_word_t                 txp_codec_word,
@@ -60,6 +61,9 @@ module grm_txp
 
   // A slot is taken only if the port stayed up since its grant three cycles
   // ago. A short port-down pulse clears the credits that such a slot used.
+  // port_up follows link_up a cycle late, so the slot of the cycle in which
+  // link_up falls is dropped here, or its word would reach the pins in the
+  // second cycle of the fall.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       up_hist <= '0;
@@ -68,7 +72,7 @@ module grm_txp
     end
   end
 
-  assign port_ok   = txp_port_up && (&up_hist);
+  assign port_ok   = txp_port_up && codec_txp_link_up && (&up_hist);
   assign slot_live = grant.valid && port_ok;
   assign is_word   = slot_live && (grant.kind == SLOT_WORD);
   assign is_second = slot_live && (grant.kind == SLOT_SECOND);

@@ -10,6 +10,7 @@ bind grm_txp grm_txp_chk #(
     .rst_n                 (rst_n),
     .xbar_txp_slot_s8      (xbar_txp_slot_s8),
     .txp_port_up           (txp_port_up),
+    .codec_txp_link_up     (codec_txp_link_up),
     .codec_txp_credit      (codec_txp_credit),
     .txp_codec_word        (txp_codec_word),
     .txp_xsch_credit_return(txp_xsch_credit_return),

@@ -12,6 +12,7 @@ module grm_txp_chk
     input logic                                   rst_n,
     input tx_slot_t                               xbar_txp_slot_s8,
     input logic                                   txp_port_up,
+    input logic                                   codec_txp_link_up,
     input logic       [NUM_VCS-1:0]               codec_txp_credit,
     input link_word_t                             txp_codec_word,
     input logic       [NUM_VCS-1:0]               txp_xsch_credit_return,
@@ -61,15 +62,18 @@ module grm_txp_chk
   // Port state
   // ==========================================================================
   logic       port_up_q;
+  logic       link_up_q;
   logic [2:0] up_hist;
   logic       up_settled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_up_q <= 1'b0;
+      link_up_q <= 1'b0;
       up_hist   <= '0;
     end else begin
       port_up_q <= txp_port_up;
+      link_up_q <= codec_txp_link_up;
       up_hist   <= {up_hist[1:0], txp_port_up};
     end
   end
@@ -84,6 +88,10 @@ module grm_txp_chk
   a_pins_port_up :
   assert property (@(posedge clk) disable iff (!active_q) txp_codec_word.valid |-> port_up_q)
   else $error("grm_txp %0d: word on the pins registered while the port was down", PORT);
+
+  a_pins_link_up :
+  assert property (@(posedge clk) disable iff (!active_q) txp_codec_word.valid |-> link_up_q)
+  else $error("grm_txp %0d: word on the pins registered while link_up was low", PORT);
 
   a_no_return_down :
   assert property (@(posedge clk) disable iff (!active_q)

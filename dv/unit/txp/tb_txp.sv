@@ -18,6 +18,7 @@ module tb_txp;
   logic                       rst_n;
   tx_slot_t                   slot;
   logic                       port_up;
+  logic                       link_up;
   logic         [NUM_VCS-1:0] codec_credit;
   link_word_t                 tx_word;
   logic         [NUM_VCS-1:0] credit_return;
@@ -30,6 +31,7 @@ module tb_txp;
       .rst_n                 (rst_n),
       .xbar_txp_slot_s8      (slot),
       .txp_port_up           (port_up),
+      .codec_txp_link_up     (link_up),
       .codec_txp_credit      (codec_credit),
       .txp_codec_word        (tx_word),
       .txp_xsch_credit_return(credit_return),
@@ -112,6 +114,7 @@ module tb_txp;
   logic        [NUM_VCS-1:0] second_due;
   int                        stale_slots;
   logic                      port_up_q;
+  logic                      link_up_q;
   int                        up_run;
 
   int unsigned               seen_shape     [         2] [MAX_BYTES+1];
@@ -197,9 +200,11 @@ module tb_txp;
     grant = '0;
 
     if (stale_slots > 0) begin
-      // Slots granted before the port went down
+      // Slots granted before the port went down. In the cycle link_up falls
+      // the port is still up, so no second word is owed there.
       grant.valid      = 1'b1;
       grant.kind       = slot_kind_e'($urandom % 3);
+      if (port_up && grant.kind == SLOT_SECOND) grant.kind = SLOT_WORD;
       grant.out_vc     = VC_W'($urandom);
       grant.head       = 1'($urandom);
       grant.tail       = 1'($urandom);
@@ -305,7 +310,7 @@ module tb_txp;
   task automatic drive_credits();
     for (int v = 0; v < NUM_VCS; v++) begin
       int unsigned dice = $urandom % 4;
-      codec_credit[v] = port_up && (codec_held[v] < codec_capacity[v]) && (dice != 0);
+      codec_credit[v] = port_up && link_up && (codec_held[v] < codec_capacity[v]) && (dice != 0);
       if (codec_credit[v]) codec_held[v]++;
     end
   endtask
@@ -340,6 +345,7 @@ module tb_txp;
       return;
     end
     if (!port_up_q) fail("word sent while the port was down");
+    if (!link_up_q) fail("word sent in the cycle after link_up fell");
 
     v = tx_word.vc;
     sent[v]++;
@@ -450,6 +456,7 @@ module tb_txp;
     num_down       = 0;
     num_stale      = 0;
     port_up_q      = 1'b0;
+    link_up_q      = 1'b0;
     up_run         = 0;
     for (int v = 0; v < NUM_VCS; v++) begin
       current[v]        = null;
@@ -465,11 +472,14 @@ module tb_txp;
 
     slot         = '0;
     port_up      = 1'b0;
+    link_up      = 1'b0;
     codec_credit = '0;
     rst_n        = 1'b0;
     repeat (3) @(negedge clk);
     if (tx_word.valid) fail("transmit valid in reset");
     rst_n = 1'b1;
+    @(negedge clk);
+    link_up = 1'b1;
     @(negedge clk);
     port_up = 1'b1;
 
@@ -486,14 +496,17 @@ module tb_txp;
       end
       if (cycle % 16 == 0) idle_per_16 = $urandom % 8;
 
+      // The link falls a cycle before port_up and rises a cycle before it,
+      // as rxp reports the port
       if (down_cycles > 0) begin
         down_cycles--;
         port_up = down_cycles > 0 ? 1'b0 : 1'b1;
+        link_up = down_cycles <= 1;
       end else if (packets_done >= CLEAN_PACKETS && packets_made < NUM_PACKETS && second_due == '0 &&
                    stale_slots == 0 && ($urandom % 1500) == 0) begin
         take_port_down();
-        down_cycles = 1 + $urandom % 5;
-        port_up     = 1'b0;
+        down_cycles = 2 + $urandom % 5;
+        link_up     = 1'b0;
       end
 
       up_run = port_up ? up_run + 1 : 0;
@@ -506,6 +519,7 @@ module tb_txp;
       grant_slot();
       drive_credits();
       port_up_q = port_up;
+      link_up_q = link_up;
       if (trace) begin
         $display("%0d up %b slot %b kind %0d vc %0d h%b t%b p%b d%b fatal %b word %h", cycle,
                  port_up, slot.grant.valid, slot.grant.kind, slot.grant.out_vc, slot.grant.head,
