@@ -26,6 +26,7 @@ module grm_ibuf
     input  logic [NUM_VCS-1:0]      hdr_ibuf_ack,
     input  logic [NUM_VCS-1:0]      conn_ibuf_relookup,
     input  logic [NUM_VCS-1:0]      conn_ibuf_spill,
+    output logic [NUM_VCS-1:0]      ibuf_conn_spilling,
 
     // Matcher and crossbar
     output win_entry_t [  NUM_VCS-1:0] ibuf_xsch_win0,
@@ -341,6 +342,7 @@ module grm_ibuf
       .hdr_ibuf_ack      (hdr_ibuf_ack),
       .conn_ibuf_relookup(conn_ibuf_relookup),
       .conn_ibuf_spill   (conn_ibuf_spill),
+      .spilling          (ibuf_conn_spilling),
       .win0              (ibuf_xsch_win0),
       .win1              (ibuf_xsch_win1),
       .free_valid        (free_valid),

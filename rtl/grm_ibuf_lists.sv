@@ -31,6 +31,7 @@ module grm_ibuf_lists
     input  logic [NUM_VCS-1:0]      hdr_ibuf_ack,
     input  logic [NUM_VCS-1:0]      conn_ibuf_relookup,
     input  logic [NUM_VCS-1:0]      conn_ibuf_spill,
+    output logic [NUM_VCS-1:0]      spilling,
 
     output win_entry_t [NUM_VCS-1:0] win0,
     output win_entry_t [NUM_VCS-1:0] win1,
@@ -119,7 +120,6 @@ module grm_ibuf_lists
   logic  [NUM_VCS-1:0]                 pop;
   logic  [NUM_VCS-1:0][     DEPTH-1:0] entry_valid;
   logic  [NUM_VCS-1:0][   COUNT_W-1:0] queued;
-  logic  [NUM_VCS-1:0]                 spilling;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     grm_ibuf_descq #(

@@ -184,6 +184,7 @@ module grm_top
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   hdr_ibuf_ack;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_relookup;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_spill;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_conn_spilling;
   win_entry_t   [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_xsch_win0;
   win_entry_t   [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_xsch_win1;
   logic         [NUM_PORTS-1:0][NUM_BANKS-1:0] ibuf_xsch_bank_veto;
@@ -227,6 +228,7 @@ module grm_top
       .hdr_ibuf_ack          (hdr_ibuf_ack[p]),
       .conn_ibuf_relookup    (conn_ibuf_relookup[p]),
       .conn_ibuf_spill       (conn_ibuf_spill[p]),
+      .ibuf_conn_spilling    (ibuf_conn_spilling[p]),
       .ibuf_xsch_win0        (ibuf_xsch_win0[p]),
       .ibuf_xsch_win1        (ibuf_xsch_win1[p]),
       .ibuf_xsch_bank_veto   (ibuf_xsch_bank_veto[p]),
@@ -268,11 +270,7 @@ module grm_top
       .tmo_conn_abort   (tmo_conn_abort)
   );
 
-  // The input buffer does not report its spill state yet
-  logic         [NUM_PORTS-1:0][NUM_VCS-1:0] ibuf_conn_spilling;
-  port_events_t [NUM_PORTS-1:0]              conn_stat_events;
-
-  assign ibuf_conn_spilling = '0;
+  port_events_t [NUM_PORTS-1:0] conn_stat_events;
 
   grm_hdr u_hdr (
     .clk                   (clk),

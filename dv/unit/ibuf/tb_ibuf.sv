@@ -64,6 +64,7 @@ module tb_ibuf;
   logic         [  NUM_VCS-1:0]      ack;
   logic         [  NUM_VCS-1:0]      relookup;
   logic         [  NUM_VCS-1:0]      spill;
+  logic         [  NUM_VCS-1:0]      spilling_out;
   win_entry_t   [  NUM_VCS-1:0]      win0;
   win_entry_t   [  NUM_VCS-1:0]      win1;
   logic         [NUM_BANKS-1:0]      veto;
@@ -87,6 +88,7 @@ module tb_ibuf;
       .hdr_ibuf_ack          (ack),
       .conn_ibuf_relookup    (relookup),
       .conn_ibuf_spill       (spill),
+      .ibuf_conn_spilling    (spilling_out),
       .ibuf_xsch_win0        (win0),
       .ibuf_xsch_win1        (win1),
       .ibuf_xsch_bank_veto   (veto),
@@ -159,6 +161,7 @@ module tb_ibuf;
   bit                        open_packet         [NUM_VCS];
   bit                        spilling            [NUM_VCS];
   bit                        spill_fresh         [NUM_VCS];
+  int                        spill_age           [NUM_VCS];
   int                        spill_expected      [NUM_VCS];
   int                        spill_counted       [NUM_VCS];
   bit                        reserve_due         [NUM_VCS];
@@ -353,6 +356,7 @@ module tb_ibuf;
 
     // Words that left the window without a grant were spilled
     for (v = 0; v < NUM_VCS; v++) begin
+      if (spilling[v]) spill_age[v]++;
       if (spilling[v] && model[v].size() > 0 && model[v][0].addr >= 0
           && !(win0[v].valid && int'(win0[v].desc.addr) == model[v][0].addr)) begin
         e = model[v].pop_front();
@@ -467,6 +471,15 @@ module tb_ibuf;
     end
     flush_seen_q = flush;
 
+    // The spill is reported from the second cycle after its request to the
+    // cycle its tail leaves the window
+    for (v = 0; v < NUM_VCS && !flush; v++) begin
+      if (spilling_out[v] != (spilling[v] && spill_age[v] >= 2)) begin
+        fail($sformatf("VC %0d: spilling reported %b, model spilling %b for %0d cycles", v,
+                       spilling_out[v], spilling[v], spill_age[v]));
+      end
+    end
+
 
     // Lookup requests, acknowledges and relookups
     ack_d        = '0;
@@ -543,6 +556,7 @@ module tb_ibuf;
         spill_d[v]     = 1'b1;
         spilling[v]    = 1'b1;
         spill_fresh[v] = 1'b1;
+        spill_age[v]   = 0;
       end else if (flush) begin
         spill_now[v] = 1'b0;
       end else if (!spilling[v] && front_head && looked_up[v] > heads_gone[v] && !ack_d[v]
@@ -553,6 +567,7 @@ module tb_ibuf;
         spill_d[v]     = 1'b1;
         spilling[v]    = 1'b1;
         spill_fresh[v] = 1'b1;
+        spill_age[v]   = 0;
       end else if (!spilling[v] && !flush && looked_up[v] > heads_gone[v] && !ack_d[v]
                    && !(grant.valid && int'(grant.vc) == v) && chance(
               relookup_rate
