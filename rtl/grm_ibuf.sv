@@ -19,6 +19,7 @@ module grm_ibuf
     input  logic      [SHARE_W-1:0] cfg_ibuf_share_limit,
     output logic      [NUM_VCS-1:0] ibuf_rxp_credit,
     output logic                    ibuf_rxp_flush,
+    output logic                    ibuf_tmo_flush,
 
     // Lookup and connection
     output logic [NUM_VCS-1:0]      ibuf_hdr_req_valid,
@@ -45,7 +46,8 @@ module grm_ibuf
   localparam int unsigned FIFO_CNT_W = FIFO_PTR_W + 1;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned NUM_FREES = 3;
-  localparam int unsigned FLUSH_CYCLES = 16;
+  localparam int unsigned FLUSH_CYCLES = 24;
+  localparam int unsigned FLUSH_QUIET = 4;
   localparam int unsigned FLUSH_CNT_W = $clog2(FLUSH_CYCLES);
 
   typedef logic [BANK_ADDR_W:0] bank_count_t;
@@ -64,6 +66,10 @@ module grm_ibuf
   // ==========================================================================
   // The flush outlasts the EEP words with which rxp closes up to eight open
   // packets once the port is down, so those words are dropped with the rest.
+  // The stall timers abort every VC of the port until the last FLUSH_QUIET
+  // cycles, which leaves time for the spill requests of those aborts to
+  // arrive while the flush still drops them. An abort closes each branch of
+  // a packet cut by the flush with an owed EEP.
   logic                   integrity_err;
   logic                   flush_q;
   logic [FLUSH_CNT_W-1:0] flush_count_q;
@@ -90,6 +96,7 @@ module grm_ibuf
   end
 
   assign ibuf_rxp_flush         = flush_q;
+  assign ibuf_tmo_flush         = flush_q && (flush_count_q >= FLUSH_CNT_W'(FLUSH_QUIET));
   assign ibuf_cfg_integrity_err = integrity_pulse_q;
 
   // ==========================================================================

@@ -14,6 +14,9 @@ module grm_tmo
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run,
 
+    // Input buffers being flushed after an integrity error
+    input logic [NUM_PORTS-1:0] ibuf_tmo_flush,
+
     // Sink-stall closes per output port, source-stall aborts per input port
     output close_branch_t [NUM_PORTS-1:0] tmo_xsch_close,
     output close_branch_t [NUM_PORTS-1:0] tmo_conn_close,
@@ -26,6 +29,7 @@ module grm_tmo
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] src_want;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_want;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] src_fire;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] src_served;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_fire;
   logic [NUM_PORTS-1:0][   VC_W-1:0] src_fire_vc;
   logic [NUM_PORTS-1:0][   VC_W-1:0] sink_fire_vc;
@@ -57,7 +61,7 @@ module grm_tmo
           .run      (xsch_tmo_src_run[p][v]),
           .enable   (src_enable),
           .threshold(src_threshold),
-          .served   (src_fire[p][v]),
+          .served   (src_served[p][v]),
           .want     (src_want[p][v])
       );
 
@@ -94,6 +98,9 @@ module grm_tmo
         .gnt (sink_fire[p])
     );
 
+    // A flush serves every source expiry of its port
+    assign src_served[p] = ibuf_tmo_flush[p] ? src_want[p] : src_fire[p];
+
     always_comb begin
       src_fire_vc[p]  = '0;
       sink_fire_vc[p] = '0;
@@ -114,6 +121,26 @@ module grm_tmo
     end
 
     // ========================================================================
+    // Aborts of a flushed port
+    // ========================================================================
+    // The flush emptied the buffer under every connection of the port, so
+    // each VC in turn is aborted for as long as the flush asks. Its branches
+    // close with an owed EEP, and the spill that follows ends inside the
+    // flush. A VC is aborted again on the next turn, which also closes a
+    // next connection taken up after the first abort.
+    logic [VC_W-1:0] flush_vc_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_vc_q <= '0;
+      end else if (ibuf_tmo_flush[p]) begin
+        flush_vc_q <= flush_vc_q + VC_W'(1);
+      end else begin
+        flush_vc_q <= '0;
+      end
+    end
+
+    // ========================================================================
     // Outputs
     // ========================================================================
     always_ff @(posedge clk or negedge rst_n) begin
@@ -123,8 +150,8 @@ module grm_tmo
       end else begin
         tmo_xsch_close[p].valid  <= sink_want[p] != '0;
         tmo_xsch_close[p].out_vc <= sink_fire_vc[p];
-        tmo_xsch_abort[p].valid  <= src_want[p] != '0;
-        tmo_xsch_abort[p].vc     <= src_fire_vc[p];
+        tmo_xsch_abort[p].valid  <= ibuf_tmo_flush[p] || src_want[p] != '0;
+        tmo_xsch_abort[p].vc     <= ibuf_tmo_flush[p] ? flush_vc_q : src_fire_vc[p];
       end
     end
   end

@@ -179,6 +179,7 @@ module grm_top
   rx_write_t    [NUM_PORTS-1:0]                rxp_ibuf_write;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_rxp_credit;
   logic         [NUM_PORTS-1:0]                ibuf_rxp_flush;
+  logic         [NUM_PORTS-1:0]                ibuf_tmo_flush;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_hdr_req_valid;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0][7:0] ibuf_hdr_req_addr_byte;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   hdr_ibuf_ack;
@@ -223,6 +224,7 @@ module grm_top
       .cfg_ibuf_share_limit  (cfg_port_ctrl[p].share_limit),
       .ibuf_rxp_credit       (ibuf_rxp_credit[p]),
       .ibuf_rxp_flush        (ibuf_rxp_flush[p]),
+      .ibuf_tmo_flush        (ibuf_tmo_flush[p]),
       .ibuf_hdr_req_valid    (ibuf_hdr_req_valid[p]),
       .ibuf_hdr_req_addr_byte(ibuf_hdr_req_addr_byte[p]),
       .hdr_ibuf_ack          (hdr_ibuf_ack[p]),
@@ -264,6 +266,7 @@ module grm_top
       .cfg_tmo_timeout  (cfg_timeout),
       .xsch_tmo_src_run (xsch_tmo_src_run),
       .xsch_tmo_sink_run(xsch_tmo_sink_run),
+      .ibuf_tmo_flush   (ibuf_tmo_flush),
       .tmo_xsch_close   (tmo_xsch_close),
       .tmo_conn_close   (tmo_conn_close),
       .tmo_xsch_abort   (tmo_xsch_abort),

@@ -7,6 +7,7 @@ bind grm_tmo grm_tmo_chk u_tmo_chk (
     .rst_n            (rst_n),
     .xsch_tmo_src_run (xsch_tmo_src_run),
     .xsch_tmo_sink_run(xsch_tmo_sink_run),
+    .ibuf_tmo_flush   (ibuf_tmo_flush),
     .src_want         (src_want),
     .sink_want        (sink_want),
     .src_fire         (src_fire),

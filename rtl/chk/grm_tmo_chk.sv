@@ -9,6 +9,7 @@ module grm_tmo_chk
     input logic                                       rst_n,
     input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run,
     input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run,
+    input logic          [NUM_PORTS-1:0]              ibuf_tmo_flush,
     input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] src_want,
     input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] sink_want,
     input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] src_fire,
@@ -48,14 +49,17 @@ module grm_tmo_chk
   // ==========================================================================
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] src_run_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_run_q;
+  logic [NUM_PORTS-1:0]              flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       src_run_q  <= '0;
       sink_run_q <= '0;
+      flush_q    <= '0;
     end else begin
       src_run_q  <= xsch_tmo_src_run;
       sink_run_q <= xsch_tmo_sink_run;
+      flush_q    <= ibuf_tmo_flush;
     end
   end
 
@@ -72,6 +76,22 @@ module grm_tmo_chk
     ) && (sink_fire[p] & ~sink_want[p]) == '0 && (sink_want[p] == '0 || sink_fire[p] != '0))
     else $error("port %0d: sink arbiter grant does not match its requests", p);
 
+    // A flush aborts every VC of its port in turn, one per cycle
+    logic [VC_W-1:0] flush_vc_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_vc_q <= '0;
+      end else begin
+        flush_vc_q <= flush_q[p] ? flush_vc_q + VC_W'(1) : '0;
+      end
+    end
+
+    a_flush_abort :
+    assert property (@(posedge clk) disable iff (!active_q)
+      flush_q[p] |-> tmo_xsch_abort[p].valid && tmo_xsch_abort[p].vc == flush_vc_q)
+    else $error("port %0d: flush abort missing or out of turn", p);
+
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       logic              close_now;
       logic              abort_now;
@@ -81,7 +101,8 @@ module grm_tmo_chk
       logic [WAIT_W-1:0] sink_wait_q;
 
       assign close_now = tmo_xsch_close[p].valid && tmo_xsch_close[p].out_vc == VC_W'(v);
-      assign abort_now = tmo_xsch_abort[p].valid && tmo_xsch_abort[p].vc == VC_W'(v);
+      assign abort_now = tmo_xsch_abort[p].valid && tmo_xsch_abort[p].vc == VC_W'(v) &&
+          !flush_q[p];
 
       // A timer fires at most once per run, and its expiry waits at most
       // one turn of the port's round robin

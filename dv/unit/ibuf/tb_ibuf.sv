@@ -59,6 +59,7 @@ module tb_ibuf;
   logic         [  SHARE_W-1:0]      share_limit;
   logic         [  NUM_VCS-1:0]      credit;
   logic                              flush;
+  logic                              tmo_flush;
   logic         [  NUM_VCS-1:0]      req_valid;
   logic         [  NUM_VCS-1:0][7:0] req_addr_byte;
   logic         [  NUM_VCS-1:0]      ack;
@@ -83,6 +84,7 @@ module tb_ibuf;
       .cfg_ibuf_share_limit  (share_limit),
       .ibuf_rxp_credit       (credit),
       .ibuf_rxp_flush        (flush),
+      .ibuf_tmo_flush        (tmo_flush),
       .ibuf_hdr_req_valid    (req_valid),
       .ibuf_hdr_req_addr_byte(req_addr_byte),
       .hdr_ibuf_ack          (ack),
@@ -162,6 +164,7 @@ module tb_ibuf;
   bit                        spilling            [NUM_VCS];
   bit                        spill_fresh         [NUM_VCS];
   int                        spill_age           [NUM_VCS];
+  int                        flush_quiet = 0;
   int                        spill_expected      [NUM_VCS];
   int                        spill_counted       [NUM_VCS];
   bit                        reserve_due         [NUM_VCS];
@@ -468,6 +471,17 @@ module tb_ibuf;
         reserve_due[v] = 1'b0;
         ack_timer[v]   = 0;
       end
+    end
+    // The timers abort from the first cycle of the flush, and stop at least
+    // three cycles before its end so that the spill requests fall inside it
+    if (tmo_flush && !flush) fail("timer aborts asked for outside a flush");
+    if (flush && !flush_seen_q && !tmo_flush) fail("timer aborts not asked for at the flush");
+    if (flush && !tmo_flush) flush_quiet++;
+    if (flush && tmo_flush && flush_quiet != 0) fail("timer aborts asked for again in a flush");
+    if (!flush && flush_seen_q) begin
+      if (flush_quiet < 3) fail($sformatf("timer aborts stop %0d cycles before the flush ends",
+                                          flush_quiet));
+      flush_quiet = 0;
     end
     flush_seen_q = flush;
 

@@ -16,6 +16,7 @@ module tb_tmo;
   localparam int unsigned ODDS_COMMIT = 400;
   localparam int unsigned ODDS_STORM = 3_000;
   localparam int unsigned ODDS_RESET = 60_000;
+  localparam int unsigned ODDS_FLUSH = 5_000;
 
   // ==========================================================================
   // Design under test
@@ -25,6 +26,7 @@ module tb_tmo;
   timeout_entry_t [NUM_PORTS-1:0]        cfg_tmo_timeout;
   logic           [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run;
   logic           [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run;
+  logic           [NUM_PORTS-1:0]        ibuf_tmo_flush;
   close_branch_t  [NUM_PORTS-1:0]        tmo_xsch_close;
   close_branch_t  [NUM_PORTS-1:0]        tmo_conn_close;
   src_abort_t     [NUM_PORTS-1:0]        tmo_xsch_abort;
@@ -36,6 +38,7 @@ module tb_tmo;
       .cfg_tmo_timeout  (cfg_tmo_timeout),
       .xsch_tmo_src_run (xsch_tmo_src_run),
       .xsch_tmo_sink_run(xsch_tmo_sink_run),
+      .ibuf_tmo_flush   (ibuf_tmo_flush),
       .tmo_xsch_close   (tmo_xsch_close),
       .tmo_conn_close   (tmo_conn_close),
       .tmo_xsch_abort   (tmo_xsch_abort),
@@ -59,6 +62,13 @@ module tb_tmo;
   bit          pending    [NUM_KINDS][NUM_PORTS][NUM_VCS];
   longint      expired_at [NUM_KINDS][NUM_PORTS][NUM_VCS];
 
+  // A flushed port aborts every VC in turn, and the flush serves the
+  // source expiries of the port
+  int unsigned flush_left [NUM_PORTS];
+  int unsigned flush_turn [NUM_PORTS];
+  bit          flush_out  [NUM_PORTS];
+  int unsigned flush_vc   [NUM_PORTS];
+
   // Stimulus state per timer
   int          stretch    [NUM_KINDS][NUM_PORTS][NUM_VCS];
   bit          random_on;
@@ -70,6 +80,8 @@ module tb_tmo;
   int unsigned count_storms;
   int unsigned count_commits;
   int unsigned count_resets;
+  int unsigned count_flushes;
+  int unsigned count_flush_served;
   int unsigned latency_hist   [NUM_VCS+1];
 
   task automatic fail(input string message);
@@ -115,7 +127,14 @@ module tb_tmo;
       if (tmo_conn_abort[p] !== tmo_xsch_abort[p]) fail("the two abort outputs differ");
       if ($isunknown({tmo_xsch_close[p], tmo_xsch_abort[p]})) fail("unknown output");
       check_output(KIND_SINK, p, tmo_xsch_close[p].valid, tmo_xsch_close[p].out_vc);
-      check_output(KIND_SRC, p, tmo_xsch_abort[p].valid, tmo_xsch_abort[p].vc);
+      if (flush_out[p]) begin
+        if (!tmo_xsch_abort[p].valid || int'(tmo_xsch_abort[p].vc) != flush_vc[p]) begin
+          fail($sformatf("port %0d: flush abort %p, expected VC %0d", p, tmo_xsch_abort[p],
+                         flush_vc[p]));
+        end
+      end else begin
+        check_output(KIND_SRC, p, tmo_xsch_abort[p].valid, tmo_xsch_abort[p].vc);
+      end
     end
     for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -150,6 +169,22 @@ module tb_tmo;
             pending[kind][p][v] = 1'b0;
           end
         end
+      end
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      flush_out[p] = flush_left[p] > 0;
+      flush_vc[p]  = flush_turn[p] % NUM_VCS;
+      if (flush_left[p] > 0) begin
+        for (int unsigned v = 0; v < NUM_VCS; v++) begin
+          if (pending[KIND_SRC][p][v]) begin
+            pending[KIND_SRC][p][v] = 1'b0;
+            count_flush_served++;
+          end
+        end
+        flush_turn[p]++;
+        flush_left[p]--;
+      end else begin
+        flush_turn[p] = 0;
       end
     end
   endtask
@@ -215,6 +250,7 @@ module tb_tmo;
 
   task automatic drive();
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ibuf_tmo_flush[p]             = flush_left[p] > 0;
       cfg_tmo_timeout[p].src_stall  = TIMEOUT_W'(limit[KIND_SRC][p]);
       cfg_tmo_timeout[p].sink_stall = TIMEOUT_W'(limit[KIND_SINK][p]);
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
@@ -234,6 +270,14 @@ module tb_tmo;
       end
       random_runs();
       if ($urandom_range(ODDS_STORM - 1) == 0) storm();
+      if ($urandom_range(ODDS_FLUSH - 1) == 0) begin
+        int unsigned p;
+        p = $urandom_range(NUM_PORTS - 1);
+        if (flush_left[p] == 0) begin
+          flush_left[p] = $urandom_range(24, 1);
+          count_flushes++;
+        end
+      end
     end
     drive();
     model_cycle();
@@ -256,6 +300,11 @@ module tb_tmo;
   // from the first cycle after it
   task automatic reset_pulse();
     rst_n = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      flush_left[p] = 0;
+      flush_turn[p] = 0;
+      flush_out[p]  = 1'b0;
+    end
     drive();
     model_clear();
     repeat (3) begin
@@ -327,7 +376,14 @@ module tb_tmo;
     count_storms = 0;
     count_commits = 0;
     count_resets = 0;
+    count_flushes = 0;
+    count_flush_served = 0;
     latency_hist = '{default: 0};
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      flush_left[p] = 0;
+      flush_turn[p] = 0;
+      flush_out[p]  = 1'b0;
+    end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       limit[KIND_SRC][p]  = random_limit();
       limit[KIND_SINK][p] = random_limit();
@@ -356,12 +412,15 @@ module tb_tmo;
              count_served, count_dropped);
     $display("tb_tmo: %0d storms, %0d limit changes, %0d resets, seed %0d", count_storms,
              count_commits, count_resets, seed);
+    $display("tb_tmo: %0d flushes, %0d source expiries served by a flush", count_flushes,
+             count_flush_served);
     for (int unsigned latency = 1; latency <= NUM_VCS; latency++) begin
       $display("tb_tmo: latency %0d cycles: %0d", latency, latency_hist[latency]);
     end
-    if (count_served + count_dropped != count_expired) fail("expiries unaccounted for");
+    if (count_served + count_dropped + count_flush_served != count_expired)
+      fail("expiries unaccounted for");
     if (count_storms == 0 || count_dropped == 0 || count_commits == 0 || count_resets == 0 ||
-        latency_hist[NUM_VCS] == 0) begin
+        latency_hist[NUM_VCS] == 0 || count_flushes == 0 || count_flush_served == 0) begin
       fail("a case was never exercised");
     end
     $display("TEST PASSED");
