@@ -36,6 +36,9 @@ module grm_ibuf
     input  rd_grant_t                  xsch_ibuf_rd_s5,
     output rd_data_t                   ibuf_xbar_rd_s7,
 
+    // Second words of deleted tails discarded at the outputs, per input VC
+    input logic [NUM_VCS-1:0] txp_ibuf_second_spill,
+
     // Status
     output logic         ibuf_cfg_integrity_err,
     output port_events_t ibuf_stat_events
@@ -49,6 +52,7 @@ module grm_ibuf
   localparam int unsigned FLUSH_CYCLES = 24;
   localparam int unsigned FLUSH_QUIET = 4;
   localparam int unsigned FLUSH_CNT_W = $clog2(FLUSH_CYCLES);
+  localparam int unsigned SPILL_WAIT_W = 2;
 
   typedef logic [BANK_ADDR_W:0] bank_count_t;
 
@@ -319,6 +323,7 @@ module grm_ibuf
   logic                   err_link;
   logic                   spill_count;
   logic  [      VC_W-1:0] spill_count_vc;
+  logic  [   NUM_VCS-1:0] tail_pop;
 
   assign write_desc.addr       = write_addr;
   assign write_desc.head       = write_entry.head;
@@ -357,6 +362,7 @@ module grm_ibuf
       .free_vc           (free_vc),
       .spill_count       (spill_count),
       .spill_count_vc    (spill_count_vc),
+      .tail_pop          (tail_pop),
       .chase_valid       (chase_valid),
       .chase_addr        (chase_addr),
       .err_link          (err_link)
@@ -391,7 +397,7 @@ module grm_ibuf
   );
 
   // ==========================================================================
-  // Integrity and events
+  // Integrity
   // ==========================================================================
   // A chased descriptor must name a word in use
   logic err_desc_q;
@@ -407,24 +413,75 @@ module grm_ibuf
   assign integrity_err = (|err_double_free) || (|err_alloc_in_use) || err_link
                       || err_desc_q || err_count;
 
-  // Spill counts are registered, the ECC events already come from a register
-  logic            spill_event_q;
-  logic [VC_W-1:0] spill_event_vc_q;
+  // ==========================================================================
+  // Spill counts
+  // ==========================================================================
+  // A packet counts once, so the discarded second words of its deleting
+  // branches count only the first time. The flag of a VC stands for the
+  // packet whose tail left the window last, which every such report names.
+  logic [NUM_VCS-1:0]                   second_counted_q;
+  logic [NUM_VCS-1:0]                   second_new;
+  logic [NUM_VCS-1:0][SPILL_WAIT_W-1:0] spill_wait_q;
+  logic [NUM_VCS-1:0]                   spill_ready;
+  logic [NUM_VCS-1:0]                   spill_pick;
+  logic [NUM_VCS-1:0]                   spill_prio_q;
+  logic [   VC_W-1:0]                   spill_pick_vc;
+
+  assign second_new = txp_ibuf_second_spill & ~second_counted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spill_event_q    <= 1'b0;
-      spill_event_vc_q <= '0;
+      second_counted_q <= '0;
     end else begin
-      spill_event_q    <= spill_count;
-      spill_event_vc_q <= spill_count ? spill_count_vc : '0;
+      second_counted_q <= (second_counted_q | second_new) & ~tail_pop;
     end
   end
 
+  // Counts wait per VC and leave one per cycle
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      spill_ready[v] = spill_wait_q[v] != '0;
+    end
+  end
+
+  grm_rr_arb #(
+      .N(NUM_VCS)
+  ) u_spill_arb (
+      .req (spill_ready),
+      .prio(spill_prio_q),
+      .gnt (spill_pick)
+  );
+
+  always_comb begin
+    spill_pick_vc = '0;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (spill_pick[v]) spill_pick_vc = VC_W'(v);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_wait_q <= '0;
+      spill_prio_q <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        spill_wait_q[v] <= spill_wait_q[v]
+                         + SPILL_WAIT_W'(spill_count && spill_count_vc == VC_W'(v))
+                         + SPILL_WAIT_W'(second_new[v])
+                         - SPILL_WAIT_W'(spill_pick[v]);
+      end
+      if (spill_ready != '0) spill_prio_q <= ~((spill_pick << 1) - NUM_VCS'(1));
+    end
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  // The ECC events already come from a register
   always_comb begin
     ibuf_stat_events                = '0;
-    ibuf_stat_events.spill          = spill_event_q;
-    ibuf_stat_events.spill_vc       = spill_event_vc_q;
+    ibuf_stat_events.spill          = spill_ready != '0;
+    ibuf_stat_events.spill_vc       = spill_pick_vc;
     ibuf_stat_events.err_integrity  = integrity_pulse_q;
     ibuf_stat_events.err_ecc_single = ibuf_xbar_rd_s7.valid && ibuf_xbar_rd_s7.ecc_corrected;
     ibuf_stat_events.err_ecc_double = ibuf_xbar_rd_s7.valid && ibuf_xbar_rd_s7.ecc_fatal;

@@ -42,8 +42,9 @@ module grm_ibuf_lists
     output logic [NUM_FREES-1:0][      VC_W-1:0] free_vc,
 
     // A spilled packet lost its first word in this cycle
-    output logic            spill_count,
-    output logic [VC_W-1:0] spill_count_vc,
+    output logic               spill_count,
+    output logic [   VC_W-1:0] spill_count_vc,
+    output logic [NUM_VCS-1:0] tail_pop,
 
     // Descriptor read from the link RAM in this cycle
     output logic                  chase_valid,
@@ -380,6 +381,12 @@ module grm_ibuf_lists
 
   assign spill_count    = spill_issue && (spill_fresh_q[spill_vc] || win0[spill_vc].desc.head);
   assign spill_count_vc = spill_vc;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      tail_pop[v] = pop[v] && win0[v].desc.tail;
+    end
+  end
 
   // ==========================================================================
   // Frees

@@ -316,6 +316,14 @@ package grm_pkg;
     logic [VC_W-1:0] vc;
   } src_abort_t;
 
+  // txp to ibuf, per output port: a close discarded the second word of a
+  // deleted tail, so the packet of this input VC counts as spilled
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] in_port;
+    logic [VC_W-1:0]   in_vc;
+  } second_spill_t;
+
   // --------------------------------------------------------------------------
   // Events counted by grm_stat, one vector per port and cycle
   // --------------------------------------------------------------------------

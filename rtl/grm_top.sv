@@ -195,6 +195,18 @@ module grm_top
   port_events_t [NUM_PORTS-1:0]                ibuf_stat_events;
   port_events_t [NUM_PORTS-1:0]                txp_stat_events;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   txp_xsch_credit_return;
+  second_spill_t [NUM_PORTS-1:0]               txp_second_spill;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   txp_ibuf_second_spill;
+
+  // Discarded second words reported by the outputs, gathered per input VC
+  always_comb begin
+    txp_ibuf_second_spill = '0;
+    for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+      if (txp_second_spill[q].valid) begin
+        txp_ibuf_second_spill[txp_second_spill[q].in_port][txp_second_spill[q].in_vc] = 1'b1;
+      end
+    end
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     grm_rxp #(
@@ -236,6 +248,7 @@ module grm_top
       .ibuf_xsch_bank_veto   (ibuf_xsch_bank_veto[p]),
       .xsch_ibuf_rd_s5       (xsch_ibuf_rd_s5[p]),
       .ibuf_xbar_rd_s7       (ibuf_xbar_rd_s7[p]),
+      .txp_ibuf_second_spill (txp_ibuf_second_spill[p]),
       .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err[p]),
       .ibuf_stat_events      (ibuf_stat_events[p])
     );
@@ -354,6 +367,7 @@ module grm_top
       .codec_txp_credit (codec_tx_credit[p]),
       .txp_codec_word   (txp_codec_word[p]),
       .txp_xsch_credit_return(txp_xsch_credit_return[p]),
+      .txp_ibuf_spill   (txp_second_spill[p]),
       .txp_stat_events  (txp_stat_events[p])
     );
   end

@@ -20,6 +20,7 @@ module grm_txp
 
     output link_word_t                 txp_codec_word,
     output logic         [NUM_VCS-1:0] txp_xsch_credit_return,
+    output second_spill_t              txp_ibuf_spill,
     output port_events_t               txp_stat_events
 );
 
@@ -39,10 +40,7 @@ module grm_txp
   // ==========================================================================
   // Slot decode
   // ==========================================================================
-  // The input VC and port of a grant only steer the crossbar
-  // verilator lint_off UNUSEDSIGNAL
   out_grant_t               grant;
-  // verilator lint_on UNUSEDSIGNAL
   word_t                    in_word;
   logic       [   VC_W-1:0] out_vc;
   logic       [UP_HIST-1:0] up_hist;
@@ -94,6 +92,8 @@ module grm_txp
   logic      [NUM_VCS-1:0][    RES_W-1:0] res_data;
   logic      [NUM_VCS-1:0][RES_BYTES-1:0] res_flag;
   logic      [NUM_VCS-1:0]                second_valid;
+  logic      [NUM_VCS-1:0][   PORT_W-1:0] second_port;
+  logic      [NUM_VCS-1:0][     VC_W-1:0] second_vc;
 
   vc_state_e                          state_now;
   vc_state_e                          state_next;
@@ -104,6 +104,7 @@ module grm_txp
   logic                               res_clear;
   logic                               second_load;
   logic                               second_clear;
+  logic                               second_spill;
 
   logic                               send_valid;
   word_t                              send_word;
@@ -126,6 +127,7 @@ module grm_txp
     res_clear   = 1'b0;
     second_load = 1'b0;
     second_clear = 1'b0;
+    second_spill = 1'b0;
 
     if (is_word) begin
       if (state_now == VC_DROP) begin
@@ -176,10 +178,13 @@ module grm_txp
       second_clear   = 1'b1;
     end
 
-    // Bytes held back by header deletion are discarded
+    // Bytes held back by header deletion are discarded. A second word still
+    // owed belongs to a packet whose input is done, so its spill is reported
+    // from here.
     if (is_eep) begin
       res_clear    = 1'b1;
       second_clear = 1'b1;
+      second_spill = second_now;
       state_next   = VC_PASS;
       if (state_now == VC_DROP) begin
         drop_credit = 1'b1;
@@ -228,6 +233,16 @@ module grm_txp
       end else if (this_vc && res_load) begin
         res_data[v] <= in_word.data[DATA_W-1:8];
         res_flag[v] <= in_word.flag[BYTES_W-1:1];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        second_port[v] <= '0;
+        second_vc[v]   <= '0;
+      end else if (this_vc && second_load) begin
+        second_port[v] <= grant.in_port;
+        second_vc[v]   <= grant.in_vc;
       end
     end
   end
@@ -300,6 +315,18 @@ module grm_txp
     end else begin
       txp_xsch_credit_return <= drop_credit ? NUM_VCS'(1) << out_vc : '0;
       txp_stat_events        <= events_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_ibuf_spill <= '0;
+    end else begin
+      txp_ibuf_spill.valid <= second_spill;
+      if (second_spill) begin
+        txp_ibuf_spill.in_port <= second_port[out_vc];
+        txp_ibuf_spill.in_vc   <= second_vc[out_vc];
+      end
     end
   end
 

@@ -66,6 +66,7 @@ module tb_ibuf;
   logic         [  NUM_VCS-1:0]      relookup;
   logic         [  NUM_VCS-1:0]      spill;
   logic         [  NUM_VCS-1:0]      spilling_out;
+  logic         [  NUM_VCS-1:0]      second_rep;
   win_entry_t   [  NUM_VCS-1:0]      win0;
   win_entry_t   [  NUM_VCS-1:0]      win1;
   logic         [NUM_BANKS-1:0]      veto;
@@ -96,6 +97,7 @@ module tb_ibuf;
       .ibuf_xsch_bank_veto   (veto),
       .xsch_ibuf_rd_s5       (grant),
       .ibuf_xbar_rd_s7       (rd_data),
+      .txp_ibuf_second_spill (second_rep),
       .ibuf_cfg_integrity_err(integrity_err),
       .ibuf_stat_events      (events)
   );
@@ -142,6 +144,7 @@ module tb_ibuf;
   int                        ack_delay = 2;
   int                        relookup_rate = 0;
   int                        spill_rate = 0;
+  int                        second_per_1000 = 0;
   bit                        link_up = 1'b1;
   bit                        allow_flush = 1'b0;
   bit                        src_rr = 1'b0;
@@ -164,7 +167,10 @@ module tb_ibuf;
   bit                        spilling            [NUM_VCS];
   bit                        spill_fresh         [NUM_VCS];
   int                        spill_age           [NUM_VCS];
+  bit                        second_counted      [NUM_VCS];
+  int                        second_reports = 0;
   int                        flush_quiet = 0;
+  int                        second_counts = 0;
   int                        spill_expected      [NUM_VCS];
   int                        spill_counted       [NUM_VCS];
   bit                        reserve_due         [NUM_VCS];
@@ -305,6 +311,7 @@ module tb_ibuf;
       ack           <= '0;
       relookup      <= '0;
       spill         <= '0;
+      second_rep    <= '0;
       port_up_q = 1'b0;
       port_up <= 1'b0;
     end else begin
@@ -325,6 +332,19 @@ module tb_ibuf;
     for (v = 0; v < NUM_VCS; v++) begin
       words[v] -= free_next[v];
       free_next[v] = 0;
+    end
+
+    // Discarded second words count once per packet, the one whose tail left
+    // the window last
+    for (v = 0; v < NUM_VCS; v++) begin
+      if (second_rep[v]) begin
+        second_reports++;
+        if (!second_counted[v]) begin
+          second_counted[v] = 1'b1;
+          spill_expected[v]++;
+          second_counts++;
+        end
+      end
     end
 
     // Credits, void while the port is down
@@ -367,6 +387,7 @@ module tb_ibuf;
         spilled_total++;
         if (e.head) heads_gone[v]++;
         if (e.tail) spilling[v] = 1'b0;
+        if (e.tail) second_counted[v] = 1'b0;
         // A spilled packet counts once, when its first word is discarded
         if (spill_fresh[v] || e.head) spill_expected[v]++;
         spill_fresh[v] = 1'b0;
@@ -410,6 +431,7 @@ module tb_ibuf;
       if (grant.last) begin
         e = model[v].pop_front();
         if (e.head) heads_gone[v]++;
+        if (e.tail) second_counted[v] = 1'b0;
         if (!flush) free_next[v]++;
       end
     end
@@ -595,6 +617,12 @@ module tb_ibuf;
     ack           <= ack_d;
     relookup      <= relookup_d;
     spill         <= spill_d;
+
+    // A VC being spilled is left out, because its tail leaves the window a
+    // cycle before the model sees it
+    for (v = 0; v < NUM_VCS; v++) begin
+      second_rep[v] <= !flush && !spilling[v] && ($urandom % 1000) < second_per_1000;
+    end
     match_go_q    <= chance(match_rate);
     match_start_q <= VC_W'($urandom);
 
@@ -1064,9 +1092,10 @@ module tb_ibuf;
   task automatic phase_random(input int cycles);
     int share_pick;
     set_all(1'b1, 1'b0);
-    relookup_rate = 5;
-    mcast_rate    = 20;
-    ack_delay     = 4;
+    relookup_rate   = 5;
+    mcast_rate      = 20;
+    ack_delay       = 4;
+    second_per_1000 = 4;
     for (int t = 0; t < cycles; t += 500) begin
       src_rate   = 30 + $urandom % 71;
       match_rate = 30 + $urandom % 71;
@@ -1083,11 +1112,16 @@ module tb_ibuf;
       end
       wait_cycles(500);
     end
-    relookup_rate = 0;
-    mcast_rate    = 0;
-    ack_delay     = 2;
-    share_limit   = SHARE_W'(MAX_SHARE);
+    relookup_rate   = 0;
+    mcast_rate      = 0;
+    ack_delay       = 2;
+    second_per_1000 = 0;
+    share_limit     = SHARE_W'(MAX_SHARE);
     drain("random");
+    $display("[%0d] random: %0d discarded second words reported, %0d counted", cycle,
+             second_reports, second_counts);
+    if (second_counts == 0 || second_reports == second_counts)
+      fail("random: no second word reported twice for one packet");
     $display("[%0d] random: %0d relookups requested again, %0d acknowledged", cycle,
              relookup_checks, relookup_acks);
     if (relookup_checks == 0 || relookup_acks == 0) fail("random: no relookup checked");

@@ -22,6 +22,7 @@ module tb_txp;
   logic         [NUM_VCS-1:0] codec_credit;
   link_word_t                 tx_word;
   logic         [NUM_VCS-1:0] credit_return;
+  second_spill_t              second_spill;
   port_events_t               events;
 
   grm_txp #(
@@ -35,6 +36,7 @@ module tb_txp;
       .codec_txp_credit      (codec_credit),
       .txp_codec_word        (tx_word),
       .txp_xsch_credit_return(credit_return),
+      .txp_ibuf_spill        (second_spill),
       .txp_stat_events       (events)
   );
 
@@ -112,6 +114,10 @@ module tb_txp;
   int                        returned       [   NUM_VCS];
 
   logic        [NUM_VCS-1:0] second_due;
+  packet_c                   second_pkt     [   NUM_VCS];
+  second_spill_t             second_src     [   NUM_VCS];
+  second_spill_t             spill_due      [          $];
+  int unsigned               spill_due_cycle[          $];
   int                        stale_slots;
   logic                      port_up_q;
   logic                      link_up_q;
@@ -121,6 +127,7 @@ module tb_txp;
   int unsigned               num_fatal;
   int unsigned               num_close;
   int unsigned               num_second;
+  int unsigned               num_second_close;
   int unsigned               num_down;
   int unsigned               num_stale;
 
@@ -239,6 +246,24 @@ module tb_txp;
     if (choices.size() == 0) return;
 
     v = choices[$urandom%choices.size()];
+
+    // A close in place of the second word discards its bytes, and the
+    // packet's input VC is reported as spilled
+    if (second_due[v] && second_pkt[v].fatal_word < 0 && ($urandom % 1024) < 8 * close_per_1024)
+        begin
+      matcher_credit[v]--;
+      charged[v]++;
+      grant.valid   = 1'b1;
+      grant.kind    = SLOT_EEP;
+      grant.out_vc  = VC_W'(v);
+      slot.grant    = grant;
+      second_due[v] = 1'b0;
+      expected[v][$] = expect_of(second_pkt[v], 1'b1);
+      spill_due.push_back(second_src[v]);
+      spill_due_cycle.push_back(cycle + 1);
+      num_second_close++;
+      return;
+    end
     if (second_due[v]) begin
       matcher_credit[v]--;
       charged[v]++;
@@ -294,7 +319,13 @@ module tb_txp;
     end
     pkt.granted++;
 
-    if (pkt.del && !grant.head && grant.tail && grant.tail_past0) second_due[v] = 1'b1;
+    if (pkt.del && !grant.head && grant.tail && grant.tail_past0) begin
+      second_due[v]         = 1'b1;
+      second_pkt[v]         = pkt;
+      second_src[v].valid   = 1'b1;
+      second_src[v].in_port = grant.in_port;
+      second_src[v].in_vc   = grant.in_vc;
+    end
     if (grant.tail) begin
       int size = pkt.bytes.size();
       seen_shape[pkt.del][size]++;
@@ -397,6 +428,20 @@ module tb_txp;
     end
   endtask
 
+  // A discarded second word is reported with the input of its packet
+  task automatic check_second_spill();
+    if (second_spill.valid) begin
+      if (spill_due.size() == 0 || spill_due_cycle[0] != cycle)
+        fail("spill reported without a discarded second word");
+      if (second_spill != spill_due[0])
+        fail($sformatf("spill reported for %p, expected %p", second_spill, spill_due[0]));
+      void'(spill_due.pop_front());
+      void'(spill_due_cycle.pop_front());
+    end else if (spill_due.size() > 0 && spill_due_cycle[0] <= cycle) begin
+      fail($sformatf("spill of %p not reported", spill_due[0]));
+    end
+  endtask
+
   // Every charged output word is sent or returned
   task automatic check_accounts();
     if (second_due != '0) return;
@@ -453,6 +498,7 @@ module tb_txp;
     num_fatal      = 0;
     num_close      = 0;
     num_second     = 0;
+    num_second_close = 0;
     num_down       = 0;
     num_stale      = 0;
     port_up_q      = 1'b0;
@@ -486,6 +532,7 @@ module tb_txp;
     for (cycle = 0;; cycle++) begin
       @(negedge clk);
       check_word();
+      check_second_spill();
       take_credits();
       check_accounts();
 
@@ -547,11 +594,13 @@ module tb_txp;
           fail($sformatf("packet of %0d bytes, deleted %0d, never sent", n, d));
       end
     end
-    if (num_fatal == 0 || num_close == 0 || num_second == 0 || num_down == 0 || num_stale == 0) begin
+    if (num_fatal == 0 || num_close == 0 || num_second == 0 || num_second_close == 0 ||
+        num_down == 0 || num_stale == 0) begin
       fail("an error, close, second slot or port-down case was never exercised");
     end
     $display("tb_txp: %0d packets, %0d uncorrectable words, %0d closes, %0d second slots",
              packets_done, num_fatal, num_close, num_second);
+    $display("tb_txp: %0d second words discarded by a close", num_second_close);
     $display("tb_txp: %0d port-down pulses, %0d stale slots, %0d cycles", num_down, num_stale,
              cycle);
     $display("TEST PASSED");
