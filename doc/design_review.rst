@@ -107,8 +107,7 @@ The findings of the review are listed in the following table.
      - Top-level tests of reset alone in mid-traffic, disable and enable
        in mid-packet and a forced integrity flush, each followed by traffic
        and an APB access in the first cycle after
-     - Reset, link-down and disable tests pass, integrity flush test
-       fails (see the known-issues list)
+     - Reset, link-down, disable and integrity flush tests pass
    * - DR-8
      - A multicast reserves two output VCs, a commit moves its route, it
        completes on the new ports, and the old reservation blocks the VN on
@@ -195,8 +194,7 @@ more faults. They are listed in the following table.
        owner's next word needs.
      - Top-level test of a deleted tail past byte 0 with the codec holding
        back its second credit
-     - sink_stall covers it and fails on a spill count (see the
-       known-issues list)
+     - sink_stall passes
    * - SR-3
      - After a framing or credit error the rest of the packet was routed as
        a new packet, or the packet was delivered short with a good EOP.

@@ -20,24 +20,24 @@ The gaps below remain in the units as they stand.
 
    * - Gap
      - State today
-   * - Spill end not reported
-     - The allocator holds a VC's next connection until the input buffer
-       reports the end of a spill on ``ibuf_conn_spilling``. The input buffer
-       does not drive it yet, so ``grm_top`` ties it low. The matcher
-       requests only the head of a connection whose packet has not started,
-       so words of a spilled packet are never sent on the next connection,
-       but the next connection can wait behind the spill.
    * - Multicast source stall
      - A source-stall timeout of a multicast whose branches are at
        different words closes one branch with EEP where the specification
        closes every branch (see ``source_stall``).
-   * - Open branches after an integrity flush
-     - A flush empties the input buffer, and packets of the flushed port
-       that have already started on an output VC are not all ended there
-       (see ``integrity_flush``).
-   * - Transmit after ``link_up`` falls
-     - An output port can still drive ``tx_valid`` in the second cycle
-       after its ``link_up`` falls (see ``mixed_traffic``).
+   * - Requests of a flushed port
+     - A flush aborts each connection of the port in turn, so every branch
+       of a cut packet closes with an owed EEP, and a next connection taken
+       up during the flush is closed on the following turn. A request of a
+       flushed packet that still waits for its output VCs when the flush
+       ends is granted later, and the first packet sent on that VC after the
+       flush then leaves on the flushed packet's route. The allocator does
+       not yet drop the requests and lookup results of a flushed port.
+   * - Spill count of a multicast that keeps branches
+     - A multicast whose branch is closed by its sink timer while its other
+       branches take the rest of the packet is not counted as spilled,
+       because the input buffer discards none of its words. The allocator
+       marks the cut, but the counter takes spills from the input buffer
+       alone.
    * - Owed EEP of a new owner
      - Each output VC holds one owed-EEP flag, so a close of a new owner
        while the previous owner's EEP is still owed loses one EEP. A sink
@@ -78,10 +78,14 @@ list stays current. A name without a seed covers every seed of the test.
        branch was closed. It is not yet known whether the checker, the
        testbench or the matcher is at fault. The matcher's deliberate test
        faults are left out of ``make mutants`` until it passes.
-   * - ``known-fail:mixed_traffic``
-     - An output port drives ``tx_valid`` in the second cycle after its
-       ``link_up`` falls (port 1 in cycle 1374 of seed 1, port 9 in cycle
-       1592 of seed 2, port 3 in cycle 1476 of seed 3).
+   * - ``known-fail:mixed_traffic:1``
+     - Packet 20 from <7,6>, an address-only packet to port 5, is not
+       delivered, and packet 23 from the same input arrives on <5,5> ahead
+       of it (cycle 3745). The same error follows the transmit errors in a
+       run of the RTL before the ``link_up`` fix, so it was hidden by them.
+   * - ``known-fail:mixed_traffic:3``
+     - A packet of one data byte (0xBC) and EOP arrives on <1,1> where no
+       packet is expected (cycle 4024).
    * - ``known-fail:rate_one_vc``
      - Back-to-back packets on one VC take one cycle more than their words,
        plus two for one-word packets, because the two-stage allocator makes
@@ -95,17 +99,10 @@ list stays current. A name without a seed covers every seed of the test.
      - The same multicast source stall delivers one branch cut where two are
        expected (cycle 1299). The four release figures are printed before
        the failure.
-   * - ``known-fail:sink_stall``
-     - The spill counter of input <2,0> reads 0 after a sink-stall timeout
-       that leaves its packet with no branch, where the specification counts
-       one spilled packet (cycle 2728).
    * - ``known-fail:route_errors``
      - A packet to a live ``ROUTE`` entry whose parity bit is forced wrong
        is delivered on <5,2> where it must be spilled and counted as a
        routing error (cycle 459).
-   * - ``known-fail:integrity_flush``
-     - After a forced free-list integrity flush of port 2, six packets
-       sent after the flush are still missing 50,000 cycles later.
 
 Missed Targets
 ==============
