@@ -83,6 +83,10 @@ list stays current. A name without a seed covers every seed of the test.
        delivered, and packet 23 from the same input arrives on <5,5> ahead
        of it (cycle 3745). The same error follows the transmit errors in a
        run of the RTL before the ``link_up`` fix, so it was hidden by them.
+       The packet's only word is granted on its connection to port 5 in
+       cycle 3455, and its output word holds EOP alone, as do other
+       address-only packets waiting on <5,5>, so the testbench may match it
+       to one of those.
    * - ``known-fail:mixed_traffic:3``
      - A packet of one data byte (0xBC) and EOP arrives on <1,1> where no
        packet is expected (cycle 4024).
