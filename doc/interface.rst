@@ -620,6 +620,12 @@ and its free list is rebuilt, after which ``port_ready`` rises again if the
 port is enabled. In both cases the port acts as given in section
 `Link state`_, and its configuration is kept.
 
+A flush differs from the other ways down in one point. The buffered words of
+the flushed port are discarded instead of forwarded, because the buffer can no
+longer be trusted. Every packet of the port that has started on an output VC
+is closed there with an EEP on each branch, as after a source stall, and no
+other word of the port's buffer is sent.
+
 Broadcast and Time
 ==================
 
