@@ -282,6 +282,8 @@ int model_vn_inv(int port, int vn) {
   return vc < 0 ? 0 : (0x100 | vc);
 }
 
+int model_port_enabled(int port) { return port_ok(port) ? live.enable[port] : 0; }
+
 int model_out_vc(int in_port, int in_vc, int out_port) {
   const vn_entry_t *entry;
   if (!port_ok(in_port) || !vc_ok(in_vc) || !port_ok(out_port)) return -1;

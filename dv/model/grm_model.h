@@ -62,6 +62,7 @@ void model_set_link(int port, int up);
 void model_set_uncertain(int port, int on);
 int  model_vn_inv(int port, int vn);
 int  model_out_vc(int in_port, int in_vc, int out_port);
+int  model_port_enabled(int port);
 
 /* ============================================================================
  * Traffic
@@ -93,6 +94,7 @@ int model_unmatched_report(int limit);
  * ============================================================================ */
 void model_set_timeout(int port, int src_stall, int sink_stall);
 void model_allow_cut(int port, int allow);
+int  model_flush_expected(int port);
 void model_drop_input(int port);
 int  model_spill_count(int port, int vc);
 int  model_route_error_count(int port);

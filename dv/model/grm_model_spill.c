@@ -99,6 +99,9 @@ void model_allow_cut(int port, int allow) {
   if (port_ok(port)) cut_allowed[port] = allow ? 1 : 0;
 }
 
+/* A flush of the port is under way, so its port_ready may fall */
+int model_flush_expected(int port) { return port_ok(port) ? cut_allowed[port] : 0; }
+
 int model_spill_count(int port, int vc) {
   if (!port_ok(port) || vc < 0 || vc >= GRM_VCS) return 0;
   return (int)spills[port][vc];

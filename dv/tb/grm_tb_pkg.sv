@@ -47,6 +47,8 @@ package grm_tb_pkg;
   import "DPI-C" function void model_set_uncertain(int port, int on);
   import "DPI-C" function int model_vn_inv(int port, int vn);
   import "DPI-C" function int model_out_vc(int in_port, int in_vc, int out_port);
+  import "DPI-C" function int model_port_enabled(int port);
+  import "DPI-C" function int model_flush_expected(int port);
   import "DPI-C" function void model_input_word(int port, int vc, longint unsigned data, int flag);
   import "DPI-C" function void model_input_packet(int port, int vc, input byte unsigned bytes[],
                                                   int len, int end_marker);

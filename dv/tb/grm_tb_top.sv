@@ -139,6 +139,25 @@ module grm_tb_top;
   end
 
   // ==========================================================================
+  // port_ready falls only in reset, disable or flush
+  // ==========================================================================
+  // The codec models treat a fall of port_ready as the port going down, and
+  // the packet model follows them, so an unexpected fall would otherwise pass
+  // unseen. Tests that change PORT_CTRL behind the model clear ready_watch.
+  bit ready_watch = 1'b1;
+  bit ready_was   [NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (ready_watch && ready_was[p] && rst_n === 1'b1 && port_ready[p] !== 1'b1 &&
+          model_port_enabled(p) != 0 && model_flush_expected(p) == 0 && sb != null)
+        sb.error($sformatf("port %0d: port_ready fell with the port enabled and no reset or flush",
+                           p));
+      ready_was[p] = rst_n === 1'b1 && port_ready[p] === 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Common tasks
   // ==========================================================================
   grm_scoreboard sb;

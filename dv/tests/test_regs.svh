@@ -1150,6 +1150,9 @@ task automatic run_reg_test(input string name, output bit handled);
   void'($urandom(seed));
   regs = new(apb);
 
+  // PORT_CTRL is written here without the packet model, so port_ready may fall
+  ready_watch = 1'b0;
+
   case (name)
     "regs_reset":     regs_test_reset();
     "regs_vnmap":     regs_test_vnmap();
@@ -1157,6 +1160,7 @@ task automatic run_reg_test(input string name, output bit handled);
     "regs_commit":    regs_test_commit();
     "regs_reset_apb": regs_test_reset_apb();
     default: begin
+      ready_watch = 1'b1;
       handled = 1'b0;
       return;
     end
