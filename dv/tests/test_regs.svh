@@ -424,17 +424,6 @@ class grm_regs_model;
     if (fail_count[area] == 4) $display("[%0t] further %s mismatches not shown", $time, area);
   endfunction
 
-  // After a PSLVERR mismatch the model takes the error state of the block, so
-  // that one fault is not reported again at every later ERROR read.
-  task adopt_error();
-    logic [31:0] data;
-    bit          err;
-    vif.read(REGS_ERROR, data, err);
-    error = data[6:0];
-    vif.read(REGS_ERROR_ADDR, data, err);
-    error_addr = data[15:0];
-  endtask
-
   task write(input logic [15:0] addr, input logic [31:0] data,
              input logic [3:0] strb = 4'hF);
     bit expected_err;
@@ -447,7 +436,6 @@ class grm_regs_model;
     if (err !== expected_err) begin
       fail(group(addr), $sformatf("write 0x%04h data 0x%08h strb %b: PSLVERR %0d, expected %0d",
                                   addr, data, strb, err, expected_err));
-      adopt_error();
     end
   endtask
 
@@ -465,7 +453,6 @@ class grm_regs_model;
     if (err !== expected_err) begin
       fail(group(addr), $sformatf("read 0x%04h: PSLVERR %0d, expected %0d", addr, err,
                                   expected_err));
-      adopt_error();
       return;
     end
 
@@ -473,18 +460,11 @@ class grm_regs_model;
       fail("counter wait", $sformatf("read 0x%04h: %0d wait states, expected 4", addr,
                                      vif.wait_cycles));
 
-    if (!err && ((data ^ expected) & care) != '0) begin
+    // The model keeps its own value after a mismatch. Expected values never
+    // come from the block, even at the cost of repeated reports.
+    if (!err && ((data ^ expected) & care) != '0)
       fail(group(addr), $sformatf("read 0x%04h: 0x%08h, expected 0x%08h (compared bits 0x%08h)",
                                   addr, data, expected, care));
-
-      // take the block's value where the model keeps one
-      if (addr == REGS_ERROR) error = data[6:0];
-      else if (addr == REGS_ERROR_ADDR) error_addr = data[15:0];
-      else if (addr == REGS_COMMIT_CNT) commit_cnt = data[15:0];
-      else if (addr == REGS_STATUS) dirty = data[16];
-      else if (addr < REGS_VN_MAP || (addr >= REGS_ROUTE && addr < REGS_VN_INV))
-        store[addr>>2] = data;
-    end
   endtask
 
   task check_error(input logic [6:0] expected_bits, input logic [15:0] expected_addr,
