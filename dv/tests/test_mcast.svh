@@ -27,15 +27,24 @@ endfunction
 // ============================================================================
 // Pairs of multicasts with overlapping sets arrive together while unicast
 // streams keep the shared outputs busy. Every branch must leave within the
-// bound W = MCAST_WAIT + 10 (H + 2) after the unloaded latency, with H the
-// longest hold of an output VC of the VN seen in the run.
+// bound W = MCAST_WAIT + 10 (H + 2) after the unloaded latency. H is taken
+// from the packets sent, never from the switch: the longer of a packet's
+// buffer words and its arrival time at line rate, plus one cycle for a
+// deleting branch and one for the grant.
+function automatic longint overlap_hold(input grm_packet pkt);
+  longint paced;
+  paced = (longint'(line_slots(pkt.bytes.size())) * PACE_PER_SLOT + PACE_PER_CYCLE - 1) /
+          PACE_PER_CYCLE;
+  return (paced > pkt.words.size() ? paced : longint'(pkt.words.size())) + 2;
+endfunction
+
 task automatic test_mcast_overlap();
   localparam int unsigned MCAST_WAIT = 64;
   localparam int unsigned LATENCY = 10;
   int branch_ports[2][3] = '{'{2, 3, 4}, '{3, 4, 5}};
   bit branch_deleted[2][3] = '{'{1'b1, 1'b0, 1'b0}, '{1'b0, 1'b0, 1'b1}};
   grm_packet pairs[$];
-  longint hold, worst_hold, wait_cycles, worst_wait, bound;
+  longint hold, worst_hold, seen_hold, wait_cycles, worst_wait, bound;
 
   apb_write(REG_MCAST_WAIT, MCAST_WAIT);
   cfg_route(140, (1 << 2) | (1 << 3) | (1 << 4), MODE_MCAST, 1 << 2);
@@ -46,13 +55,17 @@ task automatic test_mcast_overlap();
   for (int q = 2; q <= 5; q++) port_ctl(q).log_rx = 1'b1;
 
   // together on idle outputs, then against unicast streams on VN 0
+  worst_hold = 0;
   for (int round = 0; round < 40; round++) begin
     grm_packet first, second;
     if (round >= 5)
-      for (int p = 7; p <= 9; p++) begin
-        send(p, 0, new_packet(142 + (p + round) % 2, 40 + $urandom_range(360)));
-        send(p, 0, new_packet(142 + (p + round + 1) % 2, 40 + $urandom_range(360)));
-      end
+      for (int p = 7; p <= 9; p++)
+        for (int k = 0; k < 2; k++) begin
+          grm_packet unicast;
+          unicast = new_packet(142 + (p + round + k) % 2, 40 + $urandom_range(360));
+          if (overlap_hold(unicast) > worst_hold) worst_hold = overlap_hold(unicast);
+          send(p, 0, unicast);
+        end
     repeat ($urandom_range(300)) @(posedge clk);
     first = new_packet(140, 4 + $urandom_range(200));
     second = new_packet(141, 4 + $urandom_range(200));
@@ -60,12 +73,15 @@ task automatic test_mcast_overlap();
     send(6, 0, second);
     pairs.push_back(first);
     pairs.push_back(second);
+    if (overlap_hold(first) > worst_hold) worst_hold = overlap_hold(first);
+    if (overlap_hold(second) > worst_hold) worst_hold = overlap_hold(second);
     if (round < 5) expect_quiet("mcast_overlap, idle outputs");
   end
   expect_quiet("mcast_overlap", 200000);
+  bound = longint'(MCAST_WAIT) + 10 * (worst_hold + 2);
 
-  // longest hold of an output VC of VN 0 on the branch ports
-  worst_hold = 0;
+  // longest hold of an output VC of VN 0 seen on the branch ports, printed only
+  seen_hold = 0;
   for (int q = 2; q <= 5; q++) begin
     grm_port_ctl sink;
     sink = port_ctl(q);
@@ -74,10 +90,9 @@ task automatic test_mcast_overlap();
       got = sink.rx_log[i];
       if (got.vc != 0) continue;
       hold = got.last_cycle - got.first_cycle + 1;
-      if (hold > worst_hold) worst_hold = hold;
+      if (hold > seen_hold) seen_hold = hold;
     end
   end
-  bound = longint'(MCAST_WAIT) + 10 * (worst_hold + 2);
 
   worst_wait = 0;
   foreach (pairs[i]) begin
@@ -99,8 +114,8 @@ task automatic test_mcast_overlap();
                            bound + LATENCY));
     end
   end
-  $display("MCAST overlap: worst first word out %0d cycles after the first word in, H %0d, W %0d",
-           worst_wait, worst_hold, bound);
+  $display("MCAST overlap: worst first word out %0d cycles after the first word in, H %0d (%0d seen), W %0d",
+           worst_wait, worst_hold, seen_hold, bound);
 endtask
 
 // ============================================================================
