@@ -47,6 +47,7 @@ module grm_codec_bfm
 
   bit            was_up;
   int unsigned   down_cycles;
+  bit            rx_trace;
 
   // word on the receive pins in the cycle under way, given to the model
   // only once the cycle has ended with the port up
@@ -142,6 +143,9 @@ module grm_codec_bfm
       pkt.last_cycle = longint'(tb_cycle) - 1;
       ctl.packets_received++;
       ctl.last_received = pkt;
+      if (rx_trace)
+        $display("RX <%0d,%0d> cycles %0d to %0d: %0d bytes + %s", PORT, vc, pkt.first_cycle,
+                 pkt.last_cycle, pkt.bytes.size(), pkt.end_marker == CTRL_EEP ? "EEP" : "EOP");
       if (ctl.log_rx) ctl.rx_log.push_back(pkt);
       sb.check_packet(PORT, vc, pkt);
     end
@@ -154,6 +158,7 @@ module grm_codec_bfm
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed * 131 + PORT);
+    rx_trace = $test$plusargs("rx_trace");
 
     ctl = port_ctl(PORT);
     sb  = scoreboard();
