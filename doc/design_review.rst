@@ -140,7 +140,7 @@ The findings of the review are listed in the following table.
      - Top-level test of a source stall on a multicast with one branch
        starved of credit and a long or disabled sink timeout, checking
        release within the timeout plus 16 cycles
-     - Fails for the multicast case (see the known-issues list)
+     - source_stall passes
    * - DR-11
      - Allocation after the tail's grant leaves two idle slots per packet,
        so one VC of 16 to 83-byte packets misses line rate.

@@ -27,10 +27,6 @@ The gaps below remain in the units as they stand.
        requests only the head of a connection whose packet has not started,
        so words of a spilled packet are never sent on the next connection,
        but the next connection can wait behind the spill.
-   * - Multicast source stall
-     - A source-stall timeout of a multicast whose branches are at
-       different words closes one branch with EEP where the specification
-       closes every branch (see ``source_stall``).
    * - Open branches after an integrity flush
      - A flush empties the input buffer, and packets of the flushed port
        that have already started on an output VC are not all ended there
@@ -87,14 +83,6 @@ list stays current. A name without a seed covers every seed of the test.
        plus two for one-word packets, because the two-stage allocator makes
        the next connection ready a cycle later than the matcher's hand-over
        needs. See the missed targets.
-   * - ``known-fail:source_stall``
-     - A source stall on a multicast whose deleting branch is starved of
-       credit delivers one branch cut with EEP where two are expected
-       (cycle 1856 of seed 1).
-   * - ``known-fail:release``
-     - The same multicast source stall delivers one branch cut where two are
-       expected (cycle 1299). The four release figures are printed before
-       the failure.
    * - ``known-fail:sink_stall``
      - The spill counter of input <2,0> reads 0 after a sink-stall timeout
        that leaves its packet with no branch, where the specification counts

@@ -283,8 +283,9 @@ The top-level tests are listed in the following table.
        spilled and counted, the written value after the commit
    * - ``source_stall``
      - Source stall on unicast with and without deletion, and on a
-       multicast whose deleting branch is starved of credit with the sink
-       timer off or four times longer (DR-10). Every branch ends with EEP,
+       multicast whose deleting branch runs out of credit one word short of
+       the last word sent, which only the other branch has taken, with the
+       sink timer off or four times longer (DR-10). Every branch ends with EEP,
        the rest is spilled and counted, the input VC goes on at once, a new
        owner of the closed output VC follows its owed EEP, and a source
        pausing for half the limit is never cut.

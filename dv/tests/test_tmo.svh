@@ -288,6 +288,11 @@ endtask
 
 // Source stall on a multicast whose deleting branch to port 6 ran out of
 // credit. Both branches close, and the input VC goes on at once.
+//
+// The source stops after eight words. Six credits take the deleting branch
+// to input word 6, so the last word sent can reach only the other branch.
+// With fewer credits words would wait that no branch has received, and the
+// source timer must not run.
 task automatic tmo_source_mcast(input int unsigned sink_limit, output longint over);
   localparam int SRC  = 1;
   localparam int VC   = 4;
@@ -295,23 +300,31 @@ task automatic tmo_source_mcast(input int unsigned sink_limit, output longint ov
   localparam int HELD = 6;
   grm_packet pkt;
   int free_vc, heads, eeps, cuts, next_vc;
+  longint free_words;
   bit seen;
 
   cfg_route(50, (1 << FREE) | (1 << HELD), MODE_MCAST, 1 << HELD);
   tmo_set(SRC, TMO_LIMIT, 0);
   tmo_set(HELD, 0, sink_limit);
   cfg_commit();
-  tmo_clog(HELD, 3);
+  tmo_clog(HELD, 6);
   free_vc = model_out_vc(SRC, VC, FREE);
   next_vc = model_out_vc(SRC, VC, 5);
   eeps = tmo_eeps[FREE][free_vc];
   cuts = model_cut_count();
+  free_words = port_ctl(FREE).words_on_vc[free_vc];
 
   pkt = new_packet(50, 120);
   send(SRC, VC, tmo_piece(pkt, 0, 8));
   tmo_wait_sent(SRC);
   tmo_wait_eep(FREE, free_vc, eeps, TMO_LIMIT, over);
   tmo_check_release($sformatf("source stall, multicast, sink limit %0d", sink_limit), over);
+
+  // the timer runs only once every word sent has reached a branch
+  repeat (2) @(posedge clk);
+  if (port_ctl(FREE).words_on_vc[free_vc] - free_words != 9)
+    sb.error($sformatf("source stall, multicast: %0d words before the EEP on port %0d, expected 8",
+                       port_ctl(FREE).words_on_vc[free_vc] - free_words - 1, FREE));
 
   // the input VC no longer waits for the branch without credit
   heads = tmo_heads[5][next_vc];
