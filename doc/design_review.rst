@@ -140,7 +140,9 @@ The findings of the review are listed in the following table.
      - Top-level test of a source stall on a multicast with one branch
        starved of credit and a long or disabled sink timeout, checking
        release within the timeout plus 16 cycles
-     - source_stall passes
+     - source_stall passes. source_held_words fails, because the timer
+       also runs while words wait that no branch has received (see the
+       known-issues list)
    * - DR-11
      - Allocation after the tail's grant leaves two idle slots per packet,
        so one VC of 16 to 83-byte packets misses line rate.
@@ -225,7 +227,7 @@ more faults. They are listed in the following table.
      - Top-level test of five overlapping multicasts in one VN, checking
        each against the wait bound
      - Allocator unit test passes with five streams, mcast_overlap passes
-       with two
+       with two and mcast_reservation with five on seeds 1 to 3
    * - SR-6
      - A broadcast echo arriving after a newer message could mark a healthy
        port as babbling or be forwarded again.

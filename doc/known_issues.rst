@@ -27,13 +27,31 @@ The gaps below remain in the units as they stand.
        requests only the head of a connection whose packet has not started,
        so words of a spilled packet are never sent on the next connection,
        but the next connection can wait behind the spill.
-   * - Open branches after an integrity flush
-     - A flush empties the input buffer, and packets of the flushed port
-       that have already started on an output VC are not all ended there
-       (see ``integrity_flush``).
+   * - Multicast source stall with words held
+     - The source-stall timer of a multicast also runs while words wait
+       that no branch has received. A branch out of credit holds the other
+       branch to a word ahead of it, so the timer cuts both branches of a
+       source that has not stalled (see ``source_held_words``).
+   * - Blocked input VCs after an integrity flush
+     - Input VCs of the flushed port that had a packet open when the flush
+       began stay blocked afterwards, and packets sent on them after the
+       flush are never delivered (see ``integrity_flush``).
    * - Transmit after ``link_up`` falls
      - An output port can still drive ``tx_valid`` in the second cycle
-       after its ``link_up`` falls (see ``mixed_traffic``).
+       after its ``link_up`` falls (see ``mixed_traffic`` and
+       ``mixed_all_vns``).
+   * - Route entries with bad parity
+     - A lookup uses a live ``ROUTE`` entry whose parity is bad instead of
+       treating it as invalid (see ``route_errors`` and
+       ``route_error_kinds``).
+   * - Routing errors for a port that is down
+     - A packet spilled at its lookup because its destination port is down
+       is counted as spilled and not as a routing error (see
+       ``route_error_kinds``).
+   * - Spill count of a cut deleted tail
+     - A sink-stall close of a branch that owes the second word of a deleted
+       tail drops that word's bytes without counting the packet as spilled
+       (see ``sink_stall``).
    * - Owed EEP of a new owner
      - Each output VC holds one owed-EEP flag, so a close of a new owner
        while the previous owner's EEP is still owed loses one EEP. A sink
@@ -79,10 +97,10 @@ list stays current. A name without a seed covers every seed of the test.
        ``link_up`` falls (port 1 in cycle 1374 of seed 1, port 9 in cycle
        1592 of seed 2, port 3 in cycle 1476 of seed 3).
    * - ``known-fail:rate_one_vc``
-     - Back-to-back packets on one VC take one cycle more than their words,
-       plus two for one-word packets, because the two-stage allocator makes
-       the next connection ready a cycle later than the matcher's hand-over
-       needs. See the missed targets.
+     - Back-to-back packets on one VC of one, two, three, four and eight
+       words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
+       and 0.801 words per cycle on seed 1), where the hand-over between
+       packets must cost no slot. See the missed targets.
    * - ``known-fail:sink_stall``
      - The spill counter of input <2,0> reads 0 after a sink-stall timeout
        that leaves its packet with no branch, where the specification counts
@@ -92,8 +110,27 @@ list stays current. A name without a seed covers every seed of the test.
        is delivered on <5,2> where it must be spilled and counted as a
        routing error (cycle 459).
    * - ``known-fail:integrity_flush``
-     - After a forced free-list integrity flush of port 2, six packets
-       sent after the flush are still missing 50,000 cycles later.
+     - After a forced integrity flush of port 2 in cycle 272 of seed 1, the
+       six packets sent after the flush on input VCs 0 to 5, which had
+       packets open at the flush, are still missing 50,000 cycles later.
+       Those sent on VCs 6 and 7 arrive.
+   * - ``known-fail:route_error_kinds``
+     - Packets spilled for a disabled destination are not counted as
+       routing errors (each input port reads two short, port 1 reads 10
+       where 12 are expected in cycle 2068 of seed 1), and packets to live
+       single, multicast and group-adaptive entries with bad parity are
+       delivered (from cycle 2572).
+   * - ``known-fail:source_held_words``
+     - With one credit on the deleting branch, the other branch is closed
+       with EEP after 3 of 8 words (cycle 396 of seed 1) while five words
+       wait that no branch has received. Once the rest is sent, the
+       matcher's checker reports a word sent twice to one branch (cycle
+       1131), as in ``unit_xsch``.
+   * - ``known-fail:mixed_all_vns``
+     - An output port drives ``tx_valid`` in the second cycle after its
+       ``link_up`` falls, as in ``mixed_traffic`` (port 5 in cycle 4317 of
+       seed 1, port 1 in cycle 6405 of seed 2, port 9 in cycle 4255 of
+       seed 3).
 
 Missed Targets
 ==============

@@ -324,10 +324,37 @@ The top-level tests are listed in the following table.
      - ``rst_n`` pulsed three times with ``link_up`` high in mid-traffic,
        ``port_ready`` low throughout, no receive credit before the port is
        ready, a table write in the first cycle after, then traffic (DR-7)
+   * - ``mcast_reservation``
+     - Five multicast streams of one VN started together in every round, on
+       two disjoint port pairs, a set across the pairs, a set across their
+       ends and a set over all four ports, with ``MCAST_WAIT`` at 64, 8 and
+       0. Every branch is checked against the wait bound W, with H taken
+       from the largest packet sent (SR-5).
+   * - ``route_error_kinds``
+     - Invalid path addresses, logical addresses never written, entries
+       written with an empty port set in every mode, no output VC in the
+       packet's VN on path, single, multicast and group-adaptive routes, an
+       unmapped input VC, a disabled destination, and live single,
+       multicast and group-adaptive entries with bad parity (forced). Each
+       error is followed by a good packet on the same VC, and the
+       routing-error and spill counters of every port and VC are read.
+   * - ``source_held_words``
+     - A multicast whose deleting branch holds one to four credits while
+       the source stops after eight words. The source timer may close the
+       branches only once every word sent has reached a branch, and then
+       both are cut. Otherwise nothing is cut and both branches carry the
+       packet whole once credit returns.
+   * - ``mixed_all_vns``
+     - Random unicast, multicast and group-adaptive traffic in eight phases
+       whose VN maps together cover all 64 VNs, with random backpressure and
+       link losses, three seeds
 
 Every top-level test checks the receive credits of every port at the pins.
 No credit is pulsed from reset until the port is first ready, and at most
-128 are outstanding on a VC. The link-state, disable, flush and reset tests
+128 are outstanding on a VC. A fall of ``port_ready`` is accepted only in
+reset, while the port is disabled in the model's live table or while the
+test expects a flush, because the codec models and the packet model
+otherwise follow the switch when a port goes down. The link-state, disable, flush and reset tests
 also check that a port coming up announces at least the quota of 16 on every
 VC.
 
@@ -383,10 +410,3 @@ the target is missed. They run outside ``make test`` because of their length.
        line rate when every input is accepted at 99 % of line rate or more
        over 5,000 cycles. The figure is the smallest size from which every
        larger size of the sweep holds, against 24 bytes.
-
-Planned Tests
-=============
-
-One test is planned and not yet built. ``mcast_reservation`` will cover the
-two-pair starvation case (SR-5) at the top level. The allocator unit test
-covers it today with five overlapping multicast streams.
