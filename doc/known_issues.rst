@@ -20,10 +20,6 @@ The gaps below remain in the units as they stand.
 
    * - Gap
      - State today
-   * - Multicast source stall
-     - A source-stall timeout of a multicast whose branches are at
-       different words closes one branch with EEP where the specification
-       closes every branch (see ``source_stall``).
    * - Requests of a flushed port
      - A flush aborts each connection of the port in turn, so every branch
        of a cut packet closes with an owed EEP, and a next connection taken
@@ -38,6 +34,19 @@ The gaps below remain in the units as they stand.
        because the input buffer discards none of its words. The allocator
        marks the cut, but the counter takes spills from the input buffer
        alone.
+   * - Multicast source stall with words held
+     - The source-stall timer of a multicast also runs while words wait
+       that no branch has received. A branch out of credit holds the other
+       branch to a word ahead of it, so the timer cuts both branches of a
+       source that has not stalled (see ``source_held_words``).
+   * - Route entries with bad parity
+     - A lookup uses a live ``ROUTE`` entry whose parity is bad instead of
+       treating it as invalid (see ``route_errors`` and
+       ``route_error_kinds``).
+   * - Routing errors for a port that is down
+     - A packet spilled at its lookup because its destination port is down
+       is counted as spilled and not as a routing error (see
+       ``route_error_kinds``).
    * - Owed EEP of a new owner
      - Each output VC holds one owed-EEP flag, so a close of a new owner
        while the previous owner's EEP is still owed loses one EEP. A sink
@@ -91,22 +100,31 @@ list stays current. A name without a seed covers every seed of the test.
      - A packet of one data byte (0xBC) and EOP arrives on <1,1> where no
        packet is expected (cycle 4024).
    * - ``known-fail:rate_one_vc``
-     - Back-to-back packets on one VC take one cycle more than their words,
-       plus two for one-word packets, because the two-stage allocator makes
-       the next connection ready a cycle later than the matcher's hand-over
-       needs. See the missed targets.
-   * - ``known-fail:source_stall``
-     - A source stall on a multicast whose deleting branch is starved of
-       credit delivers one branch cut with EEP where two are expected
-       (cycle 1856 of seed 1).
-   * - ``known-fail:release``
-     - The same multicast source stall delivers one branch cut where two are
-       expected (cycle 1299). The four release figures are printed before
-       the failure.
+     - Back-to-back packets on one VC of one, two, three, four and eight
+       words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
+       and 0.801 words per cycle on seed 1), where the hand-over between
+       packets must cost no slot. See the missed targets.
    * - ``known-fail:route_errors``
      - A packet to a live ``ROUTE`` entry whose parity bit is forced wrong
        is delivered on <5,2> where it must be spilled and counted as a
        routing error (cycle 459).
+   * - ``known-fail:route_error_kinds``
+     - Packets spilled for a disabled destination are not counted as
+       routing errors (each input port reads two short, port 1 reads 10
+       where 12 are expected in cycle 2068 of seed 1), and packets to live
+       single, multicast and group-adaptive entries with bad parity are
+       delivered (from cycle 2572).
+   * - ``known-fail:source_held_words``
+     - With one credit on the deleting branch, the other branch is closed
+       with EEP after 3 of 8 words (cycle 396 of seed 1) while five words
+       wait that no branch has received. Once the rest is sent, the
+       matcher's checker reports a word sent twice to one branch (cycle
+       1131), as in ``unit_xsch``.
+   * - ``known-fail:mixed_all_vns``
+     - An output port drives ``tx_valid`` in the second cycle after its
+       ``link_up`` falls, as in ``mixed_traffic`` (port 5 in cycle 4317 of
+       seed 1, port 1 in cycle 6405 of seed 2, port 9 in cycle 4255 of
+       seed 3).
 
 Missed Targets
 ==============

@@ -25,7 +25,7 @@ static long      route_errors[GRM_PORTS];
 static long      cuts;
 
 /* Sequence numbers of recently cut packets per input, so that a packet cut
- * on several branches is counted once */
+ * on several branches is counted once as spilled. Cuts count branches. */
 static unsigned  cut_seq[GRM_PORTS][GRM_VCS][SEQ_SLOTS];
 
 static int port_ok(int port) { return port >= 0 && port < GRM_PORTS; }
@@ -80,8 +80,8 @@ int model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
   if (*slot != seq + 1) {
     *slot = seq + 1;
     spills[in_port][in_vc]++;
-    cuts++;
   }
+  cuts++;
   return 1;
 }
 
@@ -98,6 +98,9 @@ void model_set_timeout(int port, int src_stall, int sink_stall) {
 void model_allow_cut(int port, int allow) {
   if (port_ok(port)) cut_allowed[port] = allow ? 1 : 0;
 }
+
+/* A flush of the port is under way, so its port_ready may fall */
+int model_flush_expected(int port) { return port_ok(port) ? cut_allowed[port] : 0; }
 
 int model_spill_count(int port, int vc) {
   if (!port_ok(port) || vc < 0 || vc >= GRM_VCS) return 0;
