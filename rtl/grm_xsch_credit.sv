@@ -51,7 +51,8 @@ module grm_xsch_credit
                                                              credit_q[w] >= credit_t'(1);
       ovc_open[w]    = !eep_owed_q[w] && !second_owed_q[w];
       eep_ready[w]   = eep_owed_q[w] && credit_q[w] >= credit_t'(0);
-      extra_ready[w] = eep_ready[w] || (second_owed_q[w] && credit_ge1[w]);
+      // A close drops the second word it meets, whose bytes are discarded
+      extra_ready[w] = eep_ready[w] || (second_owed_q[w] && credit_ge1[w] && !close_vc[w]);
     end
   end
 

@@ -49,7 +49,6 @@ module grm_xsch_chk
   int                          arrived_prev       [NUM_PORTS] [  NUM_VCS];
   logic                        eep_owed           [NUM_PORTS] [  NUM_VCS];
   logic                        second_owed        [NUM_PORTS] [  NUM_VCS];
-  logic                        second_late        [NUM_PORTS] [  NUM_VCS];
   logic       [ NUM_PORTS-1:0] dropped            [NUM_PORTS] [  NUM_VCS];
   logic       [ NUM_PORTS-1:0] dead_prev          [NUM_PORTS];
   logic       [   NUM_VCS-1:0] closing            [NUM_PORTS];
@@ -142,10 +141,7 @@ module grm_xsch_chk
       out_grant_t g;
       int         i;
       g = xsch_xbar_grant_s5[q];
-      if (g.valid && g.kind == SLOT_SECOND && !second_owed[q][g.out_vc] &&
-          !second_late[q][g.out_vc]) begin
-        err_second_stray = 1'b1;
-      end
+      if (g.valid && g.kind == SLOT_SECOND && !second_owed[q][g.out_vc]) err_second_stray = 1'b1;
       if (g.valid && g.kind == SLOT_EEP && !eep_owed[q][g.out_vc]) err_eep_stray = 1'b1;
       if (g.valid && g.kind == SLOT_WORD && second_owed[q][g.out_vc]) err_second_order = 1'b1;
       if (g.valid && g.kind == SLOT_WORD && eep_owed[q][g.out_vc]) err_eep_order = 1'b1;
@@ -160,9 +156,7 @@ module grm_xsch_chk
           err_branch = 1'b1;
         end
       end
-      // A second word granted with a close took its credit before the close
-      if (g.valid && model_credit[q][g.out_vc] - arrived_prev[q][g.out_vc] +
-          int'(g.kind == SLOT_SECOND && second_late[q][g.out_vc]) < int'(slot_words(g))) begin
+      if (g.valid && model_credit[q][g.out_vc] - arrived_prev[q][g.out_vc] < int'(slot_words(g))) begin
         err_no_credit = 1'b1;
       end
     end
@@ -257,7 +251,6 @@ module grm_xsch_chk
           arrived_prev[q][w] <= 0;
           eep_owed[q][w]     <= 1'b0;
           second_owed[q][w]  <= 1'b0;
-          second_late[q][w]  <= 1'b0;
         end
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -294,9 +287,8 @@ module grm_xsch_chk
           arrived_prev[q][w] <= port_up[q] ? arriving : 0;
 
           // The grant register shows last cycle's final stage, whose closes
-          // already count, so a close wins over the slot it meets. A second
-          // word owed at the close may still have been granted with it.
-          second_late[q][w] <= closing[q][w] && (second_owed[q][w] || (this_vc && owes_second(g)));
+          // already count, so a close wins over the slot it meets and drops
+          // the second word it finds owed
           if (!port_up[q]) begin
             eep_owed[q][w]    <= 1'b0;
             second_owed[q][w] <= 1'b0;
@@ -324,6 +316,12 @@ module grm_xsch_chk
             end
           end
           delivered[i][rd_prev[i].vc] <= rd_prev[i].last ? '0 : delivered[i][rd_prev[i].vc] | outs;
+        end
+
+        // A spill moves the window on without a read, so the branches a
+        // spilled word reached are forgotten once it has left the window
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (!ibuf_xsch_win0[i][v].valid || fresh[i][v]) delivered[i][v] <= '0;
         end
 
         for (int v = 0; v < NUM_VCS; v++) begin

@@ -443,7 +443,9 @@ module tb_xsch;
 
         // Output words by the charging rule
         if (!(g.del && wd.head && !wd.tail)) add_output_word(q, w);
-        if (g.del && !wd.head && wd.tail && wd.past0) second_owed[q][w] = 1'b1;
+        // The close of a deleted tail's branch discards the bytes of its
+        // second word, and the EEP ends the packet instead
+        if (g.del && !wd.head && wd.tail && wd.past0 && !in_flight) second_owed[q][w] = 1'b1;
 
         if (wd.tail) begin
           pk_tails[id][q] = 1'b1;
