@@ -9,9 +9,13 @@ package grm_sched_pkg;
   // --------------------------------------------------------------------------
   // Output VC credits
   // --------------------------------------------------------------------------
-  // Signed, so that an owed EEP can take a credit that has not arrived yet
   localparam int unsigned CREDIT_W = 10;
-  typedef logic signed [CREDIT_W-1:0] credit_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
+
+  // Owed EEPs per output VC: one per close, of the owner and of any new
+  // owners closed before the first has gone
+  localparam int unsigned EEP_CNT_W = 3;
+  typedef logic [EEP_CNT_W-1:0] eep_cnt_t;
 
   localparam int unsigned CHARGE_W = 2;
   typedef logic [CHARGE_W-1:0] charge_t;

@@ -75,9 +75,11 @@ module grm_xsch
   // A closed branch owes an EEP on its output VC. An aborted input VC closes
   // every branch still open, and none of its words is read in that cycle
   // because the rest of the packet is spilled.
-  logic  [  NUM_VCS-1:0] aborting [NUM_PORTS];
-  logic  [  NUM_VCS-1:0] close_vc [NUM_PORTS];
-  conn_t                 conn_now [NUM_PORTS][NUM_VCS];
+  logic  [  NUM_VCS-1:0] aborting   [NUM_PORTS];
+  logic  [  NUM_VCS-1:0] close_vc   [NUM_PORTS];
+  logic  [  NUM_VCS-1:0] sink_close [NUM_PORTS];
+  logic  [  NUM_VCS-1:0] named      [NUM_PORTS];
+  conn_t                 conn_now   [NUM_PORTS][NUM_VCS];
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -92,10 +94,11 @@ module grm_xsch
     end
 
     for (int j = 0; j < NUM_PORTS; j++) begin
-      close_vc[j] = '0;
+      sink_close[j] = '0;
       if (tmo_xsch_close[j].valid) begin
-        close_vc[j][tmo_xsch_close[j].out_vc] = 1'b1;
+        sink_close[j][tmo_xsch_close[j].out_vc] = 1'b1;
       end
+      close_vc[j] = sink_close[j];
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0]           closing;
@@ -107,6 +110,22 @@ module grm_xsch
         for (int j = 0; j < NUM_PORTS; j++) begin
           if (closing[j]) begin
             close_vc[j][closing_vc[j]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Output VCs named by a current connection, which a sink close cuts
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      named[j] = '0;
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (conn[i][v].valid && conn[i][v].branches[j]) begin
+            named[j][conn[i][v].out_vc[j]] = 1'b1;
           end
         end
       end
@@ -141,6 +160,8 @@ module grm_xsch
         .ahead_valid  (iter1_out_q[j].valid && iter1_out_q[j].charge != '0),
         .ahead_vc     (iter1_out_q[j].out_vc),
         .close_vc     (close_vc[j]),
+        .sink_close_vc(sink_close[j]),
+        .owner_named  (named[j]),
         .ovc_open     (ovc_open[j]),
         .credit_ge1   (credit_ge1[j]),
         .ahead_ge1    (ahead_ge1[j]),

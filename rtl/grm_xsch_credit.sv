@@ -19,6 +19,8 @@ module grm_xsch_credit
     input logic                  ahead_valid,
     input logic       [VC_W-1:0] ahead_vc,
     input logic [NUM_VCS-1:0] close_vc,
+    input logic [NUM_VCS-1:0] sink_close_vc,
+    input logic [NUM_VCS-1:0] owner_named,
 
     output logic [NUM_VCS-1:0] ovc_open,
     output logic [NUM_VCS-1:0] credit_ge1,
@@ -29,15 +31,16 @@ module grm_xsch_credit
     output logic [   VC_W-1:0] extra_vc
 );
 
-  credit_t [NUM_VCS-1:0] credit_q;
-  credit_t [NUM_VCS-1:0] credit_d;
-  logic    [NUM_VCS-1:0] eep_owed_q;
-  logic    [NUM_VCS-1:0] eep_owed_d;
-  logic    [NUM_VCS-1:0] second_owed_q;
-  logic    [NUM_VCS-1:0] second_owed_d;
-  logic    [NUM_VCS-1:0] eep_ready;
-  logic    [NUM_VCS-1:0] extra_ready;
-  logic    [NUM_VCS-1:0] extra_pick;
+  credit_t  [NUM_VCS-1:0] credit_q;
+  credit_t  [NUM_VCS-1:0] credit_d;
+  eep_cnt_t [NUM_VCS-1:0] eep_count_q;
+  eep_cnt_t [NUM_VCS-1:0] eep_count_d;
+  logic     [NUM_VCS-1:0] second_owed_q;
+  logic     [NUM_VCS-1:0] second_owed_d;
+  logic     [NUM_VCS-1:0] second_ready;
+  logic     [NUM_VCS-1:0] eep_ready;
+  logic     [NUM_VCS-1:0] extra_ready;
+  logic     [NUM_VCS-1:0] extra_pick;
 
   // ==========================================================================
   // Flags for the request logic
@@ -49,18 +52,26 @@ module grm_xsch_credit
       credit_ge1[w]  = credit_q[w] >= credit_t'(1);
       ahead_ge1[w]   = ahead_valid && ahead_vc == VC_W'(w) ? credit_q[w] >= credit_t'(2) :
                                                              credit_q[w] >= credit_t'(1);
-      ovc_open[w]    = !eep_owed_q[w] && !second_owed_q[w];
-      eep_ready[w]   = eep_owed_q[w] && credit_q[w] >= credit_t'(0);
-      // A close drops the second word it meets, whose bytes are discarded
-      extra_ready[w] = eep_ready[w] || (second_owed_q[w] && credit_ge1[w] && !close_vc[w]);
+      ovc_open[w]    = eep_count_q[w] == '0 && !second_owed_q[w];
     end
   end
 
   assign second_owed = second_owed_q;
 
   // ==========================================================================
-  // Owed EEP or second word, ahead of any word of the port
+  // Owed second word or EEP, ahead of any word of the port
   // ==========================================================================
+  // A second word owed belongs to an older packet than any EEP owed on its
+  // output VC, so it goes first. A sink close drops the second word it meets,
+  // whose bytes are discarded.
+  always_comb begin
+    for (int w = 0; w < NUM_VCS; w++) begin
+      second_ready[w] = second_owed_q[w] && credit_ge1[w] && !sink_close_vc[w];
+      eep_ready[w]    = eep_count_q[w] != '0 && !second_owed_q[w] && credit_ge1[w];
+      extra_ready[w]  = second_ready[w] || eep_ready[w];
+    end
+  end
+
   assign extra_pick  = extra_ready & (~extra_ready + NUM_VCS'(1));
   assign extra_valid = extra_ready != '0;
 
@@ -70,7 +81,7 @@ module grm_xsch_credit
     for (int w = 0; w < NUM_VCS; w++) begin
       if (extra_pick[w]) begin
         extra_vc   = VC_W'(w);
-        extra_kind = eep_owed_q[w] ? SLOT_EEP : SLOT_SECOND;
+        extra_kind = second_owed_q[w] ? SLOT_SECOND : SLOT_EEP;
       end
     end
   end
@@ -78,48 +89,47 @@ module grm_xsch_credit
   // ==========================================================================
   // Counters
   // ==========================================================================
-  // A close takes the credit of its EEP at once, so the count may reach -1.
-  // A close drops a second word still owed, whose bytes are discarded.
+  // Every close owes an EEP, which takes a credit when it is granted. A sink
+  // close that drops a second word ends that packet with its EEP, and owes
+  // one more when it also cuts the new owner of the output VC.
   always_comb begin
     for (int w = 0; w < NUM_VCS; w++) begin
       logic charging;
-      logic sending_second;
-      charging       = charge_valid && charge_vc == VC_W'(w);
-      sending_second = extra_pick[w] && !eep_owed_q[w];
+      logic dropping;
+      charging = charge_valid && charge_vc == VC_W'(w);
+      dropping = sink_close_vc[w] && second_owed_q[w];
 
       credit_d[w] = credit_q[w] + credit_t'(codec_credit[w]) + credit_t'(credit_return[w]) -
-                    credit_t'(close_vc[w]) - credit_t'(charging) - credit_t'(sending_second);
+                    credit_t'(charging) - credit_t'(extra_pick[w]);
 
-      eep_owed_d[w]    = eep_owed_q[w];
+      eep_count_d[w] = eep_count_q[w] + eep_cnt_t'(close_vc[w]) +
+                       eep_cnt_t'(dropping && owner_named[w]) -
+                       eep_cnt_t'(extra_pick[w] && !second_owed_q[w]);
+
       second_owed_d[w] = second_owed_q[w];
-      if (extra_pick[w]) begin
-        eep_owed_d[w]    = 1'b0;
-        second_owed_d[w] = 1'b0;
-      end
       if (charging && charge_second) begin
         second_owed_d[w] = 1'b1;
       end
-      if (close_vc[w]) begin
-        eep_owed_d[w]    = 1'b1;
+      if ((extra_pick[w] && second_owed_q[w]) || dropping) begin
         second_owed_d[w] = 1'b0;
       end
+    end
 
-      if (!port_up) begin
-        credit_d[w]      = '0;
-        eep_owed_d[w]    = 1'b0;
-        second_owed_d[w] = 1'b0;
-      end
+    if (!port_up) begin
+      credit_d      = '0;
+      eep_count_d   = '0;
+      second_owed_d = '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q      <= '0;
-      eep_owed_q    <= '0;
+      eep_count_q   <= '0;
       second_owed_q <= '0;
     end else begin
       credit_q      <= credit_d;
-      eep_owed_q    <= eep_owed_d;
+      eep_count_q   <= eep_count_d;
       second_owed_q <= second_owed_d;
     end
   end

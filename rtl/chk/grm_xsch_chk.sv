@@ -22,14 +22,14 @@ module grm_xsch_chk
     input out_grant_t    [NUM_PORTS-1:0]                xsch_xbar_grant_s5
 );
 
-  // Credits a slot takes when it is granted. An EEP took its credit at the
-  // close, and a deleted tail past byte 0 takes one now and one with its
-  // second word.
+  // Credits a slot takes when it is granted. A deleted tail past byte 0 takes
+  // one now and one with its second word.
   function automatic int unsigned slot_words(out_grant_t grant);
     if (!grant.valid) return 0;
     unique case (grant.kind)
       SLOT_WORD:   return (grant.del && grant.head && !grant.tail) ? 0 : 1;
       SLOT_SECOND: return 1;
+      SLOT_EEP:    return 1;
       default:     return 0;
     endcase
   endfunction
@@ -47,11 +47,13 @@ module grm_xsch_chk
   // model count less the credits that arrived in the cycle before.
   int                          model_credit       [NUM_PORTS] [  NUM_VCS];
   int                          arrived_prev       [NUM_PORTS] [  NUM_VCS];
-  logic                        eep_owed           [NUM_PORTS] [  NUM_VCS];
+  int                          eep_owed           [NUM_PORTS] [  NUM_VCS];
   logic                        second_owed        [NUM_PORTS] [  NUM_VCS];
   logic       [ NUM_PORTS-1:0] dropped            [NUM_PORTS] [  NUM_VCS];
   logic       [ NUM_PORTS-1:0] dead_prev          [NUM_PORTS];
   logic       [   NUM_VCS-1:0] closing            [NUM_PORTS];
+  logic       [   NUM_VCS-1:0] sink_closing       [NUM_PORTS];
+  logic       [   NUM_VCS-1:0] named              [NUM_PORTS];
   rd_grant_t                   rd_prev            [NUM_PORTS];
   conn_t                       conn_prev          [NUM_PORTS] [  NUM_VCS];
   logic       [ NUM_PORTS-1:0] delivered          [NUM_PORTS] [  NUM_VCS];
@@ -71,6 +73,8 @@ module grm_xsch_chk
   logic                        err_second_stray;
   logic                        err_eep_stray;
   logic                        err_eep_order;
+  logic                        err_eep_early;
+  logic                        err_eep_overflow;
   logic                        err_abort_read;
   logic                        err_unread;
   logic                        err_branch;
@@ -86,11 +90,23 @@ module grm_xsch_chk
   logic                        fresh              [NUM_PORTS] [  NUM_VCS];
 
   // Output VCs closed in this cycle: a sink close, and every branch of an
-  // aborted input VC whose port is up and was not cut during the packet
+  // aborted input VC whose port is up and was not cut during the packet.
+  // A sink close also cuts the current connection that names the output VC.
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
-      closing[q] = '0;
-      if (tmo_xsch_close[q].valid) closing[q][tmo_xsch_close[q].out_vc] = 1'b1;
+      sink_closing[q] = '0;
+      named[q]        = '0;
+      if (tmo_xsch_close[q].valid) sink_closing[q][tmo_xsch_close[q].out_vc] = 1'b1;
+      closing[q] = sink_closing[q];
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        conn_t c;
+        c = conn_xsch_conn[i][v];
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          if (c.valid && c.branches[q]) named[q][c.out_vc[q]] = 1'b1;
+        end
+      end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       conn_t c;
@@ -124,6 +140,8 @@ module grm_xsch_chk
     err_second_stray   = 1'b0;
     err_eep_stray      = 1'b0;
     err_eep_order      = 1'b0;
+    err_eep_early      = 1'b0;
+    err_eep_overflow   = 1'b0;
     err_abort_read     = 1'b0;
     err_unread         = 1'b0;
     err_branch         = 1'b0;
@@ -142,9 +160,10 @@ module grm_xsch_chk
       int         i;
       g = xsch_xbar_grant_s5[q];
       if (g.valid && g.kind == SLOT_SECOND && !second_owed[q][g.out_vc]) err_second_stray = 1'b1;
-      if (g.valid && g.kind == SLOT_EEP && !eep_owed[q][g.out_vc]) err_eep_stray = 1'b1;
+      if (g.valid && g.kind == SLOT_EEP && eep_owed[q][g.out_vc] == 0) err_eep_stray = 1'b1;
+      if (g.valid && g.kind == SLOT_EEP && second_owed[q][g.out_vc]) err_eep_early = 1'b1;
       if (g.valid && g.kind == SLOT_WORD && second_owed[q][g.out_vc]) err_second_order = 1'b1;
-      if (g.valid && g.kind == SLOT_WORD && eep_owed[q][g.out_vc]) err_eep_order = 1'b1;
+      if (g.valid && g.kind == SLOT_WORD && eep_owed[q][g.out_vc] != 0) err_eep_order = 1'b1;
 
       i = int'(g.in_port);
       if (g.valid && g.kind == SLOT_WORD) begin
@@ -163,9 +182,8 @@ module grm_xsch_chk
 
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
-        if (model_credit[q][w] < -1 || (model_credit[q][w] == -1 && !eep_owed[q][w])) begin
-          err_negative = 1'b1;
-        end
+        if (model_credit[q][w] < 0) err_negative = 1'b1;
+        if (eep_owed[q][w] >= 2 ** EEP_CNT_W) err_eep_overflow = 1'b1;
       end
     end
 
@@ -249,7 +267,7 @@ module grm_xsch_chk
         for (int w = 0; w < NUM_VCS; w++) begin
           model_credit[q][w] <= 0;
           arrived_prev[q][w] <= 0;
-          eep_owed[q][w]     <= 1'b0;
+          eep_owed[q][w]     <= 0;
           second_owed[q][w]  <= 1'b0;
         end
       end
@@ -275,32 +293,35 @@ module grm_xsch_chk
         for (int w = 0; w < NUM_VCS; w++) begin
           int         arriving;
           int         next;
+          int         eeps;
           logic       this_vc;
+          logic       second;
+          logic       dropped_second;
           out_grant_t g;
           g        = xsch_xbar_grant_s5[q];
           this_vc  = g.valid && g.out_vc == VC_W'(w);
           arriving = int'(codec_xsch_credit[q][w]) + int'(txp_xsch_credit_return[q][w]);
-          next     = model_credit[q][w] + arriving - int'(closing[q][w]);
+          next     = model_credit[q][w] + arriving;
           if (this_vc) next = next - int'(slot_words(g));
           if (!port_up[q]) next = 0;
           model_credit[q][w] <= next;
           arrived_prev[q][w] <= port_up[q] ? arriving : 0;
 
-          // The grant register shows last cycle's final stage, whose closes
-          // already count, so a close wins over the slot it meets and drops
-          // the second word it finds owed
+          // The grant register shows last cycle's final stage, so this
+          // cycle's closes meet the owed words after that slot. A sink close
+          // drops the second word it finds owed and ends its packet with an
+          // EEP, and owes another when it also cuts a new owner.
+          eeps   = eep_owed[q][w] - int'(this_vc && g.kind == SLOT_EEP);
+          second = (second_owed[q][w] && !(this_vc && g.kind == SLOT_SECOND)) ||
+                   (this_vc && owes_second(g));
+          dropped_second = sink_closing[q][w] && second;
+          if (closing[q][w]) eeps = eeps + 1 + int'(dropped_second && named[q][w]);
           if (!port_up[q]) begin
-            eep_owed[q][w]    <= 1'b0;
+            eep_owed[q][w]    <= 0;
             second_owed[q][w] <= 1'b0;
-          end else if (closing[q][w]) begin
-            eep_owed[q][w]    <= 1'b1;
-            second_owed[q][w] <= 1'b0;
-          end else if (this_vc && g.kind == SLOT_EEP) begin
-            eep_owed[q][w] <= 1'b0;
-          end else if (this_vc && g.kind == SLOT_SECOND) begin
-            second_owed[q][w] <= 1'b0;
-          end else if (this_vc && owes_second(g)) begin
-            second_owed[q][w] <= 1'b1;
+          end else begin
+            eep_owed[q][w]    <= eeps;
+            second_owed[q][w] <= second && !dropped_second;
           end
         end
       end
@@ -380,6 +401,12 @@ module grm_xsch_chk
   a_eep_order :
   assert property (@(posedge clk) disable iff (!rst_n) !err_eep_order)
   else $error("word sent on an output VC ahead of the EEP it owes");
+  a_eep_early :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_eep_early)
+  else $error("EEP sent on an output VC ahead of the second word it owes");
+  a_eep_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_eep_overflow)
+  else $error("more EEPs owed on an output VC than the matcher can count");
   a_abort_read :
   assert property (@(posedge clk) disable iff (!rst_n) !err_abort_read)
   else $error("word read from an input VC in the cycle of its abort");

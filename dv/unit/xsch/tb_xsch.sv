@@ -168,8 +168,12 @@ module tb_xsch;
   logic        [P-1:0] pk_tails      [   MAX_PKTS];
   bit                  pk_cut_spill  [   MAX_PKTS];
   int                  cfg_cut_pct;
+  int                  cfg_owner_cut_pct;
   int                  cut_cycle     [          P] [V];
   int                  cov_cut;
+  int                  cov_owner_cut;
+  int                  cov_second_drop;
+  int                  cov_eeps_queued;
   bit                  spilling      [          P] [V];
   bit                  spill_next    [          P] [V];
   int                  cov_spill;
@@ -199,7 +203,12 @@ module tb_xsch;
   int                  ov_drain      [          P] [V];
   bit                  ov_stall      [          P] [V];
   bit                  second_owed   [          P] [V];
-  bit                  eep_owed      [          P] [V];
+  // Packets the owed EEPs of an output VC end, oldest first, -1 for none
+  int                  eep_owed      [          P] [V] [$];
+  // A close that met a second word owed, resolved once the grant of the
+  // cycle before the close is seen: the new owner it cut, or -1
+  int                  second_close  [          P] [V];
+  int                  second_cycle  [          P] [V];
   int                  cov_eep;
 
   int                  lk_stage_valid[NUM_LOOKUPS];
@@ -354,15 +363,16 @@ module tb_xsch;
         continue;
       end
       if (g.kind == SLOT_EEP) begin
-        if (!eep_owed[q][g.out_vc]) fail($sformatf("port %0d: EEP on a VC that owes none", q));
-        eep_owed[q][g.out_vc] = 1'b0;
-        if (ov_open[q][g.out_vc] >= 0) begin
-          pk_branch_done[ov_open[q][g.out_vc]]++;
-          if (pk_branch_done[ov_open[q][g.out_vc]] ==
-              $countones(required_branches(ov_open[q][g.out_vc]))) begin
-            pkts_done++;
-          end
-          ov_open[q][g.out_vc] = -1;
+        int id;
+        if (eep_owed[q][g.out_vc].size() == 0) begin
+          fail($sformatf("port %0d: EEP on a VC that owes none", q));
+        end
+        if (second_owed[q][g.out_vc]) fail($sformatf("port %0d: EEP ahead of a second word", q));
+        id = eep_owed[q][g.out_vc].pop_front();
+        if (id >= 0) begin
+          pk_branch_done[id]++;
+          if (pk_branch_done[id] == $countones(required_branches(id))) pkts_done++;
+          if (ov_open[q][g.out_vc] == id) ov_open[q][g.out_vc] = -1;
         end
         add_output_word(q, int'(g.out_vc));
         cov_eep++;
@@ -396,7 +406,7 @@ module tb_xsch;
           fail($sformatf("word %0d of spilled packet %0d from (%0d,%0d) sent to %0d", wd.idx, id, i,
                          g.in_vc, q));
         end
-        if (eep_owed[q][w] && !in_flight) begin
+        if (eep_owed[q][w].size() != 0 && !in_flight) begin
           fail($sformatf("output VC (%0d,%0d) sent a word before its EEP", q, w));
         end
         if (second_owed[q][w]) begin
@@ -448,6 +458,11 @@ module tb_xsch;
         if (g.del && !wd.head && wd.tail && wd.past0 && !in_flight) second_owed[q][w] = 1'b1;
 
         if (wd.tail) begin
+          // A tail in flight ends its branch, and the EEP of the close ends
+          // no packet
+          if (in_flight) begin
+            foreach (eep_owed[q][w][k]) if (eep_owed[q][w][k] == id) eep_owed[q][w][k] = -1;
+          end
           pk_tails[id][q] = 1'b1;
           ov_open[q][w] = -1;
           if (pk_got[id][q] != pk_len[id]) fail("tail delivered before the whole packet");
@@ -455,6 +470,23 @@ module tb_xsch;
           if (pk_branch_done[id] == $countones(required_branches(id))) pkts_done++;
         end
         last_progress = cycle;
+      end
+    end
+
+    // The second word went ahead of its close, or the close dropped it and
+    // ends its packet with an EEP
+    for (int q = 0; q < P; q++) begin
+      for (int w = 0; w < V; w++) begin
+        if (second_close[q][w] == -2 || cycle != second_cycle[q][w] + 1) continue;
+        if (second_owed[q][w]) begin
+          second_owed[q][w] = 1'b0;
+          eep_owed[q][w].push_back(-1);
+          cov_second_drop++;
+          if (second_close[q][w] >= 0) eep_owed[q][w].push_back(second_close[q][w]);
+        end else begin
+          eep_owed[q][w].push_back(second_close[q][w]);
+        end
+        second_close[q][w] = -2;
       end
     end
 
@@ -778,10 +810,10 @@ module tb_xsch;
       q = rnd(P);
       w = rnd(V);
       if (!u_conn.owner_q[q][w].valid && !u_conn.owner_d[q][w].valid && ov_open[q][w] < 0 &&
-          !eep_owed[q][w] && !second_owed[q][w]) begin
+          eep_owed[q][w].size() == 0 && !second_owed[q][w]) begin
         c[q].valid = 1'b1;
         c[q].out_vc = VC_W'(w);
-        eep_owed[q][w] = 1'b1;
+        eep_owed[q][w].push_back(-1);
       end
     end
 
@@ -794,14 +826,78 @@ module tb_xsch;
       q  = rnd(P);
       w  = rnd(V);
       id = ov_open[q][w];
-      if (id >= 0 && pk_mode[id] == MODE_MCAST && !eep_owed[q][w] &&
+      if (id >= 0 && pk_mode[id] == MODE_MCAST && eep_owed[q][w].size() == 0 &&
           (pk_ports[id] & ~pk_closed[id] & ~pk_tails[id] & ~(P'(1) << q)) != '0) begin
         c[q].valid      = 1'b1;
         c[q].out_vc     = VC_W'(w);
-        eep_owed[q][w]   = 1'b1;
+        eep_owed[q][w].push_back(id);
         pk_closed[id][q] = 1'b1;
         cut_cycle[q][w]  = cycle;
         cov_cut++;
+      end
+    end
+
+    // An output VC that still owes an EEP or a second word is closed again,
+    // cutting the new owner whose connection names it in the cycle the close
+    // arrives. A second word still owed then is dropped and its packet ends
+    // with an EEP.
+    if (c == '0 && pkts_done < cfg_pkts && chance(cfg_owner_cut_pct)) begin
+      int first;
+      first = rnd(P * V);
+      for (int n = 0; n < P * V && c == '0; n++) begin
+        int q;
+        int w;
+        int owner;
+        int in_port;
+        int in_vc;
+        q = ((first + n) % (P * V)) / V;
+        w = (first + n) % V;
+        if (ov_open[q][w] >= 0 || second_close[q][w] != -2 || eep_owed[q][w].size() >= 3 ||
+            (eep_owed[q][w].size() == 0 && !second_owed[q][w])) begin
+          continue;
+        end
+        owner = -2;
+        for (int i = 0; i < P; i++) begin
+          for (int v = 0; v < V; v++) begin
+            if (u_conn.cur_d[i][v].valid && u_conn.cur_d[i][v].branches[q] &&
+                int'(u_conn.cur_d[i][v].out_vc[q]) == w) begin
+              owner   = -1;
+              in_port = i;
+              in_vc   = v;
+            end
+          end
+        end
+        // The new owner is a multicast not yet started on this branch, with
+        // another branch left to finish it
+        if (owner == -1 && arrived[in_port][in_vc] > 0 && !spilling[in_port][in_vc] &&
+            vcq[in_port][in_vc][0].head) begin
+          int id;
+          id = vcq[in_port][in_vc][0].pkt;
+          if (pk_mode[id] == MODE_MCAST && pk_ports[id][q] && !pk_closed[id][q] &&
+              (pk_ports[id] & ~pk_closed[id] & ~pk_tails[id] & ~(P'(1) << q)) != '0) begin
+            owner = id;
+          end
+        end
+        if (owner == -1) continue;
+        if (owner == -2 && (!second_owed[q][w] || u_conn.owner_q[q][w].valid ||
+                            u_conn.owner_d[q][w].valid)) begin
+          continue;
+        end
+
+        c[q].valid  = 1'b1;
+        c[q].out_vc = VC_W'(w);
+        if (eep_owed[q][w].size() > 0) cov_eeps_queued++;
+        if (owner >= 0) begin
+          pk_closed[owner][q] = 1'b1;
+          cut_cycle[q][w]     = cycle;
+          cov_owner_cut++;
+        end
+        if (second_owed[q][w]) begin
+          second_close[q][w] = owner >= 0 ? owner : -1;
+          second_cycle[q][w] = cycle;
+        end else begin
+          eep_owed[q][w].push_back(owner);
+        end
       end
     end
     close <= c;
@@ -871,6 +967,9 @@ module tb_xsch;
     cov_eep      = 0;
     cov_spill    = 0;
     cov_cut      = 0;
+    cov_owner_cut   = 0;
+    cov_second_drop = 0;
+    cov_eeps_queued = 0;
     for (int k = 0; k < NUM_LOOKUPS; k++) lk_stage_valid[k] = 0;
     for (int p = 0; p < P; p++) begin
       int perm[V];
@@ -913,7 +1012,8 @@ module tb_xsch;
       prev_rd[p].valid = 1'b0;
       for (int v = 0; v < V; v++) spilling[p][v] = 1'b0;
       for (int v = 0; v < V; v++) spill_next[p][v] = 1'b0;
-      for (int w = 0; w < V; w++) eep_owed[p][w] = 1'b0;
+      for (int w = 0; w < V; w++) eep_owed[p][w].delete();
+      for (int w = 0; w < V; w++) second_close[p][w] = -2;
       for (int w = 0; w < V; w++) second_owed[p][w] = 1'b0;
       for (int w = 0; w < V; w++) shared_prev[p][w] = 1'b0;
       words_out[p]  = 0;
@@ -937,7 +1037,7 @@ module tb_xsch;
         if (vcq[p][v].size() != 0) fail("words left in the buffer after the phase");
         if (conn[p][v].valid || conn_next[p][v].valid) fail("connection left open after the phase");
         if (ov_open[p][v] >= 0) fail("output VC left inside a packet after the phase");
-        if (eep_owed[p][v]) fail("owed EEP never sent");
+        if (eep_owed[p][v].size() != 0) fail("owed EEP never sent");
         if (second_owed[p][v]) fail("second word of a deleted tail never sent");
       end
     end
@@ -947,6 +1047,8 @@ module tb_xsch;
              cov_rsv, cov_handover, cov_cancel, cov_partial, "second slots", cov_second);
     $display("    owed EEPs sent %0d, words spilled %0d, branches cut %0d", cov_eep, cov_spill,
              cov_cut);
+    $display("    new owners cut %0d, second words dropped %0d, closes behind an owed EEP %0d",
+             cov_owner_cut, cov_second_drop, cov_eeps_queued);
   endtask
 
   // Output words per cycle over the measurement window, worst port
@@ -981,6 +1083,7 @@ module tb_xsch;
     cfg_close_pct    = 0;
     cfg_bad_pct      = 0;
     cfg_cut_pct      = 0;
+    cfg_owner_cut_pct = 0;
     measure_start    = 500;
     measure_end      = 2500;
     reset_phase();
@@ -1019,6 +1122,7 @@ module tb_xsch;
     cfg_close_pct  = 2;
     cfg_bad_pct    = 0;
     cfg_cut_pct    = 0;
+    cfg_owner_cut_pct = 0;
     run_phase();
 
     // Unicast only, heavy deletion, scarce credit
@@ -1049,6 +1153,24 @@ module tb_xsch;
     run_phase();
     if (cov_cut == 0) fail("no branch was closed in mid-packet");
     cfg_cut_pct    = 0;
+
+    // Output VCs closed again while they owe an EEP or a second word, with
+    // the new owner waiting behind them
+    phase_name        = "owner";
+    cfg_pkts          = 1500;
+    cfg_cut_pct       = 5;
+    cfg_owner_cut_pct = 20;
+    cfg_cap_min       = 1;
+    cfg_cap_max       = 2;
+    cfg_stall_pct     = 3;
+    run_phase();
+    if (cov_owner_cut == 0) fail("no new owner was closed behind an owed word");
+    if (cov_second_drop == 0) fail("no close dropped a second word");
+    if (cov_eeps_queued == 0) fail("no output VC owed two EEPs");
+    cfg_cut_pct       = 0;
+    cfg_owner_cut_pct = 0;
+    cfg_cap_max       = 6;
+    cfg_stall_pct     = 1;
 
     // Failed lookups of packets queued behind open ones, which the buffer
     // spills only after the open packet has left
