@@ -25,7 +25,8 @@ static long      route_errors[GRM_PORTS];
 static long      cuts;
 
 /* Sequence numbers of recently cut packets per input, so that a packet cut
- * on several branches is counted once */
+ * on several branches is counted once as spilled. The cut count is kept per
+ * branch. */
 static unsigned  cut_seq[GRM_PORTS][GRM_VCS][SEQ_SLOTS];
 
 static int port_ok(int port) { return port >= 0 && port < GRM_PORTS; }
@@ -80,8 +81,8 @@ int model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
   if (*slot != seq + 1) {
     *slot = seq + 1;
     spills[in_port][in_vc]++;
-    cuts++;
   }
+  cuts++;
   return 1;
 }
 
