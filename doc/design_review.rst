@@ -83,8 +83,8 @@ The findings of the review are listed in the following table.
      - xsch unit test with random multicast residues under contention,
        checking one delivery per word and branch, and the top-level
        multicast scoreboard
-     - Top-level random and multicast tests pass on three seeds, xsch
-       unit test fails (see the known-issues list)
+     - xsch unit test passes on seeds 1 to 10, top-level random and
+       multicast tests pass on three seeds
    * - DR-6
      - After a sink timeout, the first returned credit of the released
        output VC is spent both by the new owner's head and by the owed EEP.
@@ -94,8 +94,9 @@ The findings of the review are listed in the following table.
      - The owed EEP is granted like a word, taking the next credit and a
        port slot, and the new owner waits until it has gone.
      - Top-level test of a sink timeout followed at once by a new packet on
-       the same output VC, with credits returned one at a time
-     - Passes (owed_eep)
+       the same output VC, with credits returned one at a time, and xsch
+       unit test closing new owners while an EEP or a second word is owed
+     - Passes (owed_eep, xsch unit test on seeds 1 to 10)
    * - DR-7
      - ``rst_n`` pulses alone with ``link_up`` high. The router's credits
        are zero and the codec never announces again, so every output is
@@ -140,7 +141,7 @@ The findings of the review are listed in the following table.
      - Top-level test of a source stall on a multicast with one branch
        starved of credit and a long or disabled sink timeout, checking
        release within the timeout plus 16 cycles
-     - Fails for the multicast case (see the known-issues list)
+     - Passes (source_stall, release 3 cycles past the limit)
    * - DR-11
      - Allocation after the tail's grant leaves two idle slots per packet,
        so one VC of 16 to 83-byte packets misses line rate.

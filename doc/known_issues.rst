@@ -27,10 +27,6 @@ The gaps below remain in the units as they stand.
        requests only the head of a connection whose packet has not started,
        so words of a spilled packet are never sent on the next connection,
        but the next connection can wait behind the spill.
-   * - Multicast source stall
-     - A source-stall timeout of a multicast whose branches are at
-       different words closes one branch with EEP where the specification
-       closes every branch (see ``source_stall``).
    * - Open branches after an integrity flush
      - A flush empties the input buffer, and packets of the flushed port
        that have already started on an output VC are not all ended there
@@ -38,11 +34,10 @@ The gaps below remain in the units as they stand.
    * - Transmit after ``link_up`` falls
      - An output port can still drive ``tx_valid`` in the second cycle
        after its ``link_up`` falls (see ``mixed_traffic``).
-   * - Owed EEP of a new owner
-     - Each output VC holds one owed-EEP flag, so a close of a new owner
-       while the previous owner's EEP is still owed loses one EEP. A sink
-       close in the cycle the second word of a deleted tail is granted sends
-       that word and still owes an EEP, giving an EEP-only packet.
+   * - Owed EEPs per output VC
+     - Each output VC counts up to seven owed EEPs. Closes of further new
+       owners before a credit returns would lose EEPs, and the matcher's
+       checker flags the overflow.
    * - Broadcast settings in flight
      - A commit of a BCAST entry or a ``BC_QUIET`` write applies at once,
        also to a message already taken, and the specification does not
@@ -69,15 +64,6 @@ list stays current. A name without a seed covers every seed of the test.
 
    * - Test
      - Reason
-   * - ``known-fail:unit_xsch``
-     - The unicast, multicast and mixed phases pass on seeds 1 to 3, and the
-       phase that closes branches fails. On seeds 1 and 3 the matcher's
-       checker reports a word sent twice to one branch shortly after a
-       packet that lost a branch spills its last word; on seed 2 the
-       testbench keeps the second word of a deleted tail owed after its
-       branch was closed. It is not yet known whether the checker, the
-       testbench or the matcher is at fault. The matcher's deliberate test
-       faults are left out of ``make mutants`` until it passes.
    * - ``known-fail:mixed_traffic``
      - An output port drives ``tx_valid`` in the second cycle after its
        ``link_up`` falls (port 1 in cycle 1374 of seed 1, port 9 in cycle
@@ -87,14 +73,6 @@ list stays current. A name without a seed covers every seed of the test.
        plus two for one-word packets, because the two-stage allocator makes
        the next connection ready a cycle later than the matcher's hand-over
        needs. See the missed targets.
-   * - ``known-fail:source_stall``
-     - A source stall on a multicast whose deleting branch is starved of
-       credit delivers one branch cut with EEP where two are expected
-       (cycle 1856 of seed 1).
-   * - ``known-fail:release``
-     - The same multicast source stall delivers one branch cut where two are
-       expected (cycle 1299). The four release figures are printed before
-       the failure.
    * - ``known-fail:sink_stall``
      - The spill counter of input <2,0> reads 0 after a sink-stall timeout
        that leaves its packet with no branch, where the specification counts

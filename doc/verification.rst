@@ -115,8 +115,11 @@ The unit testbenches are listed in the following table.
        and credit withholding down to one credit per output VC, each word
        once per branch and in order, no word without credit, one word per
        output slot, second words of deleted tails granted on their own
-       (DR-4, DR-5), failed lookups of packets queued behind open packets
-       spilled only after the open packet has left
+       (DR-4, DR-5), multicast branches cut in mid-packet and the rest of a
+       packet with no branch left spilled, output VCs closed again while
+       they owe an EEP or a second word so that the new owner is cut and two
+       EEPs are owed (DR-6), failed lookups of packets queued behind open
+       packets spilled only after the open packet has left
    * - ``unit_txp``
      - Deleted and whole packets of every end-marker position and length,
        VCs interleaved, second words granted later with their own credit,
