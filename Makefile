@@ -74,7 +74,7 @@ test: unit top
 	scripts/run_tests.sh $(BUILD) $(SEED) "$(UNITS)" "$(TOP_TESTS)"
 
 # Units whose own tests pass take part in the mutant run
-MUTANT_UNITS ?= bcst cfg conn hdr ibuf rxp secded stat tmo txp
+MUTANT_UNITS ?= bcst cfg conn hdr ibuf rxp secded stat tmo txp xsch
 
 mutants:
 	scripts/mutant_run.sh $(BUILD) $(MUTANT_UNITS)

@@ -146,13 +146,6 @@ block are therefore not known. The allocator's generic-gate depth fell from
 168 to 45 levels with its split into two stages, at a larger raw cell count
 (about 396,000 Yosys generic cells against 294,000 before).
 
-Deliberate Test Faults
-======================
-
-The mutant table holds all 30 rows. The four rows in the matcher (M22,
-M25, M27 and M30) are left out of ``make mutants`` while ``unit_xsch``
-fails, because a mutant run needs a passing test to catch it.
-
 Checks Not Yet in CI
 ====================
 
