@@ -47,11 +47,10 @@ The gaps below remain in the units as they stand.
      - A packet spilled at its lookup because its destination port is down
        is counted as spilled and not as a routing error (see
        ``route_error_kinds``).
-   * - Owed EEP of a new owner
-     - Each output VC holds one owed-EEP flag, so a close of a new owner
-       while the previous owner's EEP is still owed loses one EEP. A sink
-       close in the cycle the second word of a deleted tail is granted sends
-       that word and still owes an EEP, giving an EEP-only packet.
+   * - Owed EEPs per output VC
+     - Each output VC counts up to seven owed EEPs. Closes of further new
+       owners before a credit returns would lose EEPs, and the matcher's
+       checker flags the overflow.
    * - Broadcast settings in flight
      - A commit of a BCAST entry or a ``BC_QUIET`` write applies at once,
        also to a message already taken, and the specification does not
@@ -78,15 +77,6 @@ list stays current. A name without a seed covers every seed of the test.
 
    * - Test
      - Reason
-   * - ``known-fail:unit_xsch``
-     - The unicast, multicast and mixed phases pass on seeds 1 to 3, and the
-       phase that closes branches fails. On seeds 1 and 3 the matcher's
-       checker reports a word sent twice to one branch shortly after a
-       packet that lost a branch spills its last word; on seed 2 the
-       testbench keeps the second word of a deleted tail owed after its
-       branch was closed. It is not yet known whether the checker, the
-       testbench or the matcher is at fault. The matcher's deliberate test
-       faults are left out of ``make mutants`` until it passes.
    * - ``known-fail:mixed_traffic:1``
      - Packet 20 from <7,6>, an address-only packet to port 5, is not
        delivered, and packet 23 from the same input arrives on <5,5> ahead
@@ -186,13 +176,6 @@ stopped. The worst slack at either corner and the cell count of the full
 block are therefore not known. The allocator's generic-gate depth fell from
 168 to 45 levels with its split into two stages, at a larger raw cell count
 (about 396,000 Yosys generic cells against 294,000 before).
-
-Deliberate Test Faults
-======================
-
-The mutant table holds all 30 rows. The four rows in the matcher (M22,
-M25, M27 and M30) are left out of ``make mutants`` while ``unit_xsch``
-fails, because a mutant run needs a passing test to catch it.
 
 Checks Not Yet in CI
 ====================
