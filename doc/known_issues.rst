@@ -110,11 +110,11 @@ list stays current. A name without a seed covers every seed of the test.
        wait that no branch has received. Once the rest is sent, the
        matcher's checker reports a word sent twice to one branch (cycle
        1131), as in ``unit_xsch``.
-   * - ``known-fail:mixed_all_vns``
-     - An output port drives ``tx_valid`` in the second cycle after its
-       ``link_up`` falls, as in ``mixed_traffic`` (port 5 in cycle 4317 of
-       seed 1, port 1 in cycle 6405 of seed 2, port 9 in cycle 4255 of
-       seed 3).
+   * - ``known-fail:mixed_all_vns:3``
+     - The matcher's checker reports a word granted without the credits it
+       needs (assertion ``a_credit``, near cycle 18,197 of seed 3) in random
+       traffic on all VNs with link-down events. Seeds 1 and 2 pass.
+
 
 Missed Targets
 ==============
