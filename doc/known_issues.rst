@@ -106,15 +106,12 @@ list stays current. A name without a seed covers every seed of the test.
        delivered (from cycle 2572).
    * - ``known-fail:source_held_words``
      - With one credit on the deleting branch, the other branch is closed
-       with EEP after 3 of 8 words (cycle 396 of seed 1) while five words
-       wait that no branch has received. Once the rest is sent, the
-       matcher's checker reports a word sent twice to one branch (cycle
-       1131), as in ``unit_xsch``.
+       with EEP after 3 of 8 words (reported in cycle 790 of seed 1) while
+       five words wait that no branch has received.
    * - ``known-fail:mixed_all_vns:3``
      - The matcher's checker reports a word granted without the credits it
        needs (assertion ``a_credit``, near cycle 18,197 of seed 3) in random
        traffic on all VNs with link-down events. Seeds 1 and 2 pass.
-
 
 Missed Targets
 ==============
