@@ -21,6 +21,7 @@ rtl/grm_tmo_timer.sv
 rtl/grm_tmo.sv
 rtl/grm_conn_pkg.sv
 rtl/grm_conn_grant.sv
+rtl/grm_conn_rsv.sv
 rtl/grm_conn.sv
 rtl/grm_xsch_credit.sv
 rtl/grm_xsch_req.sv

@@ -15,6 +15,8 @@ module grm_conn
     input logic        [MCAST_WAIT_W-1:0] cfg_conn_mcast_wait,
     input logic        [   NUM_PORTS-1:0] port_up,
 
+    input vn_inv_entry_t [NUM_PORTS-1:0][NUM_VNS-1:0] cfg_conn_vn_inv,
+
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_relookup,
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_spill,
     input  logic [NUM_PORTS-1:0][NUM_VCS-1:0] ibuf_conn_spilling,
@@ -32,21 +34,8 @@ module grm_conn
 
   localparam int unsigned WAIT_MAX    = (1 << MCAST_WAIT_W) - 1;
   localparam int unsigned BLOCK_W     = 1;
-  localparam int unsigned SPILL_CNT_W = 2;
+  localparam int unsigned SPILL_CNT_W = 3;
   localparam int unsigned ROUTE_CNT_W = 4;
-
-  // Input VCs whose port or VC number has bit b set
-  function automatic logic [NUM_IN_VCS-1:0] in_port_bit_mask(int b);
-    logic [NUM_IN_VCS-1:0] mask;
-    for (int i = 0; i < NUM_IN_VCS; i++) mask[i] = 1'((i / NUM_VCS) >> b);
-    return mask;
-  endfunction
-
-  function automatic logic [NUM_IN_VCS-1:0] in_vc_bit_mask(int b);
-    logic [NUM_IN_VCS-1:0] mask;
-    for (int i = 0; i < NUM_IN_VCS; i++) mask[i] = 1'((i % NUM_VCS) >> b);
-    return mask;
-  endfunction
 
   // ==========================================================================
   // State
@@ -69,120 +58,120 @@ module grm_conn
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   held_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   held_d;
 
+  // Input ports
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   acc_prio_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   acc_prio_d;
+
   // Output VCs
-  ovc_owner_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   owner_q;
-  ovc_owner_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   owner_d;
+  ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   owner_q;
+  ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   owner_d;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] ovc_prio_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] ovc_prio_d;
-
-  // Reservation pointers per VN
-  logic       [  NUM_VNS-1:0][NUM_PORTS-1:0]                 vn_prio_q;
-  logic       [  NUM_VNS-1:0][NUM_PORTS-1:0]                 vn_prio_d;
 
   logic       [COMMIT_CNT_W-1:0]                             commit_cnt_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   relookup_d;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   spill_d;
 
-  // ==========================================================================
-  // Lookup results per input VC
-  // ==========================================================================
-  logic                                     commit_event;
-  logic        [NUM_PORTS-1:0][NUM_VCS-1:0] result_valid;
-  lookup_res_t [NUM_PORTS-1:0][NUM_VCS-1:0] result;
-
   // Requests still waiting at a commit were looked up with the old tables
+  logic commit_event;
+
   assign commit_event = cfg_conn_commit_cnt != commit_cnt_q;
 
-  always_comb begin
-    logic [NUM_LOOKUPS-1:0][NUM_PORTS-1:0][NUM_VCS-1:0] hit;
-    for (int k = 0; k < NUM_LOOKUPS; k++) begin
-      hit[k] = '0;
-      hit[k][hdr_conn_result[k].in_port][hdr_conn_result[k].in_vc] = hdr_conn_result[k].valid;
+  // ==========================================================================
+  // Lookup results
+  // ==========================================================================
+  // Each result is judged once and then steered to its input VC
+  logic [NUM_LOOKUPS-1:0][NUM_PORTS-1:0][NUM_VCS-1:0] res_hit;
+  logic [NUM_LOOKUPS-1:0]                             res_take;
+  logic [NUM_LOOKUPS-1:0]                             res_live;
+  logic [NUM_LOOKUPS-1:0]                             res_doom;
+  logic [NUM_LOOKUPS-1:0]                             res_fail;
+  logic [NUM_LOOKUPS-1:0]                             res_redo;
+  logic [NUM_LOOKUPS-1:0][NUM_PORTS-1:0]              res_want;
+  ovc_set_t [NUM_LOOKUPS-1:0]                         res_ask;
+
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] req_valid;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req_port
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_req_vc
+      assign req_valid[p][v] = req_q[p][v].valid;
     end
-    result_valid = hit[0] | hit[1];
+  end
+
+  for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_result
+    lookup_res_t res;
+    logic        stale;
+    logic        busy;
+    logic        ok;
+    logic        failed;
+    logic        dead;
+
+    assign res = hdr_conn_result[k];
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_hit_port
+      for (genvar v = 0; v < NUM_VCS; v++) begin : g_hit_vc
+        assign res_hit[k][p][v] = res.valid && res.in_port == PORT_W'(p) &&
+                                  res.in_vc == VC_W'(v);
+      end
+    end
+
+    assign stale  = res.commit_tag != cfg_conn_commit_cnt;
+    assign busy   = (res_hit[k] & req_valid) != '0;
+    assign ok     = res.valid && !stale && !busy;
+    assign failed = res.err != LKERR_NONE;
+    assign dead   = route_dead(res.mode, res.ports, port_up);
+
+    assign res_want[k] = route_want(res.mode, res.ports, port_up);
+    assign res_take[k] = ok && !failed;
+    assign res_live[k] = ok && !failed && !dead;
+    assign res_doom[k] = ok && (failed || dead);
+    assign res_fail[k] = ok && failed;
+    assign res_redo[k] = res.valid && (stale || busy);
+    assign res_ask[k]  = res_live[k] ? ovc_decode(res_want[k], res.out_vc) : '0;
+  end
+
+  // ==========================================================================
+  // Waiting requests (s3)
+  // ==========================================================================
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pending;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pend_live;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pend_drop;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] want;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] asking;
+
+  always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        result[p][v] = hit[1][p][v] ? hdr_conn_result[1] : hdr_conn_result[0];
+        logic dead;
+        dead            = route_dead(req_q[p][v].mode, req_q[p][v].ports, port_up);
+        pending[p][v]   = req_q[p][v].valid && !req_q[p][v].granted && !req_q[p][v].doomed;
+        pend_live[p][v] = pending[p][v] && !commit_event && !dead;
+        pend_drop[p][v] = pending[p][v] && !commit_event && dead;
+        want[p][v]      = route_want(req_q[p][v].mode, req_q[p][v].ports, port_up);
+        asking[p][v]    = pend_live[p][v] ? want[p][v] : '0;
       end
     end
   end
 
-  // ==========================================================================
-  // Requests presented to the grant stage (s3)
-  // ==========================================================================
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                pending;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                result_stale;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                result_busy;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                result_fail;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                result_take;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                act_valid;
-  conn_pend_t [NUM_PORTS-1:0][NUM_VCS-1:0]                act;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] want;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                dead;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                live;
-  ovc_set_t   [NUM_PORTS-1:0][NUM_VCS-1:0]                ask_s3;
-  ovc_set_t   [NUM_PORTS-1:0][NUM_VCS-1:0]                rsv_s3;
+  // Requests gathered per input port and output VC. The VN map gives a VN at
+  // most one VC per port, so at most one VC of a port asks for an output VC.
+  ovc_set_t [NUM_PORTS-1:0] port_ask;
+  ovc_set_t [NUM_PORTS-1:0] port_rsv;
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        pending[p][v]      = req_q[p][v].valid && !req_q[p][v].granted && !req_q[p][v].doomed;
-        result_stale[p][v] = result[p][v].commit_tag != cfg_conn_commit_cnt;
-        result_busy[p][v]  = req_q[p][v].valid;
-        result_fail[p][v]  = result[p][v].err != LKERR_NONE;
-        result_take[p][v]  = result_valid[p][v] && !result_stale[p][v] &&
-                             !result_busy[p][v] && !result_fail[p][v];
-
-        if (pending[p][v]) begin
-          act[p][v] = req_q[p][v];
-        end else begin
-          act[p][v]          = '0;
-          act[p][v].valid    = 1'b1;
-          act[p][v].mode     = result[p][v].mode;
-          act[p][v].ports    = result[p][v].ports;
-          act[p][v].out_vc   = result[p][v].out_vc;
-          act[p][v].del_mask = result[p][v].del_mask;
-          act[p][v].vn       = result[p][v].vn;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ask_port
+    for (genvar q = 0; q < NUM_PORTS; q++) begin : g_ask_out
+      for (genvar w = 0; w < NUM_VCS; w++) begin : g_ask
+        logic [NUM_VCS-1:0]     ask_by_vc;
+        logic [NUM_LOOKUPS-1:0] ask_by_res;
+        for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+          assign ask_by_vc[v] = asking[p][v][q] && req_q[p][v].out_vc[q] == VC_W'(w);
         end
-        act_valid[p][v] = (pending[p][v] && !commit_event) || result_take[p][v];
-
-        // A single branch to a down port is spilled, a multicast drops its
-        // down branches and group adaptive routing skips down ports
-        unique case (act[p][v].mode)
-          MODE_SINGLE: begin
-            want[p][v] = act[p][v].ports;
-            dead[p][v] = act[p][v].ports == '0 || (act[p][v].ports & ~port_up) != '0;
-          end
-          MODE_MCAST, MODE_GAR: begin
-            want[p][v] = act[p][v].ports & port_up;
-            dead[p][v] = (act[p][v].ports & port_up) == '0;
-          end
-          default: begin
-            want[p][v] = '0;
-            dead[p][v] = 1'b1;
-          end
-        endcase
-        live[p][v]   = act_valid[p][v] && !dead[p][v];
-        ask_s3[p][v] = live[p][v] ? ovc_decode(want[p][v], act[p][v].out_vc) : '0;
-        rsv_s3[p][v] = held_q[p][v] ? ask_s3[p][v] : '0;
-      end
-    end
-  end
-
-  // The same condition for a waiting request alone, taken from the register
-  // and not through the result mux, for the shorter accept and award paths
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] pend_live;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        logic pend_dead;
-        unique case (req_q[p][v].mode)
-          MODE_SINGLE: pend_dead = req_q[p][v].ports == '0 || (req_q[p][v].ports & ~port_up) != '0;
-          MODE_MCAST, MODE_GAR: pend_dead = (req_q[p][v].ports & port_up) == '0;
-          default: pend_dead = 1'b1;
-        endcase
-        pend_live[p][v] = pending[p][v] && !commit_event && !pend_dead;
+        for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_res
+          assign ask_by_res[k] = res_ask[k][q][w] &&
+                                 hdr_conn_result[k].in_port == PORT_W'(p);
+        end
+        assign port_ask[p][q][w] = |ask_by_vc || |ask_by_res;
+        assign port_rsv[p][q][w] = |(ask_by_vc & held_q[p]);
       end
     end
   end
@@ -190,217 +179,202 @@ module grm_conn
   // ==========================================================================
   // Grant stage
   // ==========================================================================
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4;
+  ovc_set_t                                             hand_s3;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4;
 
   grm_conn_grant u_grant (
       .clk          (clk),
       .rst_n        (rst_n),
-      .conn_ask_s3  (ask_s3),
-      .conn_rsv_s3  (rsv_s3),
-      .ovc_owner    (owner_q),
+      .port_ask_s3  (port_ask),
+      .port_rsv_s3  (port_rsv),
+      .ovc_state    (owner_q),
       .ovc_prio     (ovc_prio_q),
+      .conn_hand_s3 (hand_s3),
       .conn_grant_s4(grant_s4)
   );
 
   // ==========================================================================
+  // Hand-over at the lookup result
+  // ==========================================================================
+  // A result whose output VCs are all held by its own input VC, with no other
+  // input asking, takes them in the cycle it arrives. The matcher can then
+  // start the packet right after its predecessor's tail, which the grant and
+  // accept stages would make a cycle late. Group adaptive results go through
+  // both stages, because a free port may come first after their pointer.
+  logic [NUM_LOOKUPS-1:0] res_pass;
+  ovc_set_t [NUM_LOOKUPS-1:0] pass_set;
+
+  for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_pass
+    logic [NUM_PORTS-1:0] own;
+    for (genvar q = 0; q < NUM_PORTS; q++) begin : g_own
+      assign own[q] = hand_s3[q][hdr_conn_result[k].out_vc[q]];
+    end
+    assign res_pass[k] = res_live[k] && hdr_conn_result[k].mode != MODE_GAR &&
+                         (res_want[k] & ~own) == '0;
+    assign pass_set[k] = res_pass[k] ? res_ask[k] : '0;
+  end
+
+  // ==========================================================================
   // Acceptance (s4)
   // ==========================================================================
-  // A grant counts only while its output VC is still free, or still held by
-  // the asking input VC alone, because the grant stage did not see the
+  // A grant counts only while its output VC is still free, or still held
+  // alone by the asking port's VC, because the grant stage did not see the
   // acceptances of the cycle before
-  ovc_set_t                                             ovc_free;
-  ovc_set_t [NUM_PORTS-1:0]                             owner_port_set;
-  ovc_set_t [  NUM_VCS-1:0]                             owner_vc_set;
-  ovc_set_t [NUM_PORTS-1:0]                             grant_set;
+  ovc_set_t [NUM_PORTS-1:0]                             grant_ok;
   logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] got;
-  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] gar_pick;
-  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] take;
-  logic     [NUM_PORTS-1:0][NUM_VCS-1:0]                accept;
-  ovc_set_t [NUM_PORTS-1:0][NUM_VCS-1:0]                take_set;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0]                ready;
 
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
-        ovc_free[q][w] = !owner_q[q][w].valid;
+        logic handable;
+        handable = owner_q[q][w].valid && !owner_q[q][w].shared && owner_q[q][w].fresh;
         for (int p = 0; p < NUM_PORTS; p++) begin
-          grant_set[p][q][w]      = grant_s4[q][w][p];
-          owner_port_set[p][q][w] = owner_q[q][w].valid && !owner_q[q][w].shared &&
-                                    owner_q[q][w].port == PORT_W'(p);
-        end
-        for (int v = 0; v < NUM_VCS; v++) begin
-          owner_vc_set[v][q][w] = owner_q[q][w].vc == VC_W'(v);
+          grant_ok[p][q][w] = grant_s4[q][w][p] &&
+                              (!owner_q[q][w].valid ||
+                               (handable && owner_q[q][w].port == PORT_W'(p)));
         end
       end
     end
-  end
 
-  always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        got[p][v] = ovc_ports(ask_s3[p][v] & grant_set[p] &
-                              (ovc_free | (owner_port_set[p] & owner_vc_set[v])));
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gar_port
-    for (genvar v = 0; v < NUM_VCS; v++) begin : g_gar
-      grm_rr_arb #(
-          .N(NUM_PORTS)
-      ) u_arb (
-          .req (got[p][v]),
-          .prio(gar_prio_q[p][v]),
-          .gnt (gar_pick[p][v])
-      );
-    end
-  end
-
-  // Only a request that was pending in the cycle before can hold a grant
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        logic asked;
-        asked = pend_live[p][v];
-        unique case (act[p][v].mode)
-          MODE_GAR: begin
-            take[p][v]   = gar_pick[p][v];
-            accept[p][v] = asked && got[p][v] != '0;
-          end
-          MODE_MCAST: begin
-            take[p][v]   = want[p][v];
-            accept[p][v] = asked && got[p][v] == want[p][v];
-          end
-          default: begin
-            take[p][v]   = want[p][v];
-            accept[p][v] = asked && got[p][v] != '0;
-          end
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          got[p][v][q] = asking[p][v][q] && grant_ok[p][q][req_q[p][v].out_vc[q]];
+        end
+        unique case (req_q[p][v].mode)
+          MODE_MCAST: ready[p][v] = pend_live[p][v] && got[p][v] == want[p][v];
+          default:    ready[p][v] = pend_live[p][v] && got[p][v] != '0;
         endcase
-        take_set[p][v] = accept[p][v] ? ask_s3[p][v] & ovc_expand(take[p][v]) : '0;
       end
     end
+  end
+
+  // One VC of a port accepts per cycle, a reservation holder first and the
+  // others in turn
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                accept;
+  logic [NUM_PORTS-1:0]                             acc_any;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              acc_take;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              acc_gar_pick;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][VC_W-1:0]    acc_out_vc;
+  logic [NUM_PORTS-1:0]                             acc_gar;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_acc
+    logic [NUM_VCS-1:0]   held_ready;
+    logic [NUM_VCS-1:0]   held_pick;
+    logic [NUM_VCS-1:0]   rr_pick;
+    logic [NUM_PORTS-1:0] sel_got;
+    logic [NUM_PORTS-1:0] sel_want;
+    logic [NUM_PORTS-1:0] sel_prio;
+
+    assign held_ready = ready[p] & held_q[p];
+    assign held_pick  = held_ready & (~held_ready + NUM_VCS'(1));
+
+    grm_rr_arb #(
+        .N(NUM_VCS)
+    ) u_arb (
+        .req (ready[p]),
+        .prio(acc_prio_q[p]),
+        .gnt (rr_pick)
+    );
+
+    assign accept[p]  = (held_ready != '0) ? held_pick : rr_pick;
+    assign acc_any[p] = ready[p] != '0;
+
+    always_comb begin
+      sel_got       = '0;
+      sel_want      = '0;
+      sel_prio      = '0;
+      acc_out_vc[p] = '0;
+      acc_gar[p]    = 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (accept[p][v]) begin
+          sel_got       = sel_got | got[p][v];
+          sel_want      = sel_want | want[p][v];
+          sel_prio      = sel_prio | gar_prio_q[p][v];
+          acc_out_vc[p] = acc_out_vc[p] | req_q[p][v].out_vc;
+          acc_gar[p]    = acc_gar[p] | (req_q[p][v].mode == MODE_GAR);
+        end
+      end
+    end
+
+    grm_rr_arb #(
+        .N(NUM_PORTS)
+    ) u_gar (
+        .req (sel_got),
+        .prio(sel_prio),
+        .gnt (acc_gar_pick[p])
+    );
+
+    assign acc_take[p]   = acc_gar[p] ? acc_gar_pick[p] : sel_want;
+    assign acc_prio_d[p] = acc_any[p] ? vc_prio_after(accept[p]) : acc_prio_q[p];
   end
 
   // ==========================================================================
   // Reservations, one per VN
   // ==========================================================================
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                eligible;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][  NUM_VNS-1:0] elig_vn;
-  logic [NUM_PORTS-1:0][  NUM_VNS-1:0]              port_vn_ask;
-  logic [  NUM_VNS-1:0]                             vn_busy;
-  logic [  NUM_VNS-1:0][NUM_PORTS-1:0]              vn_ask;
-  logic [  NUM_VNS-1:0][NUM_PORTS-1:0]              vn_gnt;
-  logic [NUM_PORTS-1:0][  NUM_VNS-1:0]              port_vn_gnt;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                rsv_award;
-
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][  NUM_VNS-1:0] held_vn;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]           eligible;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][VN_W-1:0] req_vn;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]           rsv_award;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]           held_live;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        eligible[p][v] = pend_live[p][v] && req_q[p][v].mode == MODE_MCAST &&
-                         !held_q[p][v] && wait_q[p][v] >= cfg_conn_mcast_wait;
-        elig_vn[p][v]  = eligible[p][v] ? NUM_VNS'(1) << req_q[p][v].vn : '0;
-        held_vn[p][v]  = held_q[p][v] ? NUM_VNS'(1) << req_q[p][v].vn : '0;
+        eligible[p][v] = pend_live[p][v] && req_q[p][v].mode == MODE_MCAST && !held_q[p][v] &&
+                         (req_q[p][v].ports & ~port_up) == '0 &&
+                         wait_q[p][v] >= cfg_conn_mcast_wait;
+        req_vn[p][v]   = req_q[p][v].vn;
+        held_live[p][v] = held_q[p][v] && !commit_event;
       end
     end
   end
 
-  // Wide ORs are written as reductions so that they form trees
-  for (genvar n = 0; n < NUM_VNS; n++) begin : g_vn
-    logic [NUM_IN_VCS-1:0] held_by_in;
-
-    for (genvar i = 0; i < NUM_IN_VCS; i++) begin : g_held
-      assign held_by_in[i] = held_vn[i/NUM_VCS][i%NUM_VCS][n];
-    end
-    assign vn_busy[n] = |held_by_in;
-
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
-      logic [NUM_VCS-1:0] ask_by_vc;
-      for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-        assign ask_by_vc[v] = elig_vn[p][v][n];
-      end
-      assign port_vn_ask[p][n] = |ask_by_vc;
-      assign vn_ask[n][p]      = port_vn_ask[p][n] && !vn_busy[n];
-      assign port_vn_gnt[p][n] = vn_gnt[n][p];
-    end
-
-    grm_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_arb (
-        .req (vn_ask[n]),
-        .prio(vn_prio_q[n]),
-        .gnt (vn_gnt[n])
-    );
-
-    assign vn_prio_d[n] = (vn_ask[n] != '0) ? port_prio_after(vn_gnt[n]) : vn_prio_q[n];
-  end
-
-  // The VN map keeps one VC per VN on a port, but a port's grant still goes
-  // to its lowest VC alone, so a VN never holds two reservations
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [NUM_VNS-1:0] vn_seen;
-      vn_seen = '0;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        rsv_award[p][v] = (elig_vn[p][v] & port_vn_gnt[p] & ~vn_seen) != '0;
-        vn_seen         = vn_seen | elig_vn[p][v];
-      end
-    end
-  end
+  grm_conn_rsv u_rsv (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_conn_vn_inv(cfg_conn_vn_inv),
+      .conn_eligible  (eligible),
+      .conn_held      (held_live),
+      .conn_vn        (req_vn),
+      .rsv_award      (rsv_award)
+  );
 
   // ==========================================================================
   // Output VC state
   // ==========================================================================
-  ovc_set_t                              cur_set      [NUM_PORTS][NUM_VCS];
-  ovc_set_t                              release_set;
-  ovc_set_t                              close_set;
-  ovc_set_t                              down_set;
-  ovc_set_t                              abort_set;
-  ovc_set_t                              end_set;
-  ovc_set_t                              taken;
-  ovc_set_t [   PORT_W-1:0]              new_port_bits;
-  ovc_set_t [     VC_W-1:0]              new_vc_bits;
-  logic     [NUM_PORTS-1:0][NUM_VCS-1:0] abort_hit;
+  ovc_set_t                 release_set;
+  ovc_set_t                 close_set;
+  ovc_set_t                 abort_set;
+  ovc_set_t                 end_set;
+  ovc_set_t [NUM_PORTS-1:0] take_by_port;
+  ovc_set_t [NUM_PORTS-1:0] abort_by_port;
+  ovc_set_t                 taken;
 
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
-      release_set[q] = xsch_conn_release_s5[q].valid ?
-                       NUM_VCS'(1) << xsch_conn_release_s5[q].out_vc : '0;
-      close_set[q]   = tmo_conn_close[q].valid ? NUM_VCS'(1) << tmo_conn_close[q].out_vc : '0;
-      down_set[q]    = port_up[q] ? '0 : '1;
+      release_set[q] = xsch_conn_release_s5[q].valid ? vc_onehot(xsch_conn_release_s5[q].out_vc) :
+                       '0;
+      close_set[q]   = tmo_conn_close[q].valid ? vc_onehot(tmo_conn_close[q].out_vc) : '0;
     end
 
+    // An aborted input VC ends every branch of its current packet
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        cur_set[p][v]   = cur_q[p][v].valid ? ovc_decode(cur_q[p][v].branches, cur_q[p][v].out_vc) : '0;
-        abort_hit[p][v] = tmo_conn_abort[p].valid && tmo_conn_abort[p].vc == VC_W'(v) &&
-                          cur_q[p][v].valid;
+      conn_t aborted;
+      aborted          = cur_q[p][tmo_conn_abort[p].vc];
+      abort_by_port[p] = (tmo_conn_abort[p].valid && aborted.valid) ?
+                         ovc_decode(aborted.branches, aborted.out_vc) : '0;
+      take_by_port[p]  = acc_any[p] ? ovc_decode(acc_take[p], acc_out_vc[p]) : '0;
+      for (int k = 0; k < NUM_LOOKUPS; k++) begin
+        if (hdr_conn_result[k].in_port == PORT_W'(p)) take_by_port[p] |= pass_set[k];
       end
     end
-  end
 
-  // Acceptances and aborts gathered per output VC. The input VC index i
-  // stands for port i / NUM_VCS and VC i % NUM_VCS.
-  for (genvar q = 0; q < NUM_PORTS; q++) begin : g_gather_port
-    for (genvar w = 0; w < NUM_VCS; w++) begin : g_gather
-      logic [NUM_IN_VCS-1:0] take_by_in;
-      logic [NUM_IN_VCS-1:0] abort_by_in;
-
-      for (genvar i = 0; i < NUM_IN_VCS; i++) begin : g_in
-        assign take_by_in[i]  = take_set[i/NUM_VCS][i%NUM_VCS][q][w];
-        assign abort_by_in[i] = abort_hit[i/NUM_VCS][i%NUM_VCS] &&
-                                cur_set[i/NUM_VCS][i%NUM_VCS][q][w];
-      end
-
-      assign taken[q][w]     = |take_by_in;
-      assign abort_set[q][w] = |abort_by_in;
-
-      for (genvar b = 0; b < PORT_W; b++) begin : g_port_bit
-        assign new_port_bits[b][q][w] = |(take_by_in & in_port_bit_mask(b));
-      end
-      for (genvar b = 0; b < VC_W; b++) begin : g_vc_bit
-        assign new_vc_bits[b][q][w] = |(take_by_in & in_vc_bit_mask(b));
-      end
+    abort_set = '0;
+    taken     = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      abort_set = abort_set | abort_by_port[p];
+      taken     = taken | take_by_port[p];
     end
   end
 
@@ -411,19 +385,22 @@ module grm_conn
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
+        logic [NUM_PORTS-1:0] taker;
+        for (int p = 0; p < NUM_PORTS; p++) taker[p] = take_by_port[p][q][w];
+
         owner_d[q][w]    = owner_q[q][w];
         ovc_prio_d[q][w] = ovc_prio_q[q][w];
+        if (commit_event) owner_d[q][w].fresh = 1'b0;
         if (taken[q][w]) begin
           owner_d[q][w].valid  = 1'b1;
           owner_d[q][w].shared = owner_q[q][w].valid && !end_set[q][w];
-          for (int b = 0; b < PORT_W; b++) begin
-            owner_d[q][w].port[b] = new_port_bits[b][q][w];
+          owner_d[q][w].fresh  = 1'b1;
+          owner_d[q][w].port   = '0;
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (taker[p]) owner_d[q][w].port = PORT_W'(p);
           end
-          for (int b = 0; b < VC_W; b++) begin
-            owner_d[q][w].vc[b] = new_vc_bits[b][q][w];
-          end
-          ovc_prio_d[q][w] = port_prio_after(grant_s4[q][w]);
-        end else if (down_set[q][w]) begin
+          ovc_prio_d[q][w] = port_prio_after(taker);
+        end else if (!port_up[q]) begin
           owner_d[q][w] = '0;
         end else if (end_set[q][w]) begin
           if (owner_q[q][w].shared) begin
@@ -439,12 +416,17 @@ module grm_conn
   // ==========================================================================
   // Input VC state
   // ==========================================================================
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] spill_event;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] route_event;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] spill_event;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]      route_event;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
+        lookup_res_t          res;
+        logic                 take_now;
+        logic                 pass_now;
+        logic [NUM_PORTS-1:0] pass_want;
+        logic                 res_doomed;
         logic                 done;
         logic                 blocked;
         logic                 cur_open;
@@ -454,25 +436,39 @@ module grm_conn
         logic [NUM_PORTS-1:0] cur_left;
         logic                 cur_lost;
         logic                 cur_spill;
+        logic                 abort_hit;
         logic                 next_valid;
         logic [NUM_PORTS-1:0] next_cut;
         logic                 promote;
         logic                 to_cur;
         logic                 fail;
         logic                 doom;
-        logic                 drop;
         logic                 spill_now;
         conn_t                new_conn;
         conn_t                next_conn;
 
-        done     = xsch_conn_done_s5[p].valid && xsch_conn_done_s5[p].vc == VC_W'(v);
-        blocked  = block_q[p][v] != '0 || ibuf_conn_spilling[p][v];
-        cur_open = cur_q[p][v].valid && !done;
+        res        = res_hit[1][p][v] ? hdr_conn_result[1] : hdr_conn_result[0];
+        take_now   = (res_hit[0][p][v] && res_take[0]) || (res_hit[1][p][v] && res_take[1]);
+        res_doomed = (res_hit[0][p][v] && res_doom[0]) || (res_hit[1][p][v] && res_doom[1]);
+        fail       = (res_hit[0][p][v] && res_fail[0]) || (res_hit[1][p][v] && res_fail[1]);
+        pass_now   = (res_hit[0][p][v] && res_pass[0]) || (res_hit[1][p][v] && res_pass[1]);
+        pass_want  = res_hit[1][p][v] ? res_want[1] : res_want[0];
+
+        done      = xsch_conn_done_s5[p].valid && xsch_conn_done_s5[p].vc == VC_W'(v);
+        blocked   = block_q[p][v] != '0 || ibuf_conn_spilling[p][v];
+        cur_open  = cur_q[p][v].valid && !done;
+        abort_hit = tmo_conn_abort[p].valid && tmo_conn_abort[p].vc == VC_W'(v) &&
+                    cur_q[p][v].valid;
 
         // Branches of the current packet that end or are cut
-        cur_end  = ovc_ports(cur_set[p][v] & (release_set | close_set));
-        cur_cut  = ovc_ports(cur_set[p][v] & (close_set | down_set)) |
-                   (abort_hit[p][v] ? cur_q[p][v].branches : '0);
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          logic on_q;
+          on_q       = cur_q[p][v].valid && cur_q[p][v].branches[q];
+          cur_end[q] = on_q && (release_set[q][cur_q[p][v].out_vc[q]] ||
+                                close_set[q][cur_q[p][v].out_vc[q]]);
+          cur_cut[q] = on_q && (close_set[q][cur_q[p][v].out_vc[q]] || !port_up[q]);
+        end
+        cur_cut  = cur_cut | (abort_hit ? cur_q[p][v].branches : '0);
         cur_left = cur_q[p][v].branches & ~cur_end & ~cur_cut;
         cur_lost = lost_q[p][v] || cur_cut != '0;
 
@@ -483,22 +479,26 @@ module grm_conn
         next_valid = req_q[p][v].valid && req_q[p][v].granted;
         next_cut   = next_valid ? req_q[p][v].branches & ~port_up : '0;
         promote    = cur_empty && next_valid;
-        to_cur     = cur_empty && accept[p][v];
+        to_cur     = cur_empty && (accept[p][v] || pass_now);
 
         // Lookup failures and dead requests are spilled once the current
         // packet has ended, so the spill does not reach the current packet
-        fail = result_valid[p][v] && !result_stale[p][v] && !result_busy[p][v] &&
-               result_fail[p][v];
-        drop = pending[p][v] && dead[p][v] && !commit_event;
-        doom = fail || (result_take[p][v] && dead[p][v]) || drop;
+        doom      = res_doomed || pend_drop[p][v];
         spill_now = cur_spill || (cur_empty && !next_valid &&
                                   (doom || (req_q[p][v].valid && req_q[p][v].doomed)));
 
-        new_conn.valid    = 1'b1;
-        new_conn.mcast    = act[p][v].mode == MODE_MCAST;
-        new_conn.branches = take[p][v];
-        new_conn.out_vc   = act[p][v].out_vc;
-        new_conn.del_mask = act[p][v].del_mask;
+        new_conn.valid = 1'b1;
+        if (pass_now) begin
+          new_conn.mcast    = res.mode == MODE_MCAST;
+          new_conn.branches = pass_want;
+          new_conn.out_vc   = res.out_vc;
+          new_conn.del_mask = res.del_mask;
+        end else begin
+          new_conn.mcast    = req_q[p][v].mode == MODE_MCAST;
+          new_conn.branches = acc_take[p];
+          new_conn.out_vc   = req_q[p][v].out_vc;
+          new_conn.del_mask = req_q[p][v].del_mask;
+        end
 
         next_conn.valid    = 1'b1;
         next_conn.mcast    = req_q[p][v].mode == MODE_MCAST;
@@ -539,7 +539,7 @@ module grm_conn
             req_d[p][v] = '0;
           end else begin
             req_d[p][v].granted  = 1'b1;
-            req_d[p][v].branches = take[p][v];
+            req_d[p][v].branches = acc_take[p];
           end
         end else if (spill_now && !cur_spill) begin
           req_d[p][v] = '0;
@@ -547,8 +547,20 @@ module grm_conn
           req_d[p][v]        = '0;
           req_d[p][v].valid  = 1'b1;
           req_d[p][v].doomed = 1'b1;
-        end else if (result_take[p][v]) begin
-          req_d[p][v] = act[p][v];
+        end else if (take_now) begin
+          req_d[p][v]          = '0;
+          req_d[p][v].valid    = 1'b1;
+          req_d[p][v].mode     = res.mode;
+          req_d[p][v].ports    = res.ports;
+          req_d[p][v].out_vc   = res.out_vc;
+          req_d[p][v].del_mask = res.del_mask;
+          req_d[p][v].vn       = res.vn;
+          if (to_cur) begin
+            req_d[p][v] = '0;
+          end else if (pass_now) begin
+            req_d[p][v].granted  = 1'b1;
+            req_d[p][v].branches = pass_want;
+          end
         end else if (pending[p][v] && commit_event) begin
           req_d[p][v] = '0;
         end else if (next_valid) begin
@@ -567,7 +579,7 @@ module grm_conn
         end
 
         // Multicast wait count and reservation
-        if (result_take[p][v]) begin
+        if (take_now) begin
           wait_d[p][v] = '0;
         end else if (pending[p][v] && req_q[p][v].mode == MODE_MCAST &&
                      wait_q[p][v] != MCAST_WAIT_W'(WAIT_MAX)) begin
@@ -580,19 +592,21 @@ module grm_conn
                        !accept[p][v] && (req_q[p][v].ports & ~port_up) == '0;
 
         gar_prio_d[p][v] = gar_prio_q[p][v];
-        if (accept[p][v] && act[p][v].mode == MODE_GAR) begin
-          gar_prio_d[p][v] = port_prio_after(gar_pick[p][v]);
+        if (accept[p][v] && acc_gar[p]) begin
+          gar_prio_d[p][v] = port_prio_after(acc_gar_pick[p]);
         end
 
-        relookup_d[p][v] = (result_valid[p][v] && (result_stale[p][v] || result_busy[p][v])) ||
+        relookup_d[p][v] = (res_hit[0][p][v] && res_redo[0]) || (res_hit[1][p][v] && res_redo[1]) ||
                            (pending[p][v] && commit_event);
         spill_d[p][v]    = spill_now;
 
         // A packet counts once as spilled, at its lookup or at its first
-        // lost branch
+        // lost branch. A doomed next packet and a cut current one can spill
+        // in the same cycle.
         route_event[p][v] = fail;
-        spill_event[p][v] = doom || (cur_open && !counted_q[p][v] && cur_cut != '0) ||
-                            (promote && (req_q[p][v].lost || next_cut != '0));
+        spill_event[p][v] = 2'(doom) +
+                            2'((cur_open && !counted_q[p][v] && cur_cut != '0) ||
+                               (promote && (req_q[p][v].lost || next_cut != '0)));
       end
     end
   end
@@ -659,9 +673,9 @@ module grm_conn
       wait_q             <= '0;
       gar_prio_q         <= '0;
       held_q             <= '0;
+      acc_prio_q         <= '0;
       owner_q            <= '0;
       ovc_prio_q         <= '0;
-      vn_prio_q          <= '0;
       spill_cnt_q        <= '0;
       spill_prio_q       <= '0;
       route_cnt_q        <= '0;
@@ -677,9 +691,9 @@ module grm_conn
       wait_q             <= wait_d;
       gar_prio_q         <= gar_prio_d;
       held_q             <= held_d;
+      acc_prio_q         <= acc_prio_d;
       owner_q            <= owner_d;
       ovc_prio_q         <= ovc_prio_d;
-      vn_prio_q          <= vn_prio_d;
       spill_cnt_q        <= spill_cnt_d;
       spill_prio_q       <= spill_prio_d;
       route_cnt_q        <= route_cnt_d;

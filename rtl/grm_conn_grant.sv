@@ -10,36 +10,15 @@ module grm_conn_grant
     input logic clk,
     input logic rst_n,
 
-    input ovc_set_t   [NUM_PORTS-1:0][NUM_VCS-1:0]                conn_ask_s3,
-    input ovc_set_t   [NUM_PORTS-1:0][NUM_VCS-1:0]                conn_rsv_s3,
-    input ovc_owner_t [NUM_PORTS-1:0][NUM_VCS-1:0]                ovc_owner,
+    // Requests per input port, [input port][output port][output VC]
+    input ovc_set_t   [NUM_PORTS-1:0]                             port_ask_s3,
+    input ovc_set_t   [NUM_PORTS-1:0]                             port_rsv_s3,
+    input ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                ovc_state,
     input logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio,
 
-    output logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] conn_grant_s4
+    output ovc_set_t                                             conn_hand_s3,
+    output logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] conn_grant_s4
 );
-
-  // ==========================================================================
-  // Requests per input port
-  // ==========================================================================
-  // The VN map gives a VN at most one VC per port, so the input port names the
-  // requester of an output VC and the VCs of a port can be merged first
-  ovc_set_t [NUM_PORTS-1:0] port_ask;
-  ovc_set_t [NUM_PORTS-1:0] port_rsv;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_merge_port
-    for (genvar q = 0; q < NUM_PORTS; q++) begin : g_merge_out
-      for (genvar w = 0; w < NUM_VCS; w++) begin : g_merge
-        logic [NUM_VCS-1:0] ask_by_vc;
-        logic [NUM_VCS-1:0] rsv_by_vc;
-        for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-          assign ask_by_vc[v] = conn_ask_s3[p][v][q][w];
-          assign rsv_by_vc[v] = conn_rsv_s3[p][v][q][w];
-        end
-        assign port_ask[p][q][w] = |ask_by_vc;
-        assign port_rsv[p][q][w] = |rsv_by_vc;
-      end
-    end
-  end
 
   // ==========================================================================
   // Round robin per output VC
@@ -57,12 +36,12 @@ module grm_conn_grant
       logic                 hand_over;
 
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
-        assign req[p] = port_ask[p][q][w];
-        assign rsv[p] = port_rsv[p][q][w];
+        assign req[p] = port_ask_s3[p][q][w];
+        assign rsv[p] = port_rsv_s3[p][q][w];
       end
 
       // A reserved output VC grants only its reserving multicast
-      assign masked = (rsv != '0) ? req & rsv : req;
+      assign masked = (rsv != '0) ? rsv : req;
 
       grm_rr_arb #(
           .N(NUM_PORTS)
@@ -74,11 +53,14 @@ module grm_conn_grant
 
       // An owned output VC passes to its owner's next packet only when no
       // other input port asks for it
-      assign owner_port = NUM_PORTS'(1) << ovc_owner[q][w].port;
-      assign hand_over  = !ovc_owner[q][w].shared && req == owner_port && masked == owner_port;
+      assign owner_port = port_onehot(ovc_state[q][w].port);
+      assign hand_over  = ovc_state[q][w].valid && !ovc_state[q][w].shared &&
+                          ovc_state[q][w].fresh && req == owner_port &&
+                          (rsv == '0 || rsv == owner_port);
 
-      assign grant_d[q][w] = !ovc_owner[q][w].valid ? rr_gnt :
-                             hand_over ? owner_port : '0;
+      assign conn_hand_s3[q][w] = hand_over;
+      assign grant_d[q][w]      = !ovc_state[q][w].valid ? rr_gnt :
+                                  hand_over ? owner_port : '0;
     end
   end
 

@@ -32,31 +32,64 @@ package grm_conn_pkg;
   } conn_pend_t;
 
   // --------------------------------------------------------------------------
+  // Output VC ownership
+  // --------------------------------------------------------------------------
+  // The owner is the one input VC whose current or next connection names the
+  // output VC. shared: both of them do. fresh: every connection on it was
+  // looked up with the live tables, so the owner is the only VC of its port
+  // in the output VC's VN.
+  typedef struct packed {
+    logic              valid;
+    logic              shared;
+    logic              fresh;
+    logic [PORT_W-1:0] port;
+  } ovc_state_t;
+
+  // --------------------------------------------------------------------------
   // Set helpers
   // --------------------------------------------------------------------------
+  function automatic logic [NUM_VCS-1:0] vc_onehot(logic [VC_W-1:0] vc);
+    logic [NUM_VCS-1:0] set;
+    for (int w = 0; w < NUM_VCS; w++) set[w] = vc == VC_W'(w);
+    return set;
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0] port_onehot(logic [PORT_W-1:0] port);
+    logic [NUM_PORTS-1:0] set;
+    for (int q = 0; q < NUM_PORTS; q++) set[q] = port == PORT_W'(q);
+    return set;
+  endfunction
+
   function automatic ovc_set_t ovc_decode(logic [NUM_PORTS-1:0]           ports,
                                           logic [NUM_PORTS-1:0][VC_W-1:0] out_vc);
     ovc_set_t set;
     for (int q = 0; q < NUM_PORTS; q++) begin
-      set[q] = ports[q] ? NUM_VCS'(1) << out_vc[q] : '0;
+      set[q] = ports[q] ? vc_onehot(out_vc[q]) : '0;
     end
     return set;
   endfunction
 
-  function automatic logic [NUM_PORTS-1:0] ovc_ports(ovc_set_t set);
-    logic [NUM_PORTS-1:0] ports;
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      ports[q] = |set[q];
-    end
-    return ports;
+  // Ports a request asks for and whether it can no longer be routed: a
+  // single branch to a down port is spilled, a multicast drops its down
+  // branches and group adaptive routing skips down ports
+  function automatic logic [NUM_PORTS-1:0] route_want(route_mode_e          mode,
+                                                      logic [NUM_PORTS-1:0] ports,
+                                                      logic [NUM_PORTS-1:0] port_up);
+    unique case (mode)
+      MODE_SINGLE:          return ports;
+      MODE_MCAST, MODE_GAR: return ports & port_up;
+      default:              return '0;
+    endcase
   endfunction
 
-  function automatic ovc_set_t ovc_expand(logic [NUM_PORTS-1:0] ports);
-    ovc_set_t set;
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      set[q] = {NUM_VCS{ports[q]}};
-    end
-    return set;
+  function automatic logic route_dead(route_mode_e          mode,
+                                      logic [NUM_PORTS-1:0] ports,
+                                      logic [NUM_PORTS-1:0] port_up);
+    unique case (mode)
+      MODE_SINGLE:          return ports == '0 || (ports & ~port_up) != '0;
+      MODE_MCAST, MODE_GAR: return (ports & port_up) == '0;
+      default:              return 1'b1;
+    endcase
   endfunction
 
 endpackage

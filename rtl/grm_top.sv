@@ -293,6 +293,7 @@ module grm_top
     .hdr_conn_result     (hdr_conn_result),
     .cfg_conn_commit_cnt (cfg_commit_cnt),
     .cfg_conn_mcast_wait (cfg_mcast_wait),
+    .cfg_conn_vn_inv     (cfg_vn_inv),
     .port_up             (port_up),
     .conn_ibuf_relookup  (conn_ibuf_relookup),
     .conn_ibuf_spill     (conn_ibuf_spill),

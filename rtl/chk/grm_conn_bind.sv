@@ -15,11 +15,11 @@ bind grm_conn grm_conn_chk #(
     .held_q            (held_q),
     .block_q           (block_q),
     .ibuf_conn_spilling(ibuf_conn_spilling),
-    .ask_s3            (ask_s3),
+    .asking            (asking),
     .grant_s4          (grant_s4),
     .accept            (accept),
     .got               (got),
-    .take              (take),
+    .acc_take          (acc_take),
     .want              (want),
     .spill_cnt_q       (spill_cnt_q),
     .route_cnt_q       (route_cnt_q)

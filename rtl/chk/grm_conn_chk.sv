@@ -15,15 +15,15 @@ module grm_conn_chk
     input logic                                                       rst_n,
     input conn_t      [NUM_PORTS-1:0][  NUM_VCS-1:0]                  cur_q,
     input conn_pend_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  req_q,
-    input ovc_owner_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  owner_q,
+    input ovc_state_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  owner_q,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  held_q,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][    BLOCK_W-1:0] block_q,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  ibuf_conn_spilling,
-    input ovc_set_t   [NUM_PORTS-1:0][  NUM_VCS-1:0]                  ask_s3,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] asking,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] grant_s4,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  accept,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] got,
-    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] take,
+    input logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]                acc_take,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] want,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][SPILL_CNT_W-1:0] spill_cnt_q,
     input logic       [NUM_PORTS-1:0][ROUTE_CNT_W-1:0]                route_cnt_q
@@ -43,6 +43,7 @@ module grm_conn_chk
   logic err_mcast_part;
   logic err_gar_count;
   logic err_count_full;
+  logic err_two_accepts;
 
   // A next connection alone is taken up in the cycle the spill wait ends
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_alone;
@@ -75,6 +76,7 @@ module grm_conn_chk
     err_mcast_part      = 1'b0;
     err_gar_count       = 1'b0;
     err_count_full      = 1'b0;
+    err_two_accepts     = 1'b0;
 
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
@@ -90,6 +92,7 @@ module grm_conn_chk
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_seen = '0;
       if (route_cnt_q[p] == '1) err_count_full = 1'b1;
+      if (!$onehot0(accept[p])) err_two_accepts = 1'b1;
       for (int v = 0; v < NUM_VCS; v++) begin
         logic next_valid;
         logic blocked;
@@ -97,8 +100,10 @@ module grm_conn_chk
         blocked    = block_q[p][v] != '0 || ibuf_conn_spilling[p][v];
         next_alone[p][v] = next_valid && !cur_q[p][v].valid && !blocked;
         if (next_alone[p][v] && next_alone_q[p][v]) err_next_alone = 1'b1;
-        if ((port_seen & ask_s3[p][v]) != '0) err_shared_vn = 1'b1;
-        port_seen = port_seen | ask_s3[p][v];
+        if ((port_seen & ovc_decode(asking[p][v], req_q[p][v].out_vc)) != '0) begin
+          err_shared_vn = 1'b1;
+        end
+        port_seen = port_seen | ovc_decode(asking[p][v], req_q[p][v].out_vc);
         if (spill_cnt_q[p][v] == '1) err_count_full = 1'b1;
 
         if (held_q[p][v]) begin
@@ -110,10 +115,10 @@ module grm_conn_chk
         end
 
         if (accept[p][v] && req_q[p][v].mode == MODE_MCAST &&
-            (got[p][v] != want[p][v] || take[p][v] != want[p][v] || want[p][v] == '0)) begin
+            (got[p][v] != want[p][v] || acc_take[p] != want[p][v] || want[p][v] == '0)) begin
           err_mcast_part = 1'b1;
         end
-        if (accept[p][v] && req_q[p][v].mode == MODE_GAR && !$onehot(take[p][v])) begin
+        if (accept[p][v] && req_q[p][v].mode == MODE_GAR && !$onehot(acc_take[p])) begin
           err_gar_count = 1'b1;
         end
 
@@ -122,8 +127,7 @@ module grm_conn_chk
           w = int'(cur_q[p][v].out_vc[q]);
           if (cur_q[p][v].valid && cur_q[p][v].branches[q]) begin
             cur_claims[q][w]++;
-            if (!owner_q[q][w].valid || owner_q[q][w].port != PORT_W'(p) ||
-                owner_q[q][w].vc != VC_W'(v)) begin
+            if (!owner_q[q][w].valid || owner_q[q][w].port != PORT_W'(p)) begin
               err_owner_missing = 1'b1;
             end
             by_cur[q][w] = 1'b1;
@@ -131,8 +135,7 @@ module grm_conn_chk
           w = int'(req_q[p][v].out_vc[q]);
           if (next_valid && req_q[p][v].branches[q]) begin
             next_claims[q][w]++;
-            if (!owner_q[q][w].valid || owner_q[q][w].port != PORT_W'(p) ||
-                owner_q[q][w].vc != VC_W'(v)) begin
+            if (!owner_q[q][w].valid || owner_q[q][w].port != PORT_W'(p)) begin
               err_owner_missing = 1'b1;
             end
             by_next[q][w] = 1'b1;
@@ -190,6 +193,9 @@ module grm_conn_chk
   a_gar_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !err_gar_count)
   else $error("group adaptive request took other than one port");
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_two_accepts)
+  else $error("two VCs of one input port accepted in one cycle");
   a_count_room :
   assert property (@(posedge clk) disable iff (!rst_n) !err_count_full)
   else $error("statistics event count full");

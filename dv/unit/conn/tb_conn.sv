@@ -28,6 +28,7 @@ module tb_conn;
   close_branch_t [P-1:0]                  close;
   src_abort_t    [P-1:0]                  abort;
   port_events_t  [P-1:0]                  events;
+  vn_inv_entry_t [P-1:0][NUM_VNS-1:0]     vn_inv;
 
   grm_conn u_dut (
       .clk                 (clk),
@@ -35,6 +36,7 @@ module tb_conn;
       .hdr_conn_result     (result),
       .cfg_conn_commit_cnt (commit_cnt),
       .cfg_conn_mcast_wait (mcast_wait),
+      .cfg_conn_vn_inv     (vn_inv),
       .port_up             (port_up),
       .conn_ibuf_relookup  (relookup),
       .conn_ibuf_spill     (spill),
@@ -125,6 +127,9 @@ module tb_conn;
   logic [P-1:0] watch_picks[$];
   longint      watch_connected;
   bit          check_handover;
+  bit          watch_holds;
+  longint      watch_due;
+  int          fast_handovers;
 
   function automatic void fail(string msg);
 
@@ -217,7 +222,18 @@ module tb_conn;
     if (k.mode == MODE_MCAST && cycle - k.looked > mcast_wait_max) begin
       mcast_wait_max = cycle - k.looked;
     end
-    if (p == watch_p && v == watch_v) watch_connected = cycle;
+    if (p == watch_p && v == watch_v) begin
+      watch_connected = cycle;
+      if (check_handover && watch_due >= 0) begin
+        if (cycle != watch_due) begin
+          fail($sformatf("packet %0d of %0d.%0d connected %0d cycles after its lookup", k.id, p,
+                         v, cycle - watch_due + 1));
+        end else begin
+          fast_handovers++;
+        end
+      end
+      watch_due = -1;
+    end
   endfunction
 
   function automatic void start_cur(int p, int v, pkt_t k, logic [P-1:0] branches, bit cut);
@@ -529,6 +545,11 @@ module tb_conn;
       $display("TRACE %0d: lookup %0d of packet %0d ports %b del %b tag %0d", cycle, k, pk.id,
                pk.ports, pk.del, r.commit_tag);
     end
+    // The watched VC's output VC is still held by its current packet, and no
+    // other input asks for it, so the result takes it over at once
+    if (check_handover && p == watch_p && v == watch_v) begin
+      watch_due = (watch_holds && !pk.stale && !pk.err) ? cycle + 1 : -1;
+    end
     if (pk.looked < 0 || pk.stale) waitq[p][v][0].looked = cycle;
     waitq[p][v][0].stale = 1'b0;
     result[k]            = r;
@@ -622,6 +643,8 @@ module tb_conn;
     cycle++;
     drive_spilling();
     observe();
+    watch_holds = check_handover && watch_p >= 0 && cur_id[watch_p][watch_v] != -1 &&
+                  cur_active[watch_p][watch_v] != '0;
     drive_matcher();
     drive_lookups();
   endtask
@@ -859,10 +882,13 @@ module tb_conn;
     watch_v        = vc_of(4, n);
     check_handover = 1'b1;
     handovers      = 0;
+    fast_handovers = 0;
+    watch_due      = -1;
     for (int i = 0; i < 12; i++) add(4, n, MODE_SINGLE, 10'b1000000000, 4);
     run_until_idle(2000, "hand-over");
     check_handover = 1'b0;
     if (handovers < 10) fail($sformatf("only %0d prepared hand-overs", handovers));
+    if (fast_handovers < 8) fail($sformatf("only %0d hand-overs at the lookup result", fast_handovers));
     watch_p = -1;
   endtask
 
@@ -901,9 +927,22 @@ module tb_conn;
       exp_route[p] = 0;
       obs_route[p] = 0;
     end
+    // Live inverse table of the input VCs' VNs, even parity
+    vn_inv = '0;
+    for (int p = 0; p < np; p++) begin
+      for (int v = 0; v < nv; v++) begin
+        vn_inv[p][vn_of[p][v]].valid  = 1'b1;
+        vn_inv[p][vn_of[p][v]].vc     = VC_W'(v);
+        vn_inv[p][vn_of[p][v]].parity = ^{1'b1, VC_W'(v)};
+      end
+    end
+
     watch_p        = -1;
     watch_v        = -1;
     check_handover = 1'b0;
+    watch_holds    = 1'b0;
+    watch_due      = -1;
+    fast_handovers = 0;
     random_faults  = 1'b0;
     cycle          = 0;
     errors         = 0;
@@ -944,8 +983,8 @@ module tb_conn;
       end
     end
 
-    $display("connected %0d, spilled %0d, hand-overs %0d, cycles %0d", connected, spilled,
-             handovers, cycle);
+    $display("connected %0d, spilled %0d, hand-overs %0d (%0d at the lookup result), cycles %0d",
+             connected, spilled, handovers, fast_handovers, cycle);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
