@@ -259,11 +259,15 @@ and the run that shows it.
        wide muxing in one cycle, and neither had been through synthesis.
      - High
      - The allocator is split into a grant stage and an accept stage, one
-       arbitration level each (generic-gate depth 45 levels, 168 before).
-       The matcher keeps one grant and one accept arbiter per stage.
+       arbitration level each. Each of its terms is built once: requests
+       are gathered per input port and output VC, a grant is checked at its
+       output VC and steered back to the asking VC by one multiplexer, one
+       VC per input port accepts in a cycle, and reservations are arbitrated
+       per VN on the live inverse VN table. The matcher keeps one grant and
+       one accept arbiter per stage.
      - ``make synth`` at full size, with the cell count per unit
-     - Open: both synthesis runs were stopped before a netlist (see the
-       known-issues list)
+     - Allocator: 163,440 mapped cells alone, worst slack -10.1 ns at the
+       slow corner. Open for the full block (see the known-issues list)
    * - CR-2
      - The matcher picked one candidate VC per input before the output
        grant, so an input whose VCs held words for several free outputs
@@ -279,11 +283,15 @@ and the run that shows it.
      - Back-to-back packets on one VC cost at least three cycles each, so
        one VC of short packets missed line rate.
      - Medium
-     - The matcher requests the next head in the slot after the tail. The
-       allocator must have the next connection ready by then.
-     - ``make rate`` with 16-byte, 24-byte and one-word packets
-     - Missed: 0.751, 0.668 and 0.251 words per cycle with the two-stage
-       allocator
+     - The matcher requests the next head in the slot after the tail. A
+       lookup result whose output VCs are all held alone by its own input VC
+       takes them in the cycle it arrives, so the allocator has the next
+       connection ready by then.
+     - ``make rate`` with 16-byte, 24-byte and one-word packets, and the
+       allocator unit test
+     - Missed: 0.753, 0.668 and 0.251 words per cycle. The allocator unit
+       test shows the hand-over at the lookup result, and the remaining loss
+       is outside the allocator (see the known-issues list)
    * - CR-4
      - Random traffic used ports 1 to 8 and one seed, so the internal
        stream port was never a source or a destination.

@@ -83,10 +83,10 @@ list stays current. A name without a seed covers every seed of the test.
        ``link_up`` falls (port 1 in cycle 1374 of seed 1, port 9 in cycle
        1592 of seed 2, port 3 in cycle 1476 of seed 3).
    * - ``known-fail:rate_one_vc``
-     - Back-to-back packets on one VC take one cycle more than their words,
-       plus two for one-word packets, because the two-stage allocator makes
-       the next connection ready a cycle later than the matcher's hand-over
-       needs. See the missed targets.
+     - Back-to-back packets on one VC take four cycles each up to three
+       words, and two cycles more than their words from four words on
+       (0.801 words per cycle for 63-byte packets, whose next connection is
+       ready long before their tail). See the missed targets.
    * - ``known-fail:source_stall``
      - A source stall on a multicast whose deleting branch is starved of
        credit delivers one branch cut with EEP where two are expected
@@ -133,7 +133,7 @@ printed by the make target named, which fails while the target is missed.
      - ``make isolation``
    * - One VC of back-to-back 16-byte packets
      - line rate, 0.977 words per cycle
-     - 0.751
+     - 0.753
      - ``make rate``
    * - One VC of back-to-back 24-byte packets
      - line rate, 0.930 words per cycle
@@ -148,11 +148,15 @@ printed by the make target named, which fails while the target is missed.
      - none from 16 to 64 bytes (64-byte packets reach 98.06 %)
      - ``make min_packet``
 
-The one-VC rates of 16 and 24-byte packets reached line rate with the
-one-stage allocator and the reworked matcher together. The two-stage
-allocator was adopted because its single arbitration level per cycle is
-needed for the clock, and the hand-over is to be moved a cycle earlier in
-the allocator.
+The allocator takes over an output VC held alone by the same input VC in
+the cycle the next lookup result arrives, and its unit test checks that the
+next connection is then ready one cycle after the result. The one-VC rates
+did not change with it. The next lookup starts only when the current head
+leaves the input buffer, so a one-word packet finds its output VC already
+released and goes through both allocator stages. Packets of four words or
+more lose two cycles each although their next connection is prepared in
+time, so the rest of the loss lies in the hand-over between the matcher and
+the input buffer's window.
 
 Synthesis and Timing
 ====================
@@ -164,9 +168,41 @@ minutes in Yosys's SAT-based ``share`` pass. Flat, with ``-noshare`` added
 to ``SYNTH_ARGS``, it passed the coarse steps and then spent over 100
 minutes extracting the design for ABC's technology mapping. Both were
 stopped. The worst slack at either corner and the cell count of the full
-block are therefore not known. The allocator's generic-gate depth fell from
-168 to 45 levels with its split into two stages, at a larger raw cell count
-(about 396,000 Yosys generic cells against 294,000 before).
+block are therefore not known.
+
+The allocator was synthesized alone and flat with Yosys and ABC onto the
+slow-corner SG13G2 library (1.08 V, 125 C). Its figures before and after
+each term was built once are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - Coarse cells
+     - 41,908
+     - 57,677
+   * - Flip-flops
+     - 15,422
+     - 15,396
+   * - Mapped cells
+     - none, ABC stopped after 90 minutes (about 396,000 generic cells)
+     - 163,440
+   * - Worst slack, 3.1 ns input and output delay
+     - not known
+     - -10.1 ns
+
+The mapped cells and the slack were measured before the hand-over at the
+lookup result and the per-VN arbitration on the inverse VN table were added
+(64,242 coarse cells then), because a flat mapping run takes over an hour.
+The worst path runs from ``cfg_conn_commit_cnt`` through the commit
+comparison to the request state of every input VC, about 28 gate levels.
+Most of its delay sits on high-fanout nets that ABC leaves unbuffered. The
+allocator is still four times the aim of 40,000 cells. The connection and
+request registers of the 80 input VCs with their update multiplexers, the
+request gather and the 144 output VC and VN arbiters make up most of it.
 
 Deliberate Test Faults
 ======================

@@ -99,7 +99,9 @@ module grm_conn
   end
 
   for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_result
+    // verilator lint_off UNUSEDSIGNAL
     lookup_res_t res;
+    // verilator lint_on UNUSEDSIGNAL
     logic        stale;
     logic        busy;
     logic        ok;
@@ -360,10 +362,13 @@ module grm_conn
 
     // An aborted input VC ends every branch of its current packet
     for (int p = 0; p < NUM_PORTS; p++) begin
-      conn_t aborted;
-      aborted          = cur_q[p][tmo_conn_abort[p].vc];
-      abort_by_port[p] = (tmo_conn_abort[p].valid && aborted.valid) ?
-                         ovc_decode(aborted.branches, aborted.out_vc) : '0;
+      logic                           aborted;
+      logic [NUM_PORTS-1:0]           aborted_branches;
+      logic [NUM_PORTS-1:0][VC_W-1:0] aborted_out_vc;
+      aborted          = tmo_conn_abort[p].valid && cur_q[p][tmo_conn_abort[p].vc].valid;
+      aborted_branches = cur_q[p][tmo_conn_abort[p].vc].branches;
+      aborted_out_vc   = cur_q[p][tmo_conn_abort[p].vc].out_vc;
+      abort_by_port[p] = aborted ? ovc_decode(aborted_branches, aborted_out_vc) : '0;
       take_by_port[p]  = acc_any[p] ? ovc_decode(acc_take[p], acc_out_vc[p]) : '0;
       for (int k = 0; k < NUM_LOOKUPS; k++) begin
         if (hdr_conn_result[k].in_port == PORT_W'(p)) take_by_port[p] |= pass_set[k];
@@ -422,7 +427,9 @@ module grm_conn
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
+        // verilator lint_off UNUSEDSIGNAL
         lookup_res_t          res;
+        // verilator lint_on UNUSEDSIGNAL
         logic                 take_now;
         logic                 pass_now;
         logic [NUM_PORTS-1:0] pass_want;
