@@ -290,8 +290,8 @@ and the run that shows it.
      - ``make rate`` with 16-byte, 24-byte and one-word packets, and the
        allocator unit test
      - Missed: 0.753, 0.668 and 0.251 words per cycle. The allocator unit
-       test shows the hand-over at the lookup result, and the remaining loss
-       is outside the allocator (see the known-issues list)
+       test shows the hand-over at the lookup result, but the top-level rates
+       did not change (see the known-issues list)
    * - CR-4
      - Random traffic used ports 1 to 8 and one seed, so the internal
        stream port was never a source or a destination.

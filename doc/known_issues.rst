@@ -84,9 +84,9 @@ list stays current. A name without a seed covers every seed of the test.
        1592 of seed 2, port 3 in cycle 1476 of seed 3).
    * - ``known-fail:rate_one_vc``
      - Back-to-back packets on one VC take four cycles each up to three
-       words, and two cycles more than their words from four words on
-       (0.801 words per cycle for 63-byte packets, whose next connection is
-       ready long before their tail). See the missed targets.
+       words and six cycles at four words. 63-byte packets reach 0.801
+       words per cycle against a line rate of 0.814. See the missed
+       targets.
    * - ``known-fail:source_stall``
      - A source stall on a multicast whose deleting branch is starved of
        credit delivers one branch cut with EEP where two are expected
@@ -153,10 +153,8 @@ the cycle the next lookup result arrives, and its unit test checks that the
 next connection is then ready one cycle after the result. The one-VC rates
 did not change with it. The next lookup starts only when the current head
 leaves the input buffer, so a one-word packet finds its output VC already
-released and goes through both allocator stages. Packets of four words or
-more lose two cycles each although their next connection is prepared in
-time, so the rest of the loss lies in the hand-over between the matcher and
-the input buffer's window.
+released and still goes through both allocator stages. Where the rest of
+the loss of 16 and 24-byte packets arises is not yet known.
 
 Synthesis and Timing
 ====================
