@@ -181,7 +181,10 @@ each term was built once are given in the following table.
      - After
    * - Coarse cells
      - 41,908
-     - 57,677
+     - 57,507
+   * - Longest path in generic gates
+     - 45
+     - 62
    * - Flip-flops
      - 15,422
      - 15,396
@@ -195,7 +198,13 @@ each term was built once are given in the following table.
 The mapped cells and the slack were measured before the hand-over at the
 lookup result and the per-VN arbitration on the inverse VN table were added
 (64,242 coarse cells then), because a flat mapping run takes over an hour.
-The worst path runs from ``cfg_conn_commit_cnt`` through the commit
+The generic-gate path grew with the hand-over at the lookup result, which
+runs from the lookup result through the request gather and the grant
+stage's hand-over test into the input VC state, and with the choice of one
+accepting VC per input port.
+
+In the mapped netlist the worst path runs from ``cfg_conn_commit_cnt``
+through the commit
 comparison to the request state of every input VC, about 28 gate levels.
 Most of its delay sits on high-fanout nets that ABC leaves unbuffered. The
 allocator is still four times the aim of 40,000 cells. The connection and

@@ -290,13 +290,11 @@ module grm_conn
       acc_out_vc[p] = '0;
       acc_gar[p]    = 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (accept[p][v]) begin
-          sel_got       = sel_got | got[p][v];
-          sel_want      = sel_want | want[p][v];
-          sel_prio      = sel_prio | gar_prio_q[p][v];
-          acc_out_vc[p] = acc_out_vc[p] | req_q[p][v].out_vc;
-          acc_gar[p]    = acc_gar[p] | (req_q[p][v].mode == MODE_GAR);
-        end
+        sel_got       = sel_got | ({NUM_PORTS{accept[p][v]}} & got[p][v]);
+        sel_want      = sel_want | ({NUM_PORTS{accept[p][v]}} & want[p][v]);
+        sel_prio      = sel_prio | ({NUM_PORTS{accept[p][v]}} & gar_prio_q[p][v]);
+        acc_out_vc[p] = acc_out_vc[p] | ({NUM_PORTS * VC_W{accept[p][v]}} & req_q[p][v].out_vc);
+        acc_gar[p]    = acc_gar[p] | (accept[p][v] && req_q[p][v].mode == MODE_GAR);
       end
     end
 
@@ -371,7 +369,8 @@ module grm_conn
       abort_by_port[p] = aborted ? ovc_decode(aborted_branches, aborted_out_vc) : '0;
       take_by_port[p]  = acc_any[p] ? ovc_decode(acc_take[p], acc_out_vc[p]) : '0;
       for (int k = 0; k < NUM_LOOKUPS; k++) begin
-        if (hdr_conn_result[k].in_port == PORT_W'(p)) take_by_port[p] |= pass_set[k];
+        take_by_port[p] |= {NUM_PORTS * NUM_VCS{hdr_conn_result[k].in_port == PORT_W'(p)}} &
+                           pass_set[k];
       end
     end
 
@@ -402,7 +401,7 @@ module grm_conn
           owner_d[q][w].fresh  = 1'b1;
           owner_d[q][w].port   = '0;
           for (int p = 0; p < NUM_PORTS; p++) begin
-            if (taker[p]) owner_d[q][w].port = PORT_W'(p);
+            owner_d[q][w].port |= {PORT_W{taker[p]}} & PORT_W'(p);
           end
           ovc_prio_d[q][w] = port_prio_after(taker);
         end else if (!port_up[q]) begin
@@ -662,7 +661,7 @@ module grm_conn
       conn_stat_events[p].spill     = spill_wait[p] != '0;
       conn_stat_events[p].err_route = route_cnt_q[p] != '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (spill_pick[p][v]) conn_stat_events[p].spill_vc = VC_W'(v);
+        conn_stat_events[p].spill_vc |= {VC_W{spill_pick[p][v]}} & VC_W'(v);
       end
     end
   end
