@@ -502,16 +502,21 @@ module grm_cfg_inband
   end
 
   // Receive credits of port 0, counted as the codec of a link port would
+  logic [NUM_VCS-1:0] credit_spent;
+
+  always_comb begin
+    credit_spent = '0;
+    credit_spent[cur_vc_q] = reply_send;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_credit_q <= '0;
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        logic send_here;
-        send_here = reply_send && cur_vc_q == VC_W'(v);
         if (!port_up) begin
           in_credit_q[v] <= '0;
-        end else if (rxp_cfg_credit[v] != send_here) begin
+        end else if (rxp_cfg_credit[v] != credit_spent[v]) begin
           in_credit_q[v] <= rxp_cfg_credit[v] ? in_credit_q[v] + 1'b1 : in_credit_q[v] - 1'b1;
         end
       end

@@ -6,9 +6,10 @@ foreach line [split [read [open rtl/grm.f]] "\n"] {
   if {[string trim $line] ne ""} { lappend files [string trim $line] }
 }
 # The RAM wrappers hold simulation models in this build and IHP macros in the
-# shipped one, so they are read as black boxes
-yosys read_slang {*}$files --top grm_top --best-effort-hierarchy \
-  --blackboxed-module grm_ram_1p --blackboxed-module grm_ram_2p
+# shipped one, so they are checked as black boxes. Each instance is elaborated
+# with its own parameters first and then emptied, which keeps its port widths.
+yosys read_slang {*}$files --top grm_top --best-effort-hierarchy
+yosys blackbox grm_ram_1p* grm_ram_2p*
 yosys hierarchy -check -top grm_top
 yosys proc
 
