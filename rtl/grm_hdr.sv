@@ -27,13 +27,56 @@ module grm_hdr
   localparam int unsigned ROUTE_W = $bits(route_entry_t);
 
   // ==========================================================================
+  // Lookup selection
+  // ==========================================================================
+  // Contended requests are arbitrated a cycle ahead of their lookup, so the
+  // round robin and the table reads never share a cycle. A request that is
+  // alone while no pick is held is looked up in its own cycle, which keeps
+  // the unloaded latency. A held pick whose request has gone is dropped.
+  logic [   NUM_REQS-1:0]               req_flat;
+  logic [NUM_LOOKUPS-1:0][NUM_REQS-1:0] pick_q;
+  logic [NUM_LOOKUPS-1:0]               pick_valid_q;
+  logic                                 pick_held;
+  logic                                 req_alone;
+  logic                                 lone_take;
+  logic [NUM_LOOKUPS-1:0][NUM_REQS-1:0] serve;
+  logic [NUM_LOOKUPS-1:0]               serve_valid;
+  logic [NUM_LOOKUPS-1:0][NUM_REQS-1:0] sel;
+
+  assign req_flat  = ibuf_hdr_req_valid;
+  assign pick_held = |pick_valid_q;
+  assign req_alone = (req_flat != '0) && ((req_flat & (req_flat - 1'b1)) == '0);
+  assign lone_take = !pick_held && req_alone;
+
+  for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_serve
+    assign serve[k] = pick_q[k] & req_flat;
+  end
+
+  // Lookup 0 reads through the request vector when no pick is held, and its
+  // result counts only for a lone request
+  assign sel[0]         = pick_held ? pick_q[0] : req_flat;
+  assign serve_valid[0] = pick_held ? |serve[0] : req_alone;
+
+  for (genvar k = 1; k < NUM_LOOKUPS; k++) begin : g_sel
+    assign sel[k]         = pick_q[k];
+    assign serve_valid[k] = |serve[k];
+  end
+
+  always_comb begin
+    hdr_ibuf_ack = lone_take ? req_flat : '0;
+    for (int unsigned k = 0; k < NUM_LOOKUPS; k++) begin
+      hdr_ibuf_ack = hdr_ibuf_ack | serve[k];
+    end
+  end
+
+  // ==========================================================================
   // Round robin, two picks per cycle
   // ==========================================================================
   // The pointer is kept as a mask of the flat indices at or after it. The
   // requests at or after the pointer form the low half of a doubled vector
   // and the rest the high half, so the two lowest set bits of that vector
   // are the two picks in rotated order.
-  logic [   NUM_REQS-1:0]                req_flat;
+  logic [   NUM_REQS-1:0]                arb_req;
   logic [   NUM_REQS-1:0]                rr_mask;
   logic [   NUM_REQS-1:0]                rr_mask_next;
   logic [  WIDE_REQS-1:0]                req_wide;
@@ -45,8 +88,8 @@ module grm_hdr
   logic [NUM_LOOKUPS-1:0][ NUM_REQS-1:0] pick;
   logic [NUM_LOOKUPS-1:0]                pick_valid;
 
-  assign req_flat = ibuf_hdr_req_valid;
-  assign req_wide = {req_flat & ~rr_mask, req_flat & rr_mask};
+  assign arb_req  = lone_take ? '0 : req_flat & ~hdr_ibuf_ack;
+  assign req_wide = {arb_req & ~rr_mask, arb_req & rr_mask};
 
   // Prefix counts saturating at two, log depth
   always_comb begin
@@ -78,8 +121,6 @@ module grm_hdr
     assign pick_valid[k] = |pick[k];
   end
 
-  assign hdr_ibuf_ack = pick[0] | pick[1];
-
   // Pointer moves past the last pick, read from the same prefix counts
   logic [WIDE_REQS-1:0] after_last;
 
@@ -95,11 +136,20 @@ module grm_hdr
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_q       <= '0;
+      pick_valid_q <= '0;
+    end else begin
+      pick_q       <= pick;
+      pick_valid_q <= pick_valid;
+    end
+  end
+
   // ==========================================================================
   // Lookups
   // ==========================================================================
   for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_lookup
-    logic         [     NUM_REQS-1:0]                    sel;
     logic         [   VN_ENTRY_W-1:0][     NUM_REQS-1:0] vn_column;
     logic         [              7:0][     NUM_REQS-1:0] addr_column;
     logic         [       PORT_W-1:0][     NUM_REQS-1:0] port_column;
@@ -129,24 +179,22 @@ module grm_hdr
     lookup_res_t                                         result_next;
     lookup_res_t                                         result_q;
 
-    assign sel = pick[k];
-
     // Input VC fields, AND-OR on the one-hot pick
     for (genvar i = 0; i < NUM_REQS; i++) begin : g_req
       localparam int unsigned REQ_PORT = i / NUM_VCS;
       localparam int unsigned REQ_VC = i % NUM_VCS;
 
       for (genvar b = 0; b < VN_ENTRY_W; b++) begin : g_vn_bit
-        assign vn_column[b][i] = cfg_hdr_vn_table[REQ_PORT][REQ_VC][b] & sel[i];
+        assign vn_column[b][i] = cfg_hdr_vn_table[REQ_PORT][REQ_VC][b] & sel[k][i];
       end
       for (genvar b = 0; b < 8; b++) begin : g_addr_bit
-        assign addr_column[b][i] = ibuf_hdr_req_addr_byte[REQ_PORT][REQ_VC][b] & sel[i];
+        assign addr_column[b][i] = ibuf_hdr_req_addr_byte[REQ_PORT][REQ_VC][b] & sel[k][i];
       end
       for (genvar b = 0; b < PORT_W; b++) begin : g_port_bit
-        assign port_column[b][i] = REQ_PORT[b] & sel[i];
+        assign port_column[b][i] = REQ_PORT[b] & sel[k][i];
       end
       for (genvar b = 0; b < VC_W; b++) begin : g_vc_bit
-        assign vc_column[b][i] = REQ_VC[b] & sel[i];
+        assign vc_column[b][i] = REQ_VC[b] & sel[k][i];
       end
     end
 
@@ -232,7 +280,7 @@ module grm_hdr
 
     always_comb begin
       result_next            = '0;
-      result_next.valid      = pick_valid[k];
+      result_next.valid      = serve_valid[k];
       result_next.in_port    = in_port;
       result_next.in_vc      = in_vc;
       result_next.mode       = mode;
@@ -268,7 +316,7 @@ module grm_hdr
         result_q.err        <= LKERR_NONE;
         result_q.commit_tag <= '0;
         result_q.vn         <= '0;
-      end else if (pick_valid[k]) begin
+      end else if (serve_valid[k]) begin
         result_q.in_port    <= result_next.in_port;
         result_q.in_vc      <= result_next.in_vc;
         result_q.mode       <= result_next.mode;

@@ -12,8 +12,9 @@ module grm_hdr_chk
     input lookup_res_t [NUM_LOOKUPS-1:0]              hdr_conn_result
 );
 
-  // A request waits for at most every other requester to be served once
-  localparam int unsigned MAX_WAIT = (NUM_IN_VCS + NUM_LOOKUPS - 2) / NUM_LOOKUPS;
+  // A request waits for at most every other requester to be picked once,
+  // plus the cycle between its pick and its lookup
+  localparam int unsigned MAX_WAIT = (NUM_IN_VCS + NUM_LOOKUPS - 2) / NUM_LOOKUPS + 1;
 
   // Checks start one cycle after reset so that rst_n stays a pure async net
   logic active_q;

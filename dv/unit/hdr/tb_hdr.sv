@@ -228,28 +228,70 @@ module tb_hdr;
     end
   endtask
 
-  // Two picks in round-robin order from the pointer
+  // Contended requests are picked two at a time in round-robin order from
+  // the pointer and looked up in the next cycle, if they are still there. A
+  // request that is alone while no pick is held is looked up at once.
+  int unsigned held_index[NUM_LOOKUPS];
+  bit          held_valid[NUM_LOOKUPS];
+
   task automatic check_acks();
     logic        [NUM_PORTS-1:0][NUM_VCS-1:0] want_ack;
     int unsigned                              start;
+    int unsigned                              num_req;
+    int unsigned                              num_picked;
+    bit                                       held;
+    bit                                       lone;
+
     want_ack     = '0;
-    start        = pointer;
     num_expected = 0;
-    for (int step = 0; step < NUM_IN_VCS; step++) begin
-      int i = (start + step) % NUM_IN_VCS;
-      int p = i / NUM_VCS;
-      int v = i % NUM_VCS;
-      if (num_expected < NUM_LOOKUPS && req_valid[p][v]) begin
-        want_ack[p][v]         = 1'b1;
-        expected[num_expected] = lookup_model(p, v, req_addr[p][v]);
-        err_seen[expected[num_expected].err]++;
-        num_expected++;
-        pointer = (i + 1) % NUM_IN_VCS;
+    num_req      = $countones(req_valid);
+    held         = 1'b0;
+    for (int k = 0; k < NUM_LOOKUPS; k++) held |= held_valid[k];
+    lone = !held && num_req == 1;
+
+    if (lone) begin
+      for (int i = 0; i < NUM_IN_VCS; i++) begin
+        if (req_valid[i/NUM_VCS][i%NUM_VCS]) begin
+          want_ack[i/NUM_VCS][i%NUM_VCS] = 1'b1;
+          expected[0] = lookup_model(i / NUM_VCS, i % NUM_VCS, req_addr[i/NUM_VCS][i%NUM_VCS]);
+          num_expected = 1;
+        end
+      end
+    end else begin
+      for (int k = 0; k < NUM_LOOKUPS; k++) begin
+        int p = held_index[k] / NUM_VCS;
+        int v = held_index[k] % NUM_VCS;
+        if (held_valid[k] && req_valid[p][v]) begin
+          want_ack[p][v]         = 1'b1;
+          expected[num_expected] = lookup_model(p, v, req_addr[p][v]);
+          num_expected++;
+        end
       end
     end
+    for (int e = 0; e < num_expected; e++) err_seen[expected[e].err]++;
+
     if (ack !== want_ack) begin
       fail($sformatf("acknowledge %h, want %h, requests %h", ack, want_ack, req_valid));
     end
+
+    // Picks for the next cycle among the requests left waiting
+    for (int k = 0; k < NUM_LOOKUPS; k++) held_valid[k] = 1'b0;
+    num_picked = 0;
+    start      = pointer;
+    if (!lone) begin
+      for (int step = 0; step < NUM_IN_VCS; step++) begin
+        int i = (start + step) % NUM_IN_VCS;
+        int p = i / NUM_VCS;
+        int v = i % NUM_VCS;
+        if (num_picked < NUM_LOOKUPS && req_valid[p][v] && !want_ack[p][v]) begin
+          held_index[num_picked] = i;
+          held_valid[num_picked] = 1'b1;
+          num_picked++;
+          pointer = (i + 1) % NUM_IN_VCS;
+        end
+      end
+    end
+
     num_lookups += num_expected;
     if (num_expected == NUM_LOOKUPS) num_double++;
     if (num_expected == 1) num_single++;
@@ -278,6 +320,7 @@ module tb_hdr;
     max_wait          = 0;
     foreach (err_seen[e]) err_seen[e] = 0;
     foreach (waited[i]) waited[i] = 0;
+    foreach (held_valid[k]) held_valid[k] = 1'b0;
     fill_tables();
 
     rst_n = 1'b0;
