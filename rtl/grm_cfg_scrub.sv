@@ -41,6 +41,11 @@ module grm_cfg_scrub
   localparam logic [APB_ADDR_W-1:0] FIRST_ROUTE = WIN_ROUTE + APB_ADDR_W'(4 * FIRST_LOG_ADDR);
   localparam logic [APB_ADDR_W-1:0] LAST_ROUTE = WIN_ROUTE + APB_ADDR_W'(4 * (NUM_LOG_ADDRS - 1));
 
+  // Byte-address position of the port index in the two-level windows
+  localparam int unsigned VN_MAP_PORT_LSB = 5;
+  localparam int unsigned VN_INV_PORT_LSB = 8;
+  localparam int unsigned ROUTE_INDEX_W = 8;
+
   typedef enum logic [2:0] {
     TBL_PORT_CTRL,
     TBL_TIMEOUT,
@@ -52,41 +57,41 @@ module grm_cfg_scrub
 
   // Table and entry fields of a register address
   typedef struct packed {
-    table_e     tbl;
-    logic [4:0] port;
-    logic       sink;
-    logic [6:0] chan;
-    logic [2:0] vc;
-    logic [7:0] route;
-    logic [5:0] vn;
+    table_e                   tbl;
+    logic [PORT_W-1:0]        port;
+    logic                     sink;
+    logic [BC_CHAN_W-1:0]     chan;
+    logic [VC_W-1:0]          vc;
+    logic [ROUTE_INDEX_W-1:0] route;
+    logic [VN_W-1:0]          vn;
   } entry_t;
 
-  // Entries sit at word addresses
+  // Entries sit at word addresses, and the walk names only existing entries
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic entry_t entry_of(logic [APB_ADDR_W-1:0] addr);
     entry_t entry;
     entry       = '0;
     entry.sink  = addr[2];
-    entry.chan  = addr[8:2];
-    entry.vc    = addr[4:2];
-    entry.vn    = addr[7:2];
-    entry.route = addr[9:2];
+    entry.chan  = addr[2+:BC_CHAN_W];
+    entry.vc    = addr[2+:VC_W];
+    entry.vn    = addr[2+:VN_W];
+    entry.route = addr[2+:ROUTE_INDEX_W];
     if (addr[15:12] == WIN_VN_INV[15:12]) begin
       entry.tbl  = TBL_VN_INV;
-      entry.port = 5'(addr[11:8]);
+      entry.port = addr[VN_INV_PORT_LSB+:PORT_W];
     end else if (addr[15:10] == WIN_ROUTE[15:10]) begin
       entry.tbl = TBL_ROUTE;
     end else if (addr[15:10] == WIN_VN_MAP[15:10]) begin
       entry.tbl  = TBL_VN_MAP;
-      entry.port = addr[9:5];
+      entry.port = addr[VN_MAP_PORT_LSB+:PORT_W];
     end else if (addr[15:9] == WIN_BCAST[15:9]) begin
       entry.tbl = TBL_BCAST;
     end else if (addr[15:8] == WIN_TIMEOUT[15:8]) begin
       entry.tbl  = TBL_TIMEOUT;
-      entry.port = addr[7:3];
+      entry.port = addr[3+:PORT_W];
     end else begin
       entry.tbl  = TBL_PORT_CTRL;
-      entry.port = addr[6:2];
+      entry.port = addr[2+:PORT_W];
     end
     return entry;
   endfunction
@@ -98,8 +103,12 @@ module grm_cfg_scrub
   logic   [APB_ADDR_W-1:0] walk_q;
   logic   [APB_ADDR_W-1:0] walk_next;
   entry_t                  walk_entry;
+  logic   [APB_ADDR_W-1:0] next_vn_map_row;
+  logic   [APB_ADDR_W-1:0] next_vn_inv_row;
 
   assign walk_entry = entry_of(walk_q);
+  assign next_vn_map_row = WIN_VN_MAP + (APB_ADDR_W'(walk_entry.port + 1'b1) << VN_MAP_PORT_LSB);
+  assign next_vn_inv_row = WIN_VN_INV + (APB_ADDR_W'(walk_entry.port + 1'b1) << VN_INV_PORT_LSB);
 
   // Every live entry in register-map order, one per cycle
   always_comb begin
@@ -110,14 +119,14 @@ module grm_cfg_scrub
       TBL_BCAST:     if (walk_q == LAST_BCAST) walk_next = WIN_VN_MAP;
       TBL_VN_MAP: begin
         if (32'(walk_entry.vc) == NUM_VCS - 1) begin
-          walk_next = WIN_VN_MAP + APB_ADDR_W'({walk_entry.port + 1'b1, 5'b00000});
+          walk_next = next_vn_map_row;
           if (32'(walk_entry.port) == NUM_PORTS - 1) walk_next = FIRST_ROUTE;
         end
       end
       TBL_ROUTE:     if (walk_q == LAST_ROUTE) walk_next = WIN_VN_INV;
       TBL_VN_INV: begin
         if (32'(walk_entry.vn) == NUM_VNS - 1) begin
-          walk_next = WIN_VN_INV + APB_ADDR_W'({walk_entry.port[3:0] + 1'b1, 8'h00});
+          walk_next = next_vn_inv_row;
           if (32'(walk_entry.port) == NUM_PORTS - 1) walk_next = WIN_PORT_CTRL;
         end
       end
@@ -128,50 +137,39 @@ module grm_cfg_scrub
   // ==========================================================================
   // Stage 1: read the entry and check its parity
   // ==========================================================================
+  logic port_ok_s1;
+  logic route_ok_s1;
   logic bad_s1;
+
+  assign port_ok_s1  = 32'(walk_entry.port) < NUM_PORTS;
+  assign route_ok_s1 = 32'(walk_entry.route) >= FIRST_LOG_ADDR;
 
   always_comb begin
     bad_s1 = 1'b0;
     unique case (walk_entry.tbl)
       TBL_PORT_CTRL: begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (walk_entry.port == 5'(p)) bad_s1 = ^live_port_ctrl[p];
-        end
+        if (port_ok_s1) bad_s1 = ^live_port_ctrl[walk_entry.port];
       end
       TBL_TIMEOUT: begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (walk_entry.port == 5'(p)) begin
-            bad_s1 = walk_entry.sink ?
-                ^{live_timeout[p].sink_parity, live_timeout[p].limits.sink_stall} :
-                ^{live_timeout[p].src_parity, live_timeout[p].limits.src_stall};
-          end
+        if (port_ok_s1) begin
+          bad_s1 = walk_entry.sink ?
+              ^{live_timeout[walk_entry.port].sink_parity,
+                live_timeout[walk_entry.port].limits.sink_stall} :
+              ^{live_timeout[walk_entry.port].src_parity,
+                live_timeout[walk_entry.port].limits.src_stall};
         end
       end
-      TBL_BCAST: begin
-        for (int c = 0; c < NUM_BC_CHANS; c++) begin
-          if (walk_entry.chan == 7'(c)) bad_s1 = ^live_bcast[c];
-        end
-      end
+      TBL_BCAST: bad_s1 = ^live_bcast[walk_entry.chan];
       TBL_VN_MAP: begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          for (int v = 0; v < NUM_VCS; v++) begin
-            if (walk_entry.port == 5'(p) && walk_entry.vc == 3'(v)) bad_s1 = ^live_vn[p][v];
-          end
-        end
+        if (port_ok_s1) bad_s1 = ^live_vn[walk_entry.port][walk_entry.vc];
       end
       TBL_ROUTE: begin
-        for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
-          if (walk_entry.route == 8'(a)) bad_s1 = ^live_route[a];
-        end
+        if (route_ok_s1) bad_s1 = ^live_route[walk_entry.route];
       end
       TBL_VN_INV: begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          for (int n = 0; n < NUM_VNS; n++) begin
-            if (walk_entry.port == 5'(p) && walk_entry.vn == 6'(n)) bad_s1 = ^live_vn_inv[p][n];
-          end
-        end
+        if (port_ok_s1) bad_s1 = ^live_vn_inv[walk_entry.port][walk_entry.vn];
       end
-      default: ;
+      default:   ;
     endcase
   end
 
@@ -207,54 +205,37 @@ module grm_cfg_scrub
   // Stage 2: repair
   // ==========================================================================
   entry_t check_entry;
+  logic   check_port_ok;
+  logic   check_route_ok;
   logic   check_dirty;
 
-  assign check_entry = entry_of(check_addr_s2);
+  assign check_entry    = entry_of(check_addr_s2);
+  assign check_port_ok  = 32'(check_entry.port) < NUM_PORTS;
+  assign check_route_ok = 32'(check_entry.route) >= FIRST_LOG_ADDR;
 
   always_comb begin
     check_dirty = 1'b0;
     unique case (check_entry.tbl)
       TBL_PORT_CTRL: begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (check_entry.port == 5'(p)) check_dirty = dirty_port_ctrl[p];
-        end
+        if (check_port_ok) check_dirty = dirty_port_ctrl[check_entry.port];
       end
       TBL_TIMEOUT: begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (check_entry.port == 5'(p)) begin
-            check_dirty = check_entry.sink ? dirty_sink_stall[p] : dirty_src_stall[p];
-          end
+        if (check_port_ok) begin
+          check_dirty = check_entry.sink ? dirty_sink_stall[check_entry.port] :
+                                           dirty_src_stall[check_entry.port];
         end
       end
-      TBL_BCAST: begin
-        for (int c = 0; c < NUM_BC_CHANS; c++) begin
-          if (check_entry.chan == 7'(c)) check_dirty = dirty_bcast[c];
-        end
-      end
+      TBL_BCAST: check_dirty = dirty_bcast[check_entry.chan];
       TBL_VN_MAP: begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          for (int v = 0; v < NUM_VCS; v++) begin
-            if (check_entry.port == 5'(p) && check_entry.vc == 3'(v)) begin
-              check_dirty = dirty_vn[p][v];
-            end
-          end
-        end
+        if (check_port_ok) check_dirty = dirty_vn[check_entry.port][check_entry.vc];
       end
       TBL_ROUTE: begin
-        for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
-          if (check_entry.route == 8'(a)) check_dirty = dirty_route[a];
-        end
+        if (check_route_ok) check_dirty = dirty_route[check_entry.route];
       end
       TBL_VN_INV: begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          for (int n = 0; n < NUM_VNS; n++) begin
-            if (check_entry.port == 5'(p) && check_entry.vn == 6'(n)) begin
-              check_dirty = dirty_vn_inv[p][n];
-            end
-          end
-        end
+        if (check_port_ok) check_dirty = dirty_vn_inv[check_entry.port][check_entry.vn];
       end
-      default: ;
+      default:   ;
     endcase
   end
 

@@ -39,6 +39,17 @@ module grm_cfg_tables
 
   localparam int unsigned MAX_SHARE = 112;
 
+  // Index fields of the table windows in the register map
+  localparam int unsigned WORD_ADDR_W = 10;
+  localparam int unsigned PORT_CTRL_FIELD_W = 5;
+  localparam int unsigned TIMEOUT_FIELD_W = 5;
+  localparam int unsigned BCAST_FIELD_W = 7;
+  localparam int unsigned VN_PORT_FIELD_W = 5;
+  localparam int unsigned VN_VC_FIELD_W = 3;
+  localparam int unsigned ROUTE_INDEX_W = 8;
+  localparam int unsigned INV_PORT_FIELD_W = 4;
+  localparam int unsigned INV_VN_FIELD_W = 6;
+
   // ==========================================================================
   // Register layouts and parity
   // ==========================================================================
@@ -165,25 +176,59 @@ module grm_cfg_tables
   // ==========================================================================
   // Entry selection
   // ==========================================================================
-  logic [4:0] port_ctrl_port;
-  logic [4:0] timeout_port;
-  logic       timeout_sink;
-  logic [6:0] bcast_chan;
-  logic [4:0] vn_port;
-  logic [2:0] vn_vc;
-  logic [7:0] route_addr;
-  logic [3:0] vn_inv_port;
-  logic [5:0] vn_inv_vn;
+  typedef struct packed {
+    logic [PORT_W-1:0]        port_ctrl;
+    logic [PORT_W-1:0]        timeout;
+    logic                     sink;
+    logic [BC_CHAN_W-1:0]     bcast;
+    logic [PORT_W-1:0]        vn_port;
+    logic [VC_W-1:0]          vn_vc;
+    logic [ROUTE_INDEX_W-1:0] route;
+    logic [PORT_W-1:0]        inv_port;
+    logic [VN_W-1:0]          inv_vn;
+  } index_t;
 
-  assign port_ctrl_port = word_addr[6:2];
-  assign timeout_port   = word_addr[7:3];
-  assign timeout_sink   = word_addr[2];
-  assign bcast_chan     = word_addr[8:2];
-  assign vn_port        = word_addr[9:5];
-  assign vn_vc          = word_addr[4:2];
-  assign route_addr     = word_addr[9:2];
-  assign vn_inv_port    = word_addr[11:8];
-  assign vn_inv_vn      = word_addr[7:2];
+  // Entry index of each window at a word address, and whether it names an
+  // entry of that table
+  function automatic index_t index_of(logic [WORD_ADDR_W+1:2] word);
+    index_t index;
+    index.port_ctrl = PORT_W'(word[2+:PORT_CTRL_FIELD_W]);
+    index.timeout   = PORT_W'(word[3+:TIMEOUT_FIELD_W]);
+    index.sink      = word[2];
+    index.bcast     = BC_CHAN_W'(word[2+:BCAST_FIELD_W]);
+    index.vn_port   = PORT_W'(word[5+:VN_PORT_FIELD_W]);
+    index.vn_vc     = VC_W'(word[2+:VN_VC_FIELD_W]);
+    index.route     = word[2+:ROUTE_INDEX_W];
+    index.inv_port  = PORT_W'(word[8+:INV_PORT_FIELD_W]);
+    index.inv_vn    = VN_W'(word[2+:INV_VN_FIELD_W]);
+    return index;
+  endfunction
+
+  typedef struct packed {
+    logic port_ctrl;
+    logic timeout;
+    logic bcast;
+    logic vn;
+    logic route;
+    logic inv;
+  } in_range_t;
+
+  function automatic in_range_t in_range_of(logic [WORD_ADDR_W+1:2] word);
+    in_range_t ok;
+    ok.port_ctrl = 32'(word[2+:PORT_CTRL_FIELD_W]) < NUM_PORTS;
+    ok.timeout = 32'(word[3+:TIMEOUT_FIELD_W]) < NUM_PORTS;
+    ok.bcast = 32'(word[2+:BCAST_FIELD_W]) < NUM_BC_CHANS;
+    ok.vn = 32'(word[5+:VN_PORT_FIELD_W]) < NUM_PORTS && 32'(word[2+:VN_VC_FIELD_W]) < NUM_VCS;
+    ok.route = 32'(word[2+:ROUTE_INDEX_W]) >= FIRST_LOG_ADDR;
+    ok.inv = 32'(word[8+:INV_PORT_FIELD_W]) < NUM_PORTS && 32'(word[2+:INV_VN_FIELD_W]) < NUM_VNS;
+    return ok;
+  endfunction
+
+  index_t    access;
+  in_range_t access_ok;
+
+  assign access    = index_of(word_addr);
+  assign access_ok = in_range_of(word_addr);
 
   logic write_port_ctrl;
   logic write_timeout;
@@ -191,11 +236,11 @@ module grm_cfg_tables
   logic write_vn;
   logic write_route;
 
-  assign write_port_ctrl = write_en && sel_port_ctrl;
-  assign write_timeout   = write_en && sel_timeout;
-  assign write_bcast     = write_en && sel_bcast;
-  assign write_vn        = write_en && sel_vn_map;
-  assign write_route     = write_en && sel_route;
+  assign write_port_ctrl = write_en && sel_port_ctrl && access_ok.port_ctrl;
+  assign write_timeout   = write_en && sel_timeout && access_ok.timeout;
+  assign write_bcast     = write_en && sel_bcast && access_ok.bcast;
+  assign write_vn        = write_en && sel_vn_map && access_ok.vn;
+  assign write_route     = write_en && sel_route && access_ok.route;
 
   // ==========================================================================
   // Shadow tables and dirty bits
@@ -218,32 +263,22 @@ module grm_cfg_tables
   assign dirty_any = |{dirty_vn, dirty_vn_inv, dirty_route, dirty_src_stall, dirty_sink_stall,
                        dirty_port_ctrl, dirty_bcast};
 
-  // VN_MAP check against the addressed port's row
+  // VN_MAP check against the other VCs of the addressed port
   vn_entry_t [NUM_VCS-1:0] vn_row;
-  logic                    old_valid;
-  logic      [   VN_W-1:0] old_vn;
+  vn_entry_t               vn_old;
   vn_entry_t               vn_new;
+  logic      [NUM_VCS-1:0] vn_clash;
 
   assign vn_new = vn_from_word(write_data);
+  assign vn_row = access_ok.vn ? shadow_vn[access.vn_port] : '0;
+  assign vn_old = vn_row[access.vn_vc];
 
-  always_comb begin
-    vn_row = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (vn_port == 5'(p)) vn_row = shadow_vn[p];
-    end
-
-    old_valid       = 1'b0;
-    old_vn          = '0;
-    vn_map_conflict = 1'b0;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      if (vn_vc == 3'(v)) begin
-        old_valid = vn_row[v].valid;
-        old_vn    = vn_row[v].vn;
-      end else if (vn_new.valid && vn_row[v].valid && vn_row[v].vn == vn_new.vn) begin
-        vn_map_conflict = sel_vn_map;
-      end
-    end
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vn_clash
+    assign vn_clash[v] = (access.vn_vc != VC_W'(v)) && vn_new.valid && vn_row[v].valid &&
+                         (vn_row[v].vn == vn_new.vn);
   end
+
+  assign vn_map_conflict = sel_vn_map && |vn_clash;
 
   // ROUTE and PORT_CTRL legality
   route_entry_t route_new;
@@ -271,29 +306,30 @@ module grm_cfg_tables
         end
       end
     end else if (write_vn) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          if (vn_port == 5'(p) && vn_vc == 3'(v)) shadow_vn[p][v] <= vn_new;
-        end
-      end
+      shadow_vn[access.vn_port][access.vn_vc] <= vn_new;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_vn <= '0;
-    end else if (commit || write_vn) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          if (commit) dirty_vn[p][v] <= 1'b0;
-          else if (vn_port == 5'(p) && vn_vc == 3'(v)) dirty_vn[p][v] <= 1'b1;
-        end
-      end
+    end else if (commit) begin
+      dirty_vn <= '0;
+    end else if (write_vn) begin
+      dirty_vn[access.vn_port][access.vn_vc] <= 1'b1;
     end
   end
 
   // The new mapping is applied after the old one is cleared, so rewriting
   // an entry with its current value leaves the inverse entry valid
+  vn_inv_entry_t vn_inv_new;
+
+  always_comb begin
+    vn_inv_new       = '0;
+    vn_inv_new.valid = 1'b1;
+    vn_inv_new.vc    = access.vn_vc;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -302,36 +338,19 @@ module grm_cfg_tables
         end
       end
     end else if (write_vn) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int n = 0; n < NUM_VNS; n++) begin
-          if (vn_port == 5'(p)) begin
-            if (old_valid && old_vn == VN_W'(n)) shadow_vn_inv[p][n] <= '0;
-            if (vn_new.valid && vn_new.vn == VN_W'(n)) begin
-              shadow_vn_inv[p][n].parity <= 1'b0;
-              shadow_vn_inv[p][n].valid  <= 1'b1;
-              shadow_vn_inv[p][n].vc     <= VC_W'(vn_vc);
-            end
-          end
-        end
-      end
+      if (vn_old.valid) shadow_vn_inv[access.vn_port][vn_old.vn] <= '0;
+      if (vn_new.valid) shadow_vn_inv[access.vn_port][vn_new.vn] <= vn_inv_new;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_vn_inv <= '0;
-    end else if (commit || write_vn) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int n = 0; n < NUM_VNS; n++) begin
-          if (commit) begin
-            dirty_vn_inv[p][n] <= 1'b0;
-          end else if (vn_port == 5'(p) &&
-                       ((old_valid && old_vn == VN_W'(n)) ||
-                        (vn_new.valid && vn_new.vn == VN_W'(n)))) begin
-            dirty_vn_inv[p][n] <= 1'b1;
-          end
-        end
-      end
+    end else if (commit) begin
+      dirty_vn_inv <= '0;
+    end else if (write_vn) begin
+      if (vn_old.valid) dirty_vn_inv[access.vn_port][vn_old.vn] <= 1'b1;
+      if (vn_new.valid) dirty_vn_inv[access.vn_port][vn_new.vn] <= 1'b1;
     end
   end
 
@@ -340,20 +359,17 @@ module grm_cfg_tables
     if (!rst_n) begin
       shadow_route <= '0;
     end else if (write_route) begin
-      for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
-        if (route_addr == 8'(a)) shadow_route[a] <= route_new;
-      end
+      shadow_route[access.route] <= route_new;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_route <= '0;
-    end else if (commit || write_route) begin
-      for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
-        if (commit) dirty_route[a] <= 1'b0;
-        else if (route_addr == 8'(a)) dirty_route[a] <= 1'b1;
-      end
+    end else if (commit) begin
+      dirty_route <= '0;
+    end else if (write_route) begin
+      dirty_route[access.route] <= 1'b1;
     end
   end
 
@@ -362,12 +378,8 @@ module grm_cfg_tables
     if (!rst_n) begin
       shadow_timeout <= '0;
     end else if (write_timeout) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (timeout_port == 5'(p)) begin
-          if (timeout_sink) shadow_timeout[p].sink_stall <= write_data[TIMEOUT_W-1:0];
-          else shadow_timeout[p].src_stall <= write_data[TIMEOUT_W-1:0];
-        end
-      end
+      if (access.sink) shadow_timeout[access.timeout].sink_stall <= write_data[TIMEOUT_W-1:0];
+      else shadow_timeout[access.timeout].src_stall <= write_data[TIMEOUT_W-1:0];
     end
   end
 
@@ -375,16 +387,12 @@ module grm_cfg_tables
     if (!rst_n) begin
       dirty_src_stall  <= '0;
       dirty_sink_stall <= '0;
-    end else if (commit || write_timeout) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (commit) begin
-          dirty_src_stall[p]  <= 1'b0;
-          dirty_sink_stall[p] <= 1'b0;
-        end else if (timeout_port == 5'(p)) begin
-          if (timeout_sink) dirty_sink_stall[p] <= 1'b1;
-          else dirty_src_stall[p] <= 1'b1;
-        end
-      end
+    end else if (commit) begin
+      dirty_src_stall  <= '0;
+      dirty_sink_stall <= '0;
+    end else if (write_timeout) begin
+      if (access.sink) dirty_sink_stall[access.timeout] <= 1'b1;
+      else dirty_src_stall[access.timeout] <= 1'b1;
     end
   end
 
@@ -395,20 +403,17 @@ module grm_cfg_tables
         shadow_port_ctrl[p].share_limit <= SHARE_W'(MAX_SHARE);
       end
     end else if (write_port_ctrl) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (port_ctrl_port == 5'(p)) shadow_port_ctrl[p] <= port_ctrl_new;
-      end
+      shadow_port_ctrl[access.port_ctrl] <= port_ctrl_new;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_port_ctrl <= '0;
-    end else if (commit || write_port_ctrl) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (commit) dirty_port_ctrl[p] <= 1'b0;
-        else if (port_ctrl_port == 5'(p)) dirty_port_ctrl[p] <= 1'b1;
-      end
+    end else if (commit) begin
+      dirty_port_ctrl <= '0;
+    end else if (write_port_ctrl) begin
+      dirty_port_ctrl[access.port_ctrl] <= 1'b1;
     end
   end
 
@@ -416,20 +421,17 @@ module grm_cfg_tables
     if (!rst_n) begin
       shadow_bcast <= '0;
     end else if (write_bcast) begin
-      for (int c = 0; c < NUM_BC_CHANS; c++) begin
-        if (bcast_chan == 7'(c)) shadow_bcast[c] <= bcast_from_word(write_data);
-      end
+      shadow_bcast[access.bcast] <= bcast_from_word(write_data);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_bcast <= '0;
-    end else if (commit || write_bcast) begin
-      for (int c = 0; c < NUM_BC_CHANS; c++) begin
-        if (commit) dirty_bcast[c] <= 1'b0;
-        else if (bcast_chan == 7'(c)) dirty_bcast[c] <= 1'b1;
-      end
+    end else if (commit) begin
+      dirty_bcast <= '0;
+    end else if (write_bcast) begin
+      dirty_bcast[access.bcast] <= 1'b1;
     end
   end
 
@@ -438,62 +440,45 @@ module grm_cfg_tables
   // ==========================================================================
   always_comb begin
     read_data = '0;
-
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (sel_port_ctrl && port_ctrl_port == 5'(p)) begin
-        read_data = port_ctrl_to_word(shadow_port_ctrl[p]);
-      end
-      if (sel_timeout && timeout_port == 5'(p)) begin
-        read_data = timeout_sink ? 32'(shadow_timeout[p].sink_stall) :
-                                   32'(shadow_timeout[p].src_stall);
-      end
-    end
-
-    for (int c = 0; c < NUM_BC_CHANS; c++) begin
-      if (sel_bcast && bcast_chan == 7'(c)) read_data = bcast_to_word(shadow_bcast[c]);
-    end
-
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (sel_vn_map && vn_port == 5'(p) && vn_vc == 3'(v)) begin
-          read_data = vn_to_word(shadow_vn[p][v]);
-        end
-      end
-    end
-
-    for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
-      if (sel_route && route_addr == 8'(a)) read_data = route_to_word(shadow_route[a]);
-    end
-
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int n = 0; n < NUM_VNS; n++) begin
-        if (sel_vn_inv && vn_inv_port == 4'(p) && vn_inv_vn == 6'(n)) begin
-          read_data = vn_inv_to_word(shadow_vn_inv[p][n]);
-        end
-      end
+    if (sel_port_ctrl && access_ok.port_ctrl) begin
+      read_data = port_ctrl_to_word(shadow_port_ctrl[access.port_ctrl]);
+    end else if (sel_timeout && access_ok.timeout) begin
+      read_data = access.sink ? 32'(shadow_timeout[access.timeout].sink_stall) :
+                                32'(shadow_timeout[access.timeout].src_stall);
+    end else if (sel_bcast && access_ok.bcast) begin
+      read_data = bcast_to_word(shadow_bcast[access.bcast]);
+    end else if (sel_vn_map && access_ok.vn) begin
+      read_data = vn_to_word(vn_old);
+    end else if (sel_route && access_ok.route) begin
+      read_data = route_to_word(shadow_route[access.route]);
+    end else if (sel_vn_inv && access_ok.inv) begin
+      read_data = vn_inv_to_word(shadow_vn_inv[access.inv_port][access.inv_vn]);
     end
   end
 
   // ==========================================================================
   // Scrubber
   // ==========================================================================
-  vn_entry_t       [                 NUM_PORTS-1:0][NUM_VCS-1:0] live_vn;
-  vn_inv_entry_t   [                 NUM_PORTS-1:0][NUM_VNS-1:0] live_vn_inv;
-  route_entry_t    [NUM_LOG_ADDRS-1:FIRST_LOG_ADDR]              live_route;
-  timeout_live_t   [                 NUM_PORTS-1:0]              live_timeout;
-  port_ctrl_live_t [                 NUM_PORTS-1:0]              live_port_ctrl;
-  bcast_live_t     [              NUM_BC_CHANS-1:0]              live_bcast;
+  // The live routing table is indexed by the whole address byte, as the
+  // datapath and fault injection see it. Path and invalid addresses keep
+  // their reset value, an empty entry.
+  vn_entry_t       [    NUM_PORTS-1:0][NUM_VCS-1:0] live_vn;
+  vn_inv_entry_t   [    NUM_PORTS-1:0][NUM_VNS-1:0] live_vn_inv;
+  route_entry_t    [NUM_LOG_ADDRS-1:0]              live_route;
+  timeout_live_t   [    NUM_PORTS-1:0]              live_timeout;
+  port_ctrl_live_t [    NUM_PORTS-1:0]              live_port_ctrl;
+  bcast_live_t     [ NUM_BC_CHANS-1:0]              live_bcast;
 
-  logic                                                          fix_valid;
-  logic            [                APB_ADDR_W-1:0]              fix_addr;
-  logic                                                          fix_clear;
+  logic                                             fix_valid;
+  logic            [   APB_ADDR_W-1:0]              fix_addr;
+  logic                                             fix_clear;
 
   grm_cfg_scrub u_scrub (
       .clk             (clk),
       .rst_n           (rst_n),
       .live_vn         (live_vn),
       .live_vn_inv     (live_vn_inv),
-      .live_route      (live_route),
+      .live_route      (live_route[NUM_LOG_ADDRS-1:FIRST_LOG_ADDR]),
       .live_timeout    (live_timeout),
       .live_port_ctrl  (live_port_ctrl),
       .live_bcast      (live_bcast),
@@ -520,19 +505,23 @@ module grm_cfg_tables
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Entry named by the repair, decoded like a register address
-  logic fix_port_ctrl;
-  logic fix_timeout;
-  logic fix_bcast;
-  logic fix_vn;
-  logic fix_route;
-  logic fix_vn_inv;
+  index_t    fix;
+  in_range_t fix_ok;
+  logic      fix_port_ctrl;
+  logic      fix_timeout;
+  logic      fix_bcast;
+  logic      fix_vn;
+  logic      fix_route;
+  logic      fix_vn_inv;
 
-  assign fix_port_ctrl = fix_valid && fix_addr[15:7] == WIN_PORT_CTRL[15:7];
-  assign fix_timeout   = fix_valid && fix_addr[15:8] == WIN_TIMEOUT[15:8];
-  assign fix_bcast     = fix_valid && fix_addr[15:9] == WIN_BCAST[15:9];
-  assign fix_vn        = fix_valid && fix_addr[15:10] == WIN_VN_MAP[15:10];
-  assign fix_route     = fix_valid && fix_addr[15:10] == WIN_ROUTE[15:10];
-  assign fix_vn_inv    = fix_valid && fix_addr[15:12] == WIN_VN_INV[15:12];
+  assign fix           = index_of(fix_addr[WORD_ADDR_W+1:2]);
+  assign fix_ok        = in_range_of(fix_addr[WORD_ADDR_W+1:2]);
+  assign fix_port_ctrl = fix_valid && fix_addr[15:7] == WIN_PORT_CTRL[15:7] && fix_ok.port_ctrl;
+  assign fix_timeout   = fix_valid && fix_addr[15:8] == WIN_TIMEOUT[15:8] && fix_ok.timeout;
+  assign fix_bcast     = fix_valid && fix_addr[15:9] == WIN_BCAST[15:9] && fix_ok.bcast;
+  assign fix_vn        = fix_valid && fix_addr[15:10] == WIN_VN_MAP[15:10] && fix_ok.vn;
+  assign fix_route     = fix_valid && fix_addr[15:10] == WIN_ROUTE[15:10] && fix_ok.route;
+  assign fix_vn_inv    = fix_valid && fix_addr[15:12] == WIN_VN_INV[15:12] && fix_ok.inv;
 
   // ==========================================================================
   // Shadow entries with parity, as loaded into the live tables
@@ -583,16 +572,14 @@ module grm_cfg_tables
           live_vn[p][v] <= vn_reset(VC_W'(v));
         end
       end
-    end else if (commit || fix_vn) begin
+    end else if (commit) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          if (commit) begin
-            if (dirty_vn[p][v]) live_vn[p][v] <= sealed_vn[p][v];
-          end else if (fix_addr[9:5] == 5'(p) && fix_addr[4:2] == 3'(v)) begin
-            live_vn[p][v] <= fix_clear ? '0 : sealed_vn[p][v];
-          end
+          if (dirty_vn[p][v]) live_vn[p][v] <= sealed_vn[p][v];
         end
       end
+    end else if (fix_vn) begin
+      live_vn[fix.vn_port][fix.vn_vc] <= fix_clear ? '0 : sealed_vn[fix.vn_port][fix.vn_vc];
     end
   end
 
@@ -603,56 +590,55 @@ module grm_cfg_tables
           live_vn_inv[p][n] <= vn_inv_reset(n);
         end
       end
-    end else if (commit || fix_vn_inv) begin
+    end else if (commit) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int n = 0; n < NUM_VNS; n++) begin
-          if (commit) begin
-            if (dirty_vn_inv[p][n]) live_vn_inv[p][n] <= sealed_vn_inv[p][n];
-          end else if (fix_addr[11:8] == 4'(p) && fix_addr[7:2] == 6'(n)) begin
-            live_vn_inv[p][n] <= fix_clear ? '0 : sealed_vn_inv[p][n];
-          end
+          if (dirty_vn_inv[p][n]) live_vn_inv[p][n] <= sealed_vn_inv[p][n];
         end
       end
+    end else if (fix_vn_inv) begin
+      live_vn_inv[fix.inv_port][fix.inv_vn] <=
+          fix_clear ? '0 : sealed_vn_inv[fix.inv_port][fix.inv_vn];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_route <= '0;
-    end else if (commit || fix_route) begin
+    end else if (commit) begin
       for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
-        if (commit) begin
-          if (dirty_route[a]) live_route[a] <= sealed_route[a];
-        end else if (fix_addr[9:2] == 8'(a)) begin
-          live_route[a] <= fix_clear ? '0 : sealed_route[a];
-        end
+        if (dirty_route[a]) live_route[a] <= sealed_route[a];
       end
+    end else if (fix_route) begin
+      live_route[fix.route] <= fix_clear ? '0 : sealed_route[fix.route];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_timeout <= '0;
-    end else if (commit || fix_timeout) begin
+    end else if (commit) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (commit) begin
-          if (dirty_src_stall[p]) begin
-            live_timeout[p].limits.src_stall <= sealed_timeout[p].limits.src_stall;
-            live_timeout[p].src_parity       <= sealed_timeout[p].src_parity;
-          end
-          if (dirty_sink_stall[p]) begin
-            live_timeout[p].limits.sink_stall <= sealed_timeout[p].limits.sink_stall;
-            live_timeout[p].sink_parity       <= sealed_timeout[p].sink_parity;
-          end
-        end else if (fix_addr[7:3] == 5'(p)) begin
-          if (fix_addr[2]) begin
-            live_timeout[p].limits.sink_stall <= fix_clear ? '0 : sealed_timeout[p].limits.sink_stall;
-            live_timeout[p].sink_parity <= !fix_clear && sealed_timeout[p].sink_parity;
-          end else begin
-            live_timeout[p].limits.src_stall <= fix_clear ? '0 : sealed_timeout[p].limits.src_stall;
-            live_timeout[p].src_parity <= !fix_clear && sealed_timeout[p].src_parity;
-          end
+        if (dirty_src_stall[p]) begin
+          live_timeout[p].limits.src_stall <= sealed_timeout[p].limits.src_stall;
+          live_timeout[p].src_parity       <= sealed_timeout[p].src_parity;
         end
+        if (dirty_sink_stall[p]) begin
+          live_timeout[p].limits.sink_stall <= sealed_timeout[p].limits.sink_stall;
+          live_timeout[p].sink_parity       <= sealed_timeout[p].sink_parity;
+        end
+      end
+    end else if (fix_timeout) begin
+      if (fix.sink) begin
+        live_timeout[fix.timeout].limits.sink_stall <=
+            fix_clear ? '0 : sealed_timeout[fix.timeout].limits.sink_stall;
+        live_timeout[fix.timeout].sink_parity <=
+            !fix_clear && sealed_timeout[fix.timeout].sink_parity;
+      end else begin
+        live_timeout[fix.timeout].limits.src_stall <=
+            fix_clear ? '0 : sealed_timeout[fix.timeout].limits.src_stall;
+        live_timeout[fix.timeout].src_parity <=
+            !fix_clear && sealed_timeout[fix.timeout].src_parity;
       end
     end
   end
@@ -662,36 +648,30 @@ module grm_cfg_tables
       for (int p = 0; p < NUM_PORTS; p++) begin
         live_port_ctrl[p] <= port_ctrl_reset();
       end
-    end else if (commit || fix_port_ctrl) begin
+    end else if (commit) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (commit) begin
-          if (dirty_port_ctrl[p]) live_port_ctrl[p] <= sealed_port_ctrl[p];
-        end else if (fix_addr[6:2] == 5'(p)) begin
-          live_port_ctrl[p] <= fix_clear ? '0 : sealed_port_ctrl[p];
-        end
+        if (dirty_port_ctrl[p]) live_port_ctrl[p] <= sealed_port_ctrl[p];
       end
+    end else if (fix_port_ctrl) begin
+      live_port_ctrl[fix.port_ctrl] <= fix_clear ? '0 : sealed_port_ctrl[fix.port_ctrl];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_bcast <= '0;
-    end else if (commit || fix_bcast) begin
+    end else if (commit) begin
       for (int c = 0; c < NUM_BC_CHANS; c++) begin
-        if (commit) begin
-          if (dirty_bcast[c]) live_bcast[c] <= sealed_bcast[c];
-        end else if (fix_addr[8:2] == 7'(c)) begin
-          live_bcast[c] <= fix_clear ? '0 : sealed_bcast[c];
-        end
+        if (dirty_bcast[c]) live_bcast[c] <= sealed_bcast[c];
       end
+    end else if (fix_bcast) begin
+      live_bcast[fix.bcast] <= fix_clear ? '0 : sealed_bcast[fix.bcast];
     end
   end
 
-  // Path and invalid addresses have no routing entry
-  assign cfg_vn_table                              = live_vn;
-  assign cfg_vn_inv                                = live_vn_inv;
-  assign cfg_route[FIRST_LOG_ADDR-1:0]             = '0;
-  assign cfg_route[NUM_LOG_ADDRS-1:FIRST_LOG_ADDR] = live_route;
+  assign cfg_vn_table = live_vn;
+  assign cfg_vn_inv   = live_vn_inv;
+  assign cfg_route    = live_route;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_out
     assign cfg_timeout[p]   = live_timeout[p].limits;

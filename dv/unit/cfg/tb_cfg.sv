@@ -1727,7 +1727,7 @@ module tb_cfg;
         release u_cfg.u_tables.live_vn;
       end
       T_ROUTE: begin
-        route_entry_t [NUM_LOG_ADDRS-1:FIRST_LOG_ADDR] upset = u_cfg.u_tables.live_route;
+        route_entry_t [NUM_LOG_ADDRS-1:0] upset = u_cfg.u_tables.live_route;
         upset[index][bit_index%$bits(route_entry_t)] ^= 1'b1;
         force u_cfg.u_tables.live_route = upset;
         @(negedge clk);
