@@ -88,7 +88,10 @@ module grm_hdr
   logic [NUM_LOOKUPS-1:0][ NUM_REQS-1:0] pick;
   logic [NUM_LOOKUPS-1:0]                pick_valid;
 
-  assign arb_req  = lone_take ? '0 : req_flat & ~hdr_ibuf_ack;
+  // Held picks are served in this cycle and take no part. A lone request
+  // taken at once is picked as well, which leaves a pick without a request
+  // in the next cycle, but keeps the arbiter off the lone-request decode.
+  assign arb_req  = req_flat & ~(pick_q[0] | pick_q[1]);
   assign req_wide = {arb_req & ~rr_mask, arb_req & rr_mask};
 
   // Prefix counts saturating at two, log depth

@@ -235,14 +235,16 @@ module tb_hdr;
   bit          held_valid[NUM_LOOKUPS];
 
   task automatic check_acks();
-    logic        [NUM_PORTS-1:0][NUM_VCS-1:0] want_ack;
-    int unsigned                              start;
-    int unsigned                              num_req;
-    int unsigned                              num_picked;
-    bit                                       held;
-    bit                                       lone;
+    logic        [ NUM_PORTS-1:0][NUM_VCS-1:0] want_ack;
+    int unsigned                               start;
+    int unsigned                               num_req;
+    int unsigned                               num_picked;
+    bit                                        held;
+    bit                                        lone;
+    bit          [NUM_IN_VCS-1:0]              held_mask;
 
     want_ack     = '0;
+    held_mask    = '0;
     num_expected = 0;
     num_req      = $countones(req_valid);
     held         = 1'b0;
@@ -274,21 +276,23 @@ module tb_hdr;
       fail($sformatf("acknowledge %h, want %h, requests %h", ack, want_ack, req_valid));
     end
 
-    // Picks for the next cycle among the requests left waiting
-    for (int k = 0; k < NUM_LOOKUPS; k++) held_valid[k] = 1'b0;
+    // Picks for the next cycle among the requests not held, a lone request
+    // looked up at once included
+    for (int k = 0; k < NUM_LOOKUPS; k++) begin
+      if (held_valid[k]) held_mask[held_index[k]] = 1'b1;
+      held_valid[k] = 1'b0;
+    end
     num_picked = 0;
     start      = pointer;
-    if (!lone) begin
-      for (int step = 0; step < NUM_IN_VCS; step++) begin
-        int i = (start + step) % NUM_IN_VCS;
-        int p = i / NUM_VCS;
-        int v = i % NUM_VCS;
-        if (num_picked < NUM_LOOKUPS && req_valid[p][v] && !want_ack[p][v]) begin
-          held_index[num_picked] = i;
-          held_valid[num_picked] = 1'b1;
-          num_picked++;
-          pointer = (i + 1) % NUM_IN_VCS;
-        end
+    for (int step = 0; step < NUM_IN_VCS; step++) begin
+      int i = (start + step) % NUM_IN_VCS;
+      int p = i / NUM_VCS;
+      int v = i % NUM_VCS;
+      if (num_picked < NUM_LOOKUPS && req_valid[p][v] && !held_mask[i]) begin
+        held_index[num_picked] = i;
+        held_valid[num_picked] = 1'b1;
+        num_picked++;
+        pointer = (i + 1) % NUM_IN_VCS;
       end
     end
 
