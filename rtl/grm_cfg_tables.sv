@@ -564,7 +564,34 @@ module grm_cfg_tables
   // ==========================================================================
   // A commit loads every written shadow entry. The scrubber repairs one entry
   // at a time and never in a commit cycle: it restores a clean entry from its
-  // shadow entry and clears one with an uncommitted write.
+  // shadow entry and clears one with an uncommitted write. The repaired entry
+  // is decoded to a load enable, so each entry loads from its own shadow
+  // entry and no table is read through a multiplexer.
+  logic [                 NUM_PORTS-1:0][NUM_VCS-1:0] fix_vn_hit;
+  logic [                 NUM_PORTS-1:0][NUM_VNS-1:0] fix_vn_inv_hit;
+  logic [NUM_LOG_ADDRS-1:FIRST_LOG_ADDR]              fix_route_hit;
+  logic [                 NUM_PORTS-1:0]              fix_src_hit;
+  logic [                 NUM_PORTS-1:0]              fix_sink_hit;
+  logic [                 NUM_PORTS-1:0]              fix_port_ctrl_hit;
+  logic [              NUM_BC_CHANS-1:0]              fix_bcast_hit;
+
+  always_comb begin
+    fix_vn_hit                               = '0;
+    fix_vn_inv_hit                           = '0;
+    fix_route_hit                            = '0;
+    fix_src_hit                              = '0;
+    fix_sink_hit                             = '0;
+    fix_port_ctrl_hit                        = '0;
+    fix_bcast_hit                            = '0;
+    fix_vn_hit[fix.vn_port][fix.vn_vc]       = fix_vn;
+    fix_vn_inv_hit[fix.inv_port][fix.inv_vn] = fix_vn_inv;
+    fix_route_hit[fix.route]                 = fix_route;
+    fix_src_hit[fix.timeout]                 = fix_timeout && !fix.sink;
+    fix_sink_hit[fix.timeout]                = fix_timeout && fix.sink;
+    fix_port_ctrl_hit[fix.port_ctrl]         = fix_port_ctrl;
+    fix_bcast_hit[fix.bcast]                 = fix_bcast;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -572,14 +599,14 @@ module grm_cfg_tables
           live_vn[p][v] <= vn_reset(VC_W'(v));
         end
       end
-    end else if (commit) begin
+    end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          if (dirty_vn[p][v]) live_vn[p][v] <= sealed_vn[p][v];
+          if (commit ? dirty_vn[p][v] : fix_vn_hit[p][v]) begin
+            live_vn[p][v] <= (fix_clear && !commit) ? '0 : sealed_vn[p][v];
+          end
         end
       end
-    end else if (fix_vn) begin
-      live_vn[fix.vn_port][fix.vn_vc] <= fix_clear ? '0 : sealed_vn[fix.vn_port][fix.vn_vc];
     end
   end
 
@@ -590,55 +617,46 @@ module grm_cfg_tables
           live_vn_inv[p][n] <= vn_inv_reset(n);
         end
       end
-    end else if (commit) begin
+    end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int n = 0; n < NUM_VNS; n++) begin
-          if (dirty_vn_inv[p][n]) live_vn_inv[p][n] <= sealed_vn_inv[p][n];
+          if (commit ? dirty_vn_inv[p][n] : fix_vn_inv_hit[p][n]) begin
+            live_vn_inv[p][n] <= (fix_clear && !commit) ? '0 : sealed_vn_inv[p][n];
+          end
         end
       end
-    end else if (fix_vn_inv) begin
-      live_vn_inv[fix.inv_port][fix.inv_vn] <=
-          fix_clear ? '0 : sealed_vn_inv[fix.inv_port][fix.inv_vn];
     end
   end
 
+  // Path and invalid addresses hold an empty entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_route <= '0;
-    end else if (commit) begin
+    end else begin
+      live_route[FIRST_LOG_ADDR-1:0] <= '0;
       for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
-        if (dirty_route[a]) live_route[a] <= sealed_route[a];
+        if (commit ? dirty_route[a] : fix_route_hit[a]) begin
+          live_route[a] <= (fix_clear && !commit) ? '0 : sealed_route[a];
+        end
       end
-    end else if (fix_route) begin
-      live_route[fix.route] <= fix_clear ? '0 : sealed_route[fix.route];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_timeout <= '0;
-    end else if (commit) begin
+    end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (dirty_src_stall[p]) begin
-          live_timeout[p].limits.src_stall <= sealed_timeout[p].limits.src_stall;
-          live_timeout[p].src_parity       <= sealed_timeout[p].src_parity;
+        if (commit ? dirty_src_stall[p] : fix_src_hit[p]) begin
+          live_timeout[p].limits.src_stall <=
+              (fix_clear && !commit) ? '0 : sealed_timeout[p].limits.src_stall;
+          live_timeout[p].src_parity <= !(fix_clear && !commit) && sealed_timeout[p].src_parity;
         end
-        if (dirty_sink_stall[p]) begin
-          live_timeout[p].limits.sink_stall <= sealed_timeout[p].limits.sink_stall;
-          live_timeout[p].sink_parity       <= sealed_timeout[p].sink_parity;
+        if (commit ? dirty_sink_stall[p] : fix_sink_hit[p]) begin
+          live_timeout[p].limits.sink_stall <=
+              (fix_clear && !commit) ? '0 : sealed_timeout[p].limits.sink_stall;
+          live_timeout[p].sink_parity <= !(fix_clear && !commit) && sealed_timeout[p].sink_parity;
         end
-      end
-    end else if (fix_timeout) begin
-      if (fix.sink) begin
-        live_timeout[fix.timeout].limits.sink_stall <=
-            fix_clear ? '0 : sealed_timeout[fix.timeout].limits.sink_stall;
-        live_timeout[fix.timeout].sink_parity <=
-            !fix_clear && sealed_timeout[fix.timeout].sink_parity;
-      end else begin
-        live_timeout[fix.timeout].limits.src_stall <=
-            fix_clear ? '0 : sealed_timeout[fix.timeout].limits.src_stall;
-        live_timeout[fix.timeout].src_parity <=
-            !fix_clear && sealed_timeout[fix.timeout].src_parity;
       end
     end
   end
@@ -648,24 +666,24 @@ module grm_cfg_tables
       for (int p = 0; p < NUM_PORTS; p++) begin
         live_port_ctrl[p] <= port_ctrl_reset();
       end
-    end else if (commit) begin
+    end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (dirty_port_ctrl[p]) live_port_ctrl[p] <= sealed_port_ctrl[p];
+        if (commit ? dirty_port_ctrl[p] : fix_port_ctrl_hit[p]) begin
+          live_port_ctrl[p] <= (fix_clear && !commit) ? '0 : sealed_port_ctrl[p];
+        end
       end
-    end else if (fix_port_ctrl) begin
-      live_port_ctrl[fix.port_ctrl] <= fix_clear ? '0 : sealed_port_ctrl[fix.port_ctrl];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_bcast <= '0;
-    end else if (commit) begin
+    end else begin
       for (int c = 0; c < NUM_BC_CHANS; c++) begin
-        if (dirty_bcast[c]) live_bcast[c] <= sealed_bcast[c];
+        if (commit ? dirty_bcast[c] : fix_bcast_hit[c]) begin
+          live_bcast[c] <= (fix_clear && !commit) ? '0 : sealed_bcast[c];
+        end
       end
-    end else if (fix_bcast) begin
-      live_bcast[fix.bcast] <= fix_clear ? '0 : sealed_bcast[fix.bcast];
     end
   end
 
