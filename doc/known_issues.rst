@@ -43,18 +43,11 @@ The gaps below remain in the units as they stand.
        while the previous owner's EEP is still owed loses one EEP. A sink
        close in the cycle the second word of a deleted tail is granted sends
        that word and still owes an EEP, giving an EEP-only packet.
-   * - Broadcast settings in flight
-     - A commit of a BCAST entry or a ``BC_QUIET`` write applies at once,
-       also to a message already taken, and the specification does not
-       give the cycle from which it applies.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
        packet takes a few hundred cycles. No rate is specified for
        configuration traffic.
-   * - ``TIME_LO`` and ``TIME_HI``
-     - The two halves are not captured together, so software rereads
-       ``TIME_HI`` as the specification states.
 
 Failing Tests
 =============
@@ -100,9 +93,10 @@ list stays current. A name without a seed covers every seed of the test.
        that leaves its packet with no branch, where the specification counts
        one spilled packet (cycle 2728).
    * - ``known-fail:route_errors``
-     - A packet to a live ``ROUTE`` entry whose parity bit is forced wrong
-       is delivered on <5,2> where it must be spilled and counted as a
-       routing error (cycle 459).
+     - The routing-error counter of port 4 reads 4 where the model expects
+       5 (cycle 1388 of seed 1). A packet whose single destination port is
+       disabled is spilled by the allocator but not counted as a routing
+       error, as it is for the other lookup failures.
    * - ``known-fail:integrity_flush``
      - After a forced free-list integrity flush of port 2, six packets
        sent after the flush are still missing 50,000 cycles later.
@@ -168,6 +162,51 @@ block are therefore not known. The allocator's generic-gate depth fell from
 168 to 45 levels with its split into two stages, at a larger raw cell count
 (about 396,000 Yosys generic cells against 294,000 before).
 
+The lookup unit (``grm_hdr``) was synthesized alone with Yosys and ABC onto
+the slow-corner SG13G2 library and timed with OpenSTA at 10.417 ns, with
+3.1 ns of input and output delay on every port but ``clk``. The figures
+before and after the lookup arbiter was moved a cycle ahead of the table
+reads are given in the following table. ABC inserts no buffers, so the
+unbuffered slack is set by single high-fanout nets. The buffered figure is
+taken after OpenROAD ``repair_design`` on the same netlist, with wire-load
+estimates and no placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - ``grm_hdr``
+     - Mapped cells
+     - Area
+     - Worst slack, unbuffered
+     - Worst slack, buffered
+   * - Arbiter and lookup in one cycle
+     - 19,520
+     - 0.212 mm2
+     - -5.82 ns
+     - -4.98 ns
+   * - Arbiter a cycle ahead
+     - 19,320
+     - 0.215 mm2
+     - -8.66 ns
+     - -1.19 ns
+
+The remaining buffered path runs from the requests through the two-pick
+round robin into the pick register. Without buffers it is set by the load
+enable of the 80-bit pointer register (138 loads on one gate). A lookup
+from a held pick has -0.74 ns unbuffered, and a lookup of a lone request,
+which reads the request vector in its own cycle, -3.97 ns. The unloaded
+latency of 9 and 10 cycles is at the limit of the specification, so no
+cycle is left for a further lookup stage.
+
+The configuration unit (``grm_cfg``) was synthesized the same way. Its
+21,702 flip-flops hold the shadow and live tables and take 1.06 mm2 of its
+area. With the table entries selected by direct index and each repair
+loaded from its own shadow entry, the unit maps to 110,472 cells and
+1.90 mm2, against 110,186 cells and 1.93 mm2 with the per-entry address
+comparisons, and its generic cells fall from 30,197 to 10,665. Its timing
+was not analysed.
+
 Deliberate Test Faults
 ======================
 
@@ -188,8 +227,10 @@ compiled with every simulation and checked there by slang.
 clean clone, past the aim of ten minutes. The Verilator lint alone takes
 about four minutes in one thread, and the top-level build about seven.
 
-``make elab`` reads the RAM wrappers as black boxes, because their
-simulation models stand in for IHP macros in the shipped build.
+``make elab`` checks the RAM wrappers as black boxes, because their
+simulation models stand in for IHP macros in the shipped build. Each
+instance is elaborated with its own parameters before it is emptied, so its
+ports keep their widths.
 
 Area
 ====
