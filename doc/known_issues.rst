@@ -98,11 +98,12 @@ list stays current. A name without a seed covers every seed of the test.
      - With one credit on the deleting branch, the other branch is closed
        with EEP after 3 of 8 words (reported in cycle 790 of seed 1) while
        five words wait that no branch has received.
-   * - ``known-fail:mixed_all_vns``
+   * - ``known-fail:mixed_all_vns:1``
      - The matcher's checker reports a word granted without the credits it
-       needs (assertion ``a_credit``, near cycle 17,846 of seed 1 and
-       18,207 of seed 3) in random traffic on all VNs with link-down events.
-       Seed 2 passes, and the test runs on all three seeds.
+       needs (assertion ``a_credit``, near cycle 17,846) in random traffic on
+       all VNs with link-down events. Seed 2 passes.
+   * - ``known-fail:mixed_all_vns:3``
+     - The same assertion fires near cycle 18,207.
 
 
 Missed Targets
