@@ -46,12 +46,17 @@ module grm_xsch_credit
   // Flags for the request logic
   // ==========================================================================
   // The next match sees the credit left after the word this match granted
-  // in its first iteration, which always charges one
+  // in its first iteration, which always charges one.
+  //
+  // The counters clear a cycle after port_up falls, so the flags are masked
+  // with port_up. Otherwise an owed EEP or second word could take a slot in
+  // the first cycle down on credits the port no longer has.
   always_comb begin
     for (int w = 0; w < NUM_VCS; w++) begin
-      credit_ge1[w]  = credit_q[w] >= credit_t'(1);
-      ahead_ge1[w]   = ahead_valid && ahead_vc == VC_W'(w) ? credit_q[w] >= credit_t'(2) :
-                                                             credit_q[w] >= credit_t'(1);
+      credit_ge1[w]  = port_up && credit_q[w] >= credit_t'(1);
+      ahead_ge1[w]   = port_up && (ahead_valid && ahead_vc == VC_W'(w) ?
+                                   credit_q[w] >= credit_t'(2) :
+                                   credit_q[w] >= credit_t'(1));
       ovc_open[w]    = eep_count_q[w] == '0 && !second_owed_q[w];
     end
   end
