@@ -108,10 +108,6 @@ list stays current. A name without a seed covers every seed of the test.
      - With one credit on the deleting branch, the other branch is closed
        with EEP after 3 of 8 words (reported in cycle 790 of seed 1) while
        five words wait that no branch has received.
-   * - ``known-fail:mixed_all_vns:3``
-     - The matcher's checker reports a word granted without the credits it
-       needs (assertion ``a_credit``, near cycle 18,197 of seed 3) in random
-       traffic on all VNs with link-down events. Seeds 1 and 2 pass.
 
 Missed Targets
 ==============
