@@ -41,10 +41,10 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 | SECDED on buffered words | built, unit test |
 | Two header lookups per cycle, table parity | built, unit test |
 | Output-VC ownership in a two-stage allocator, per-VN round robin | built, unit and top-level tests |
-| Request, grant and accept matcher with two iterations and fan-out splitting | built, top-level tests on three seeds, its unit test fails |
+| Request, grant and accept matcher with two iterations and fan-out splitting | built, unit and top-level tests, random tests on three seeds |
 | Multicast all-or-none, one reservation per VN, group adaptive routing | built, unit and top-level tests |
-| Source-stall and sink-stall timeouts, owed EEPs, spilling | built, unit and top-level tests, three stall tests fail |
-| Port down, disable and integrity flush | built, top-level tests, the flush test fails |
+| Source-stall and sink-stall timeouts, owed EEPs, spilling | built, unit and top-level tests, `source_held_words` fails |
+| Port down, disable and integrity flush | built, unit and top-level tests, `mixed_traffic` fails on seeds 1 and 3 |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
 | In-band configuration on port 0 | built, unit and top-level tests |
 | Table scrubbing with repair from the shadow tables | built, unit and top-level tests |
@@ -61,10 +61,10 @@ target named, on seed 1.
 | Latency, unicast without deletion | within 10 cycles | 9 cycles | `make latency` |
 | Latency, unicast with deletion | within 10 cycles | 10 cycles | `make latency` |
 | Release of a source stall, unicast and multicast | within the timeout plus 16 cycles | 3 cycles past the timeout | `make release` |
-| Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 6 cycles past the timeout | `make release` |
+| Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 7 cycles past the timeout | `make release` |
 | Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 95.35 % on the worst output, missed | `make throughput` |
 | Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 1.51 %, missed | `make isolation` |
-| Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.751, missed | `make rate` |
+| Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.753, missed | `make rate` |
 | Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | 0.668, missed | `make rate` |
 | Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | 0.251, missed | `make rate` |
 | Smallest packet at line rate on all eight link ports | 24 bytes | none from 16 to 64 bytes, missed | `make min_packet` |
