@@ -69,7 +69,7 @@ list stays current. A name without a seed covers every seed of the test.
    * - ``known-fail:mixed_traffic:1``
      - Packet 20 from <7,6>, an address-only packet to port 5, is not
        delivered, and packet 23 from the same input arrives on <5,5> ahead
-       of it (cycle 3745). The same error follows the transmit errors in a
+       of it (cycle 3748). The same error follows the transmit errors in a
        run of the RTL before the ``link_up`` fix, so it was hidden by them.
        The packet's only word is granted on its connection to port 5 in
        cycle 3455, and its output word holds EOP alone, as do other
@@ -77,7 +77,7 @@ list stays current. A name without a seed covers every seed of the test.
        to one of those.
    * - ``known-fail:mixed_traffic:3``
      - A packet of one data byte (0xBC) and EOP arrives on <1,1> where no
-       packet is expected (cycle 4024).
+       packet is expected (cycle 4025).
    * - ``known-fail:rate_one_vc``
      - Back-to-back packets on one VC of one, two, three, four and eight
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
@@ -90,10 +90,10 @@ list stays current. A name without a seed covers every seed of the test.
        error, as it is for the other lookup failures.
    * - ``known-fail:route_error_kinds``
      - Packets spilled for a disabled destination are not counted as
-       routing errors (each input port reads two short, port 1 reads 10
-       where 12 are expected in cycle 2068 of seed 1), and packets to live
-       single, multicast and group-adaptive entries with bad parity are
-       delivered (from cycle 2572).
+       routing errors (port 1 reads 10 where 12 are expected, cycle 2073 of
+       seed 1). The test stops there, so its cases of live entries with bad
+       parity have not run since the live routing table was indexed by the
+       whole address byte.
    * - ``known-fail:source_held_words``
      - With one credit on the deleting branch, the other branch is closed
        with EEP after 3 of 8 words (reported in cycle 790 of seed 1) while
