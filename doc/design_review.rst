@@ -40,7 +40,7 @@ The findings of the review are listed in the following table.
        at most one free word. Quota plus share is capped at 128 words per VC.
      - ibuf unit test with the alternating stalled and flowing pattern on a
        near-full buffer, top-level isolation run with one stalled VN
-     - ibuf unit test passes, isolation run measured at 1.51 % (missed)
+     - ibuf unit test passes, isolation run measured at 1.50 % (missed)
    * - DR-2
      - A VC sends packet A to a port with slow credits and packet B to
        another port. B is connected while A is open, and A's middle words
@@ -279,7 +279,8 @@ and the run that shows it.
        accept one VC and all its granted branches, and pointers move only
        on first-iteration accepts.
      - ``make throughput`` before and after, random top-level tests
-     - Built. Worst output 96.0 % before, 95.35 % after (target 99 %)
+     - Built. Worst output 96.0 % before, 95.35 % after, 95.70 % with the
+       rebuilt allocator (target 99 %)
    * - CR-3
      - Back-to-back packets on one VC cost at least three cycles each, so
        one VC of short packets missed line rate.

@@ -115,13 +115,15 @@ printed by the make target named, which fails while the target is missed.
      - Make target
    * - Throughput, eight link ports at line rate, uniform destinations
      - 99 % of offered load on every output
-     - 95.35 % on the worst output (96.0 % with the matcher before the
-       request, grant and accept rework)
+     - 95.70 % on the worst output with the rebuilt allocator, 95.35 %
+       before it, and 96.0 % with the matcher before the request, grant and
+       accept rework
      - ``make throughput``
    * - Isolation, one VN stalled at one sink
      - every other VN changes by less than 1 %
-     - 1.51 % (VN 4 gains words while VN 0 is stalled; 0.84 % before the
-       matcher and allocator rework)
+     - 1.50 % with the rebuilt allocator, 1.51 % before it (VN 4 gains
+       words while VN 0 is stalled), and 0.84 % before the matcher and
+       allocator rework
      - ``make isolation``
    * - One VC of back-to-back 16-byte packets
      - line rate, 0.977 words per cycle

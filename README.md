@@ -62,16 +62,15 @@ target named, on seed 1.
 | Latency, unicast with deletion | within 10 cycles | 10 cycles | `make latency` |
 | Release of a source stall, unicast and multicast | within the timeout plus 16 cycles | 3 cycles past the timeout | `make release` |
 | Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 7 cycles past the timeout | `make release` |
-| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 95.35 % on the worst output, missed | `make throughput` |
-| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 1.51 %, missed | `make isolation` |
+| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 95.70 % on the worst output, missed | `make throughput` |
+| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 1.50 %, missed | `make isolation` |
 | Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.753, missed | `make rate` |
 | Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | 0.668, missed | `make rate` |
 | Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | 0.251, missed | `make rate` |
 | Smallest packet at line rate on all eight link ports | 24 bytes | none from 16 to 64 bytes, missed | `make min_packet` |
 
-`make release` fails on a multicast source stall that cuts one branch where
-two are expected, after printing the figures. The full block has not been
-through synthesis: `make synth` did not finish (see the known-issues list).
+The full block has not been through synthesis yet, and the units synthesized
+alone miss 96 MHz at the slow corner (see the known-issues list).
 
 ## Use
 
