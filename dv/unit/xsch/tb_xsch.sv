@@ -781,9 +781,10 @@ module tb_xsch;
       for (int w = 0; w < V; w++) begin
         if (u_conn.owner_q[q][w].valid || ov_open[q][w] >= 0) begin
           $display(
-              "out (%0d,%0d) owner %0d (%0d,%0d) shared %0d open pkt %0d occ %0d/%0d stall %0d",
-              q, w, u_conn.owner_q[q][w].valid, u_conn.owner_q[q][w].port, u_conn.owner_q[q][w].vc,
-              u_conn.owner_q[q][w].shared, ov_open[q][w], ov_occ[q][w], ov_cap[q][w], ov_stall[q][w]);
+              "out (%0d,%0d) owner %0d port %0d fresh %0d shared %0d open pkt %0d occ %0d/%0d stall %0d",
+              q, w, u_conn.owner_q[q][w].valid, u_conn.owner_q[q][w].port,
+              u_conn.owner_q[q][w].fresh, u_conn.owner_q[q][w].shared, ov_open[q][w], ov_occ[q][w],
+              ov_cap[q][w], ov_stall[q][w]);
           if (ov_open[q][w] >= 0) begin
             int id;
             id = ov_open[q][w];
