@@ -47,12 +47,16 @@ module tb_xsch;
   assign port_up = '1;
   assign abort   = '0;
 
+  // Live inverse VN table, even parity
+  vn_inv_entry_t [P-1:0][NUM_VNS-1:0] vn_inv;
+
   grm_conn u_conn (
       .clk                 (clk),
       .rst_n               (rst_n),
       .hdr_conn_result     (hdr_conn_result),
       .cfg_conn_commit_cnt (commit_cnt),
       .cfg_conn_mcast_wait (mcast_wait),
+      .cfg_conn_vn_inv     (vn_inv),
       .port_up             (port_up),
       .conn_ibuf_relookup  (relookup),
       .conn_ibuf_spill     (spill),
@@ -622,6 +626,7 @@ module tb_xsch;
         r.valid      = 1'b1;
         r.in_port    = PORT_W'(lk_stage_port[k]);
         r.in_vc      = VC_W'(lk_stage_vc[k]);
+        r.vn         = VN_W'(vn_of[lk_stage_port[k]][lk_stage_vc[k]]);
         r.mode       = pk_mode[id];
         r.ports      = pk_ports[id];
         r.del_mask   = pk_del[id];
@@ -983,9 +988,13 @@ module tb_xsch;
         perm[v] = perm[k];
         perm[k] = t;
       end
+      vn_inv[p] = '0;
       for (int v = 0; v < V; v++) begin
         vn_of[p][v]        = perm[v];
         ovc_of[p][perm[v]] = v;
+        vn_inv[p][perm[v]].valid  = 1'b1;
+        vn_inv[p][perm[v]].vc     = VC_W'(v);
+        vn_inv[p][perm[v]].parity = ^{1'b1, VC_W'(v)};
         vcq[p][v].delete();
         vc_pkts[p][v].delete();
         arrived[p][v]     = 0;
