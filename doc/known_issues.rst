@@ -67,17 +67,18 @@ list stays current. A name without a seed covers every seed of the test.
    * - Test
      - Reason
    * - ``known-fail:mixed_traffic:1``
-     - Packet 20 from <7,6>, an address-only packet to port 5, is not
-       delivered, and packet 23 from the same input arrives on <5,5> ahead
-       of it (cycle 3748). The same error follows the transmit errors in a
-       run of the RTL before the ``link_up`` fix, so it was hidden by them.
-       The packet's only word is granted on its connection to port 5 in
-       cycle 3455, and its output word holds EOP alone, as do other
-       address-only packets waiting on <5,5>, so the testbench may match it
-       to one of those.
+     - The reference model matches an address-only packet on <5,5> (packet
+       20 of <7,6>, sent in order) to an identical packet of another input
+       that was made optional when port 5's link dropped and never arrived,
+       and then reports packet 23 of <7,6> out of order (cycle 3748). A
+       trace of the crossbar grants shows the switch right. The model scans
+       the inputs in index order and must prefer a packet that has to
+       arrive on the output over one that is optional there.
    * - ``known-fail:mixed_traffic:3``
-     - A packet of one data byte (0xBC) and EOP arrives on <1,1> where no
-       packet is expected (cycle 4025).
+     - The same matching fault of the model. An EOP-only word on <5,6> from
+       packet 16 of <9,2> is matched to a group-adaptive packet of <4,3> that
+       could have produced the same word, whose real delivery on <1,1> is
+       then reported as unexpected (cycle 4025).
    * - ``known-fail:rate_one_vc``
      - Back-to-back packets on one VC of one, two, three, four and eight
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
@@ -149,6 +150,19 @@ did not change with it. The next lookup starts only when the current head
 leaves the input buffer, so a one-word packet finds its output VC already
 released and still goes through both allocator stages. Where the rest of
 the loss of 16 and 24-byte packets arises is not yet known.
+
+An instrumented run of ``make throughput`` on the RTL before the allocator
+was rebuilt (worst output 95.35 %) showed the outputs idle in 22 % of
+cycles. In 68 % of those idle cycles every input that wanted the output was
+sending to another output, in 27 % an owner of one of the output's VCs had
+no word in its window, and in 3.5 % an idle input wanted the output, the
+only case a better match could recover. A maximum matching of the same
+requests would have been 17 % larger, because each input VC holds one output
+VC and its words arrive interleaved with seven other VCs. An accept pointer
+over output ports instead of VCs gave 94.96 % and 1.84 % isolation and was
+not kept. In ``make min_packet`` no output was left idle while a request
+waited, and in 83 % of the inputs' idle cycles a VC held a word but had no
+connection yet, which points at the next packet's lookup and allocation.
 
 Synthesis and Timing
 ====================
