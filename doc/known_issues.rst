@@ -269,6 +269,16 @@ loaded from its own shadow entry, the unit maps to 110,472 cells and
 comparisons, and its generic cells fall from 30,197 to 10,665. Its timing
 was not analysed.
 
+Deliberate Test Faults
+======================
+
+Three rows of the mutant table are reported as gone by ``make mutants``: M06
+in the table decoders, and M23 and M28 in the allocator. Their lines were
+rewritten when the tables were read by direct index and when the allocator
+was rebuilt. ``make mutants`` runs the other 27, and all of them are caught.
+Three more rows have not yet been drawn to bring the table back to 30 live
+faults.
+
 Checks Not Yet in CI
 ====================
 
