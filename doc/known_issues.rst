@@ -272,12 +272,11 @@ was not analysed.
 Deliberate Test Faults
 ======================
 
-Three rows of the mutant table are reported as gone by ``make mutants``: M06
-in the table decoders, and M23 and M28 in the allocator. Their lines were
-rewritten when the tables were read by direct index and when the allocator
-was rebuilt. ``make mutants`` runs the other 27, and all of them are caught.
-Three more rows have not yet been drawn to bring the table back to 30 live
-faults.
+Three rows left the mutant table because their lines are gone: M06 in the
+table decoders, and M23 and M28 (the waived row) in the allocator. Their
+lines were rewritten when the tables were read by direct index and when the
+allocator was rebuilt. The table holds 27 rows, and ``make mutants`` catches
+all of them. Three rows have not yet been drawn to bring it back to 30.
 
 Checks Not Yet in CI
 ====================
@@ -288,8 +287,8 @@ minutes. The Verilator lint of the build with the bound checkers is not part
 of ``make lint``, because it takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.
 
-``make -j4 lint test elab mutants`` takes 16 min 54 s on eight cores in a
-clean clone, past the aim of ten minutes. The Verilator lint alone takes
+``make -j4 lint test elab mutants`` took 16 min 49 s on eight cores in a
+clean clone with an empty HOME, past the aim of ten minutes. The Verilator lint alone takes
 about four minutes in one thread, and the top-level build about seven.
 
 ``make elab`` checks the RAM wrappers as black boxes, because their

@@ -75,7 +75,7 @@ alone miss 96 MHz at the slow corner (see the known-issues list).
 ## Use
 
 The test command is `make -j4 lint test elab mutants`, which CI runs through
-`.ci/run`. A run in a clean clone with an empty HOME took 16 min 54 s on eight
+`.ci/run`. A run in a clean clone with an empty HOME took 16 min 49 s on eight
 cores, past the aim of ten minutes.
 
 | Target | Function |

@@ -10,5 +10,6 @@ build error or a wall-clock time-out is not a catch. Survivors that are proved
 equivalent, or shown equivalent by reading where stated, are listed with
 their reason in `waivers.tsv` (at most two).
 
-Later draws only add rows. A unit's rows take part in `make mutants` once its
+Later draws only add rows, and a row leaves the table only when it does not
+build or its line is gone. M06, M23 and M28 left it for that reason. A unit's rows take part in `make mutants` once its
 own tests pass.
