@@ -110,20 +110,15 @@ clean:
 # ============================================================================
 # Synthesis and corner timing (outside CI)
 # ============================================================================
+# SYN_TOP names the top or one unit, which keeps the same constraints
+SYN_TOP  ?= grm_top
 SYN_WORK ?= $(TMPDIR)/grm_syn
-SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
-STD_LIB  := $(FLOW_HOME)/platforms/ihp-sg13g2/lib
-SRAMS    := RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist \
-            RM_IHPSG13_2P_512x32_c2_bm_bist
+SYN_FLOW := $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYN_TOP)
 
 .PHONY: synth
 synth:
 	mkdir -p $(SYN_WORK)
-	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
-	NETLIST=$$(ls $(SYN_WORK)/results/ihp-sg13g2/grm_top/base/1_synth.v) SDC=syn/constraint.sdc CORNER=slow \
-	  LIBS="$(STD_LIB)/sg13g2_stdcell_slow_1p08V_125C.lib $(foreach m,$(SRAMS),$(SRAM_LIB)/$(m)_slow_1p08V_125C.lib)" \
-	  REPORT=$(SYN_WORK)/sta_slow.txt openroad -exit -no_init scripts/sta.tcl
-	NETLIST=$$(ls $(SYN_WORK)/results/ihp-sg13g2/grm_top/base/1_synth.v) SDC=syn/constraint.sdc CORNER=fast \
-	  LIBS="$(STD_LIB)/sg13g2_stdcell_fast_1p32V_m40C.lib $(foreach m,$(SRAMS),$(SRAM_LIB)/$(m)_fast_1p32V_m55C.lib)" \
-	  REPORT=$(SYN_WORK)/sta_fast.txt openroad -exit -no_init scripts/sta.tcl
-	scripts/synth_report.sh $(SYN_WORK)
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/scripts/sta.tcl RUN_LOG_NAME_STEM=1_3_sta
+	scripts/synth_report.sh $(SYN_WORK)/reports/ihp-sg13g2/$(SYN_TOP)/base

@@ -1,20 +1,75 @@
 # ============================================================================
 # sta.tcl : corner timing of the synthesized netlist
 # ============================================================================
-# env: NETLIST, SDC, CORNER, LIBS (space separated), REPORT
-foreach lib $::env(LIBS) { read_liberty $lib }
-read_verilog $::env(NETLIST)
-link_design grm_top
-read_sdc $::env(SDC)
 
-# Resets are unbuffered before placement, so recovery and removal wait for layout
-set_false_path -to [get_pins -hierarchical */RESET_B]
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
 
-set report [open $::env(REPORT) w]
-puts $report "corner $::env(CORNER)"
-puts $report "setup_wns [format %.3f [worst_slack -max]]"
-puts $report "hold_wns [format %.3f [worst_slack -min]]"
-puts $report "setup_tns [format %.3f [total_negative_slack -max]]"
+# The reset nets are not buffered before placement, so recovery and removal
+# checks are left to the placed design and only data pins are timed here.
+set_false_path -to [all_registers -async_pins]
+
+# Endpoints by unit
+# A register belongs to the unit instance named by the first level of its
+# path, and the output ports form a group of their own.
+set unit_pins [dict create ports [all_outputs]]
+foreach pin [all_registers -data_pins] {
+  set cell [get_full_name [get_cells -of_objects $pin]]
+  set slash [string first / $cell]
+  set unit [expr {$slash < 0 ? "top" : [string range $cell 0 [expr {$slash - 1}]]}]
+  dict lappend unit_pins $unit $pin
+}
+
+proc path_levels { path } {
+  set cells {}
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if { ![get_property $pin is_port] } {
+      lappend cells [get_full_name [get_cells -of_objects $pin]]
+    }
+  }
+  return [expr {[llength [lsort -unique $cells]] - 1}]
+}
+
+proc path_line { path } {
+  format "%.3f %d %s %s" [get_property $path slack] [path_levels $path] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]
+}
+
+# Summary, one line a figure
+set report [open $::env(REPORTS_DIR)/sta_summary.txt w]
+foreach corner {slow fast} {
+  puts $report "$corner setup_wns [format %.3f [worst_slack -corner $corner -max]]"
+  puts $report "$corner hold_wns [format %.3f [worst_slack -corner $corner -min]]"
+  puts $report "$corner setup_tns [format %.3f [total_negative_slack -corner $corner -max]]"
+}
+
+# Worst setup at the slow corner and hold at the fast corner, per unit
+# A search frees the paths of the one before, so each is read at once.
+dict for {unit pins} $unit_pins {
+  set hold [find_timing_paths -to $pins -corner fast -path_delay min \
+              -group_path_count 1 -endpoint_path_count 1]
+  set hold_slack [expr {[llength $hold] ? [get_property [lindex $hold 0] slack] : "none"}]
+  set lines {}
+  foreach path [find_timing_paths -to $pins -corner slow -path_delay max \
+                  -group_path_count 5 -endpoint_path_count 1 -sort_by_slack] {
+    lappend lines [path_line $path]
+  }
+  if { [llength $lines] == 0 || $hold_slack eq "none" } {
+    puts $report "unit $unit unconstrained"
+    continue
+  }
+  puts $report [format "unit %s setup %s hold %.3f" $unit \
+                  [lindex $lines 0 0] $hold_slack]
+  foreach line $lines {
+    puts $report "path $unit $line"
+  }
+}
 close $report
-report_checks -path_delay max -group_path_count 5 -format full_clock_expanded > $::env(REPORT).paths
-report_checks -path_delay min -group_path_count 2 >> $::env(REPORT).paths
+
+# Full paths
+report_checks -corner slow -path_delay max -group_path_count 10 \
+  -fields {fanout cap slew} > $::env(REPORTS_DIR)/sta_slow_setup.txt
+report_checks -corner fast -path_delay min -group_path_count 10 \
+  > $::env(REPORTS_DIR)/sta_fast_hold.txt

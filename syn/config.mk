@@ -2,25 +2,36 @@
 # config.mk : OpenROAD flow settings for grm_top on IHP SG13G2
 # ============================================================================
 
-export DESIGN_NAME     = grm_top
-export DESIGN_NICKNAME = grm_top
-export PLATFORM        = ihp-sg13g2
+# DESIGN_NAME can name one unit (make synth SYN_TOP=grm_conn)
+export DESIGN_NAME     ?= grm_top
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+export PLATFORM         = ihp-sg13g2
 
 SYN_DIR  := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/grm.f))
-export VERILOG_DEFINES = -DGRM_SRAM_MACROS $(GRM_SIZE_DEFINES)
+export VERILOG_DEFINES = -DGRM_SRAM_MACROS
 export SDC_FILE        = $(SYN_DIR)/constraint.sdc
 
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
-export SYNTH_HIERARCHICAL ?= 0
-export CORNERS            = slow fast
-export HOLD_SLACK_MARGIN  = 0.2
+# ============================================================================
+# Synthesis
+# ============================================================================
+# The units keep their hierarchy so that ABC maps each one alone. Mapping the
+# flattened block did not finish in 100 minutes, nor did the SAT-based share
+# pass on the larger units, so share is left out.
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc -noshare
+export SYNTH_HIERARCHICAL    = 0
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/keep_units.tcl
 
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# ============================================================================
 # SRAM macros
+# ============================================================================
 SRAMS := RM_IHPSG13_1P_256x64_c2_bm_bist \
          RM_IHPSG13_1P_256x16_c2_bm_bist \
          RM_IHPSG13_1P_64x64_c2_bm_bist \
