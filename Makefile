@@ -111,14 +111,16 @@ clean:
 # Synthesis and corner timing (outside CI)
 # ============================================================================
 # SYN_TOP names the top or one unit, which keeps the same constraints
-SYN_TOP  ?= grm_top
-SYN_WORK ?= $(TMPDIR)/grm_syn
-SYN_FLOW := $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
-            DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYN_TOP)
+SYN_TOP     ?= grm_top
+SYN_WORK    ?= $(TMPDIR)/grm_syn
+SYN_REPORTS := $(SYN_WORK)/reports/ihp-sg13g2/$(SYN_TOP)/base
+SYN_FLOW    := $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYN_TOP)
 
 .PHONY: synth
 synth:
 	mkdir -p $(SYN_WORK)
 	$(SYN_FLOW) synth
+	rm -f $(SYN_REPORTS)/sta_*
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/scripts/sta.tcl RUN_LOG_NAME_STEM=1_3_sta
-	scripts/synth_report.sh $(SYN_WORK)/reports/ihp-sg13g2/$(SYN_TOP)/base
+	scripts/synth_report.sh $(SYN_REPORTS)
