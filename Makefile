@@ -110,17 +110,28 @@ clean:
 # ============================================================================
 # Synthesis and corner timing (outside CI)
 # ============================================================================
-# SYN_TOP names the top or one unit, which keeps the same constraints
-SYN_TOP     ?= grm_top
-SYN_WORK    ?= $(TMPDIR)/grm_syn
-SYN_REPORTS := $(SYN_WORK)/reports/ihp-sg13g2/$(SYN_TOP)/base
-SYN_FLOW    := $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(SYN_TOP)
+# The large units are synthesized in flow runs of their own, two at a time,
+# and the top run leaves them as black boxes. OpenSTA links all the netlists,
+# so the paths between units are timed. SYN_TOP can name one unit instead.
+SYN_TOP   ?= grm_top
+SYN_WORK  ?= $(TMPDIR)/grm_syn
+SYN_JOBS  ?= 2
+SYN_SPLIT := grm_conn grm_xsch grm_cfg grm_tmo grm_hdr grm_stat grm_bcst grm_xbar
+SYN_PARTS := $(if $(filter grm_top,$(SYN_TOP)),$(SYN_SPLIT) grm_top,$(SYN_TOP))
+SYN_FLOW   = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile WORK_HOME=$(SYN_WORK) \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1)
+SYN_NETLIST = $(SYN_WORK)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
 
-.PHONY: synth
+.PHONY: synth $(SYN_PARTS:%=synth_%)
 synth:
 	mkdir -p $(SYN_WORK)
-	$(SYN_FLOW) synth
-	rm -f $(SYN_REPORTS)/sta_*
-	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/scripts/sta.tcl RUN_LOG_NAME_STEM=1_3_sta
-	scripts/synth_report.sh $(SYN_REPORTS)
+	$(MAKE) -j$(SYN_JOBS) $(SYN_PARTS:%=synth_%)
+	rm -f $(SYN_WORK)/reports/ihp-sg13g2/$(SYN_TOP)/base/sta_*
+	SYN_NETLISTS="$(foreach part,$(SYN_PARTS),$(call SYN_NETLIST,$(part)))" \
+	  $(call SYN_FLOW,$(SYN_TOP)) run OPENROAD_EXE=$$(command -v sta) \
+	  RUN_SCRIPT=$(CURDIR)/scripts/sta.tcl RUN_LOG_NAME_STEM=1_3_sta
+	scripts/synth_report.sh $(SYN_WORK) $(SYN_TOP) $(SYN_PARTS)
+
+$(SYN_PARTS:%=synth_%): synth_%:
+	$(call SYN_FLOW,$*) $(if $(filter grm_top,$*),SYNTH_BLACKBOXES="$(SYN_SPLIT)") \
+	  $(call SYN_NETLIST,$*)

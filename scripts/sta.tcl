@@ -1,13 +1,28 @@
 # ============================================================================
-# sta.tcl : corner timing of the synthesized netlist
+# sta.tcl : corner timing of the synthesized netlists
 # ============================================================================
 
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+# Design
+define_corners {*}$::env(CORNERS)
+foreach corner $::env(CORNERS) {
+  foreach lib $::env([string toupper $corner]_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+foreach netlist $::env(SYN_NETLISTS) {
+  read_verilog $netlist
+}
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
 
-# The reset nets are not buffered before placement, so recovery and removal
-# checks are left to the placed design and only data pins are timed here.
-set_false_path -to [all_registers -async_pins]
+# Resets
+# The reset nets are not buffered before placement, so their delays mean
+# nothing yet. Paths from the reset sources and into the asynchronous reset
+# pins are left to the placed design, and only data pins are timed here.
+set reset_pins [all_registers -async_pins]
+set reset_sources [get_fanin -to $reset_pins -startpoints_only -flat]
+set_false_path -from $reset_sources
+set_false_path -to $reset_pins
 
 # Endpoints by unit
 # A register belongs to the unit instance named by the first level of its
@@ -37,8 +52,13 @@ proc path_line { path } {
     [get_full_name [get_property $path endpoint]]
 }
 
-# Summary, one line a figure
+# Summary, one figure a line
 set report [open $::env(REPORTS_DIR)/sta_summary.txt w]
+set names {}
+foreach source $reset_sources {
+  lappend names [get_full_name $source]
+}
+puts $report "reset_sources [lsort $names]"
 foreach corner {slow fast} {
   puts $report "$corner setup_wns [format %.3f [worst_slack -corner $corner -max]]"
   puts $report "$corner hold_wns [format %.3f [worst_slack -corner $corner -min]]"
@@ -60,8 +80,7 @@ dict for {unit pins} $unit_pins {
     puts $report "unit $unit unconstrained"
     continue
   }
-  puts $report [format "unit %s setup %s hold %.3f" $unit \
-                  [lindex $lines 0 0] $hold_slack]
+  puts $report [format "unit %s setup %s hold %.3f" $unit [lindex $lines 0 0] $hold_slack]
   foreach line $lines {
     puts $report "path $unit $line"
   }

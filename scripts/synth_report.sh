@@ -2,21 +2,30 @@
 # ============================================================================
 # synth_report.sh : check the synthesis and timing reports, print a summary
 # ============================================================================
-# usage: synth_report.sh REPORTS_DIR
+# usage: synth_report.sh WORK TOP PART...
 set -euo pipefail
-reports=$1
-stat=$reports/synth_stat.txt
-sta=$reports/sta_summary.txt
+work=$1
+top=$2
+shift 2
+parts="$*"
+reports=$work/reports/ihp-sg13g2
 
-for report in "$stat" "$sta"; do
+stats=()
+for part in $parts; do
+  stats+=("$reports/$part/base/synth_stat.txt")
+done
+sta=$reports/$top/base/sta_summary.txt
+for report in "${stats[@]}" "$sta"; do
   [ -s "$report" ] || { echo "FAIL: missing report $report"; exit 1; }
 done
 
 # Cells and area
 # Every line of the statistics must have a known form. A unit is a module
-# below the top, named without the instance path that slang appends.
-awk '
+# named without the instance path that slang appends, and the units run
+# apart stand in the top as black boxes of unknown area.
+awk -v parts="$parts" '
   function fail(text) { print "FAIL: " text; failed = 1; exit 1 }
+  BEGIN { split(parts, list, " "); for (i in list) split_unit[list[i]] = 1 }
   /^=== design hierarchy ===$/ { section = "total"; next }
   /^=== .* ===$/ {
     section = "module"
@@ -27,45 +36,56 @@ awk '
     next
   }
   /^ *$/ || /^[0-9]+\. Printing statistics\.$/ || /^ *[+|]/ { next }
-  /^ +[0-9]+ +[0-9.E+]+ +cells$/ {
+  /^ +[0-9]+ +([0-9.E+]+|-) +cells$/ {
     if (section == "module") cells[unit] += $1
-    if (section == "total") total = $1
+    next
+  }
+  /^ +[0-9]+ +- +[^ ]+$/ && ($3 in split_unit) {
+    if (section == "module") cells[unit] -= $1
+    next
+  }
+  /^ +Area for cell type \\[^ ]+ is unknown!$/ {
+    name = $5
+    sub(/^\\/, "", name)
+    if (!(name in split_unit)) fail("no area for cell " name " in " FILENAME)
     next
   }
   /^ +[0-9-]+ +- +[^ ]/ { next }
   /^ +[0-9]+ +[0-9.E+]+ +[^ ]+$/ {
-    if ($3 ~ /^RM_IHPSG13/) { macros[section] += $1; macro_area[section] += $2 }
+    if (section == "module" && $3 ~ /^RM_IHPSG13/) { macros += $1; macro_area += $2 }
     next
   }
-  /^ +Chip area for module / { area[unit] += $NF; next }
-  /^ +Chip area for top module / { top_area = $NF; next }
+  /^ +Chip area for (top )?module / {
+    if (section == "module") area[unit] += $NF
+    next
+  }
   /^ +of which used for sequential elements: / { next }
-  { fail("unparsed line " FNR " of synth_stat.txt: " $0) }
+  { fail("unparsed line " FNR " of " FILENAME ": " $0) }
   END {
     if (failed) exit 1
-    if (units == 1 && total == "") {
-      total = cells[order[1]]
-      top_area = area[order[1]]
-      macros["total"] = macros["module"]
-      macro_area["total"] = macro_area["module"]
-    }
-    if (total == "" || top_area == "") fail("no design total in synth_stat.txt")
-    printf "cells %d, area %.0f um2, macros %d of %.0f um2\n\n", total, top_area, \
-      macros["total"], macro_area["total"]
+    for (i = 1; i <= units; i++) { total += cells[order[i]]; total_area += area[order[i]] }
+    if (total == 0) fail("no cells in the statistics")
+    printf "cells %d, area %.0f um2, macros %d of %.0f um2\n\n", total, total_area, macros, macro_area
     printf "%-14s %9s %9s %12s\n", "unit", "instances", "cells", "area_um2"
     for (i = 1; i <= units; i++) {
       unit = order[i]
       printf "%-14s %9d %9d %12.0f\n", unit, instances[unit], cells[unit], area[unit]
     }
   }
-' "$stat"
+' "${stats[@]}"
 
 # Slack
-# The corner figures and every unit and path line must parse, and a negative
-# slack fails the check.
+# The reset sources, corner figures and every unit and path line must parse,
+# and a negative slack fails the check.
 awk '
   function fail(text) { print "FAIL: " text; failed = 1; exit 1 }
   function slack(value) { if (value + 0 < 0) negative++ }
+  /^reset_sources( [^ ]+)*$/ {
+    for (i = 2; i <= NF; i++)
+      if ($i != "rst_n" && $i !~ /u_rst_sync\//) fail("reset from " $i ", not from rst_n or its synchronizer")
+    resets = NF - 1
+    next
+  }
   /^(slow|fast) (setup_wns|hold_wns|setup_tns) -?[0-9]+\.[0-9]+$/ {
     corner[$1 " " $2] = $3
     slack($3)
@@ -82,6 +102,7 @@ awk '
   { fail("unparsed line " FNR " of sta_summary.txt: " $0) }
   END {
     if (failed) exit 1
+    if (resets == 0) fail("no reset source in sta_summary.txt")
     split("slow setup_wns,slow hold_wns,slow setup_tns,fast setup_wns,fast hold_wns,fast setup_tns", keys, ",")
     for (i = 1; i <= 6; i++) if (!(keys[i] in corner)) fail("no " keys[i] " in sta_summary.txt")
     printf "\n%-6s %10s %10s %10s\n", "corner", "setup_wns", "hold_wns", "setup_tns"

@@ -20,11 +20,13 @@ export SDC_FILE        = $(SYN_DIR)/constraint.sdc
 # ============================================================================
 # The units keep their hierarchy so that ABC maps each one alone. Mapping the
 # flattened block did not finish in 100 minutes, nor did the SAT-based share
-# pass on the larger units, so share is left out.
-export SYNTH_HDL_FRONTEND    = slang
-export SYNTH_ARGS            = -noabc -noshare
-export SYNTH_HIERARCHICAL    = 0
+# pass on the larger units, so share is left out. The area script of ABC
+# maps grm_hdr in less than half the time of the speed script.
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc -noshare
+export SYNTH_HIERARCHICAL     = 0
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/keep_units.tcl
+export ABC_AREA               = 1
 
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
