@@ -133,5 +133,4 @@ synth:
 	scripts/synth_report.sh $(SYN_WORK) $(SYN_TOP) $(SYN_PARTS)
 
 $(SYN_PARTS:%=synth_%): synth_%:
-	$(call SYN_FLOW,$*) $(if $(filter grm_top,$*),SYNTH_BLACKBOXES="$(SYN_SPLIT)") \
-	  $(call SYN_NETLIST,$*)
+	$(if $(filter grm_top,$*),SYN_SPLIT="$(SYN_SPLIT)") $(call SYN_FLOW,$*) $(call SYN_NETLIST,$*)

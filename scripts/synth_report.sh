@@ -22,7 +22,9 @@ done
 # Cells and area
 # Every line of the statistics must have a known form. A unit is a module
 # named without the instance path that slang appends, and the units run
-# apart stand in the top as black boxes of unknown area.
+# apart stand in the top as black boxes of unknown area. Buffers are counted
+# apart, because the flow removes the buffers ABC inserts and buffers again
+# after placement.
 awk -v parts="$parts" '
   function fail(text) { print "FAIL: " text; failed = 1; exit 1 }
   BEGIN { split(parts, list, " "); for (i in list) split_unit[list[i]] = 1 }
@@ -53,6 +55,7 @@ awk -v parts="$parts" '
   /^ +[0-9-]+ +- +[^ ]/ { next }
   /^ +[0-9]+ +[0-9.E+]+ +[^ ]+$/ {
     if (section == "module" && $3 ~ /^RM_IHPSG13/) { macros += $1; macro_area += $2 }
+    if (section == "module" && $3 ~ /^sg13g2_buf_/) buffers[unit] += $1
     next
   }
   /^ +Chip area for (top )?module / {
@@ -63,13 +66,19 @@ awk -v parts="$parts" '
   { fail("unparsed line " FNR " of " FILENAME ": " $0) }
   END {
     if (failed) exit 1
-    for (i = 1; i <= units; i++) { total += cells[order[i]]; total_area += area[order[i]] }
-    if (total == 0) fail("no cells in the statistics")
-    printf "cells %d, area %.0f um2, macros %d of %.0f um2\n\n", total, total_area, macros, macro_area
-    printf "%-14s %9s %9s %12s\n", "unit", "instances", "cells", "area_um2"
     for (i = 1; i <= units; i++) {
       unit = order[i]
-      printf "%-14s %9d %9d %12.0f\n", unit, instances[unit], cells[unit], area[unit]
+      total += cells[unit]
+      total_buffers += buffers[unit]
+      total_area += area[unit]
+    }
+    if (total == 0) fail("no cells in the statistics")
+    printf "cells %d (buffers %d), area %.0f um2, macros %d of %.0f um2\n\n", \
+      total, total_buffers, total_area, macros, macro_area
+    printf "%-14s %9s %9s %9s %12s\n", "unit", "instances", "cells", "buffers", "area_um2"
+    for (i = 1; i <= units; i++) {
+      unit = order[i]
+      printf "%-14s %9d %9d %9d %12.0f\n", unit, instances[unit], cells[unit], buffers[unit], area[unit]
     }
   }
 ' "${stats[@]}"

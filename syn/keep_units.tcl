@@ -11,3 +11,17 @@ set units {
 foreach unit $units {
   setattr -mod -set keep_hierarchy 1 "$unit\$*"
 }
+
+# Units run apart
+# A unit synthesized in a run of its own stands here as a black box under its
+# own name. It is cut out after elaboration because slang would give a black
+# box of its own every parameter, which OpenSTA cannot read.
+if { [info exists ::env(SYN_SPLIT)] } {
+  foreach unit $::env(SYN_SPLIT) {
+    foreach module [tee -q -s result.string select -list-mod "$unit\$*"] {
+      blackbox $module
+      setparam -type $unit "t:$module"
+      yosys rename $module $unit
+    }
+  }
+}
