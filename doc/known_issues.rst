@@ -157,16 +157,103 @@ the allocator.
 Synthesis and Timing
 ====================
 
-``make synth`` has not produced a netlist of the full block. Two runs were
-made on the RTL before the matcher and allocator rework. With
-``SYNTH_HIERARCHICAL=1`` the flow's first coarse synthesis spent over 20
-minutes in Yosys's SAT-based ``share`` pass. Flat, with ``-noshare`` added
-to ``SYNTH_ARGS``, it passed the coarse steps and then spent over 100
-minutes extracting the design for ABC's technology mapping. Both were
-stopped. The worst slack at either corner and the cell count of the full
-block are therefore not known. The allocator's generic-gate depth fell from
-168 to 45 levels with its split into two stages, at a larger raw cell count
-(about 396,000 Yosys generic cells against 294,000 before).
+``make synth`` maps and times the full block, and it fails because the
+slack is negative at both corners. The figures per unit are given in the
+README under "Synthesis and timing". On the RTL of this release the run
+took 1 h 42 min on eight cores shared with other jobs. ``grm_conn`` alone
+took 1 h 38 min, most of it in ABC's mapping of its 392,000 generic gates,
+and the other seven units run apart and the top-level run finished beside
+it. On older RTL, mapping the flattened block in one run had not finished in
+100 minutes, and on this RTL a run that kept every unit in one Yosys process
+was stopped after 98 minutes when the machine ran out of memory.
+
+The paths below fail setup at the slow corner. Each is the worst path of its
+group, and the levels count the logic cells and the buffers that ABC
+inserted on the way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 10 12 38
+
+   * - Unit
+     - Start and end point
+     - Slack (ns)
+     - Levels, logic and buffers
+     - RTL statement
+   * - ``grm_cfg``
+     - ``penable`` to ``prdata[0]``
+     - -65.118
+     - 487 and 0
+     - The shadow read of ``grm_cfg_tables.sv`` (``always_comb`` of
+       ``read_data``) loops over every table entry with
+       ``if (sel_... && ... == entry) read_data = ...``, which forms a
+       priority chain, and ``prdata`` follows it in the APB access phase.
+   * - ``grm_cfg``
+     - ``u_tables.u_scrub.walk_q[8]`` to ``u_tables.u_scrub.check_bad_s2``
+     - -64.107
+     - 344 and 350
+     - The parity check of ``grm_cfg_scrub.sv`` (``always_comb`` of
+       ``bad_s1``) loops over the ROUTE and VN_INV entries with
+       ``if (walk_entry.route == a) bad_s1 = ^live_route[a]`` and the like,
+       again a priority chain.
+   * - ``grm_cfg``
+     - ``penable`` to ``u_inband.result_q[32]``
+     - -62.597
+     - 489 and 3
+     - The same shadow read, taken by the in-band engine through
+       ``cfg_inband_rdata``.
+   * - ``grm_ibuf``
+     - ``g_port[5].u_rxp/rxp_port_up`` to
+       ``g_port[5].u_ibuf/ibuf_xsch_bank_veto[1]``
+     - -22.749
+     - 91 and 121
+     - ``grm_xsch.sv`` drives ``xsch_ibuf_rd_s5`` and ``xsch_conn_done_s5``
+       in an ``always_comb`` from the second matcher iteration
+       (``final_outs``, ``final_dead`` with ``~port_up``), so the path runs
+       through 144 cells of the matcher before the read logic of the input
+       buffer.
+   * - ``grm_conn``
+     - ``g_port[5].u_rxp/rxp_port_up`` to ``u_conn/req_q[3083]``
+     - -20.673
+     - 63 and 111
+     - The same combinational outputs of ``grm_xsch``, taken by the
+       allocator.
+   * - ``grm_xsch``
+     - ``g_port[5].u_rxp/rxp_port_up`` to
+       ``u_xsch/g_credit[9].u_credit.credit_q[38]``
+     - -18.602
+     - 68 and 98
+     - The two matcher iterations and the ``final_outs`` logic of
+       ``grm_xsch.sv`` in one cycle, ending in the credit counters.
+   * - ``grm_bcst``
+     - ``penable`` to ``u_bcst/bcst_cfg_babble[9]``
+     - -11.634
+     - 19 and 1
+     - ``assign cfg_bcst_babble_clear`` in ``grm_cfg.sv`` decodes
+       ``local_write`` of the APB access phase, whose decode drives a net
+       of 389 loads before ABC's buffering.
+   * - ``grm_stat``
+     - ``penable`` to ``u_stat/access_index_q[3]``
+     - -8.394
+     - 15 and 5
+     - ``assign cfg_stat_req`` in ``grm_cfg.sv`` is combinational from the
+       APB access phase and sets ``access_index_q`` in ``grm_stat.sv``.
+
+Every hold violation is at an input of an SRAM macro (address, data and
+enables), -0.349 ns at the fast corner and -0.789 ns at the slow corner. A
+flop drives each of these pins directly, and the macros need 0.36 ns of
+hold at the fast corner. The flow's hold repair after clock tree synthesis
+inserts the delay, so the RTL is not changed for them. No standard-cell
+endpoint fails hold.
+
+ABC inserted 772,376 buffers, 42 % of the cells, many of them as chains on
+nets of high fanout such as ``rxp_port_up``. The flow removes these buffers
+at floorplan and buffers again after placement, so the slacks above include
+delay that will not stay. The logic levels alone exceed one period on the
+paths of ``grm_cfg``, ``grm_ibuf``, ``grm_conn`` and ``grm_xsch``. The paths
+into ``grm_bcst`` and ``grm_stat`` are slow mainly because of the APB decode
+net of 389 loads in ``grm_cfg``, which ABC left unbuffered, and are to be
+checked again after placement.
 
 Deliberate Test Faults
 ======================

@@ -19,8 +19,14 @@ read_sdc $::env(SDC_FILE)
 # The reset nets are not buffered before placement, so their delays mean
 # nothing yet. Paths from the reset sources and into the asynchronous reset
 # pins are left to the placed design, and only data pins are timed here.
+# A register without reset has its reset pin tied off and gives no source.
 set reset_pins [all_registers -async_pins]
-set reset_sources [get_fanin -to $reset_pins -startpoints_only -flat]
+set reset_sources {}
+foreach source [get_fanin -to $reset_pins -startpoints_only -flat] {
+  if { [get_property $source is_port] || [get_property $source is_register_clock] } {
+    lappend reset_sources $source
+  }
+}
 set_false_path -from $reset_sources
 set_false_path -to $reset_pins
 
@@ -35,19 +41,26 @@ foreach pin [all_registers -data_pins] {
   dict lappend unit_pins $unit $pin
 }
 
+# Logic levels and buffers of a path, not counting its start cell
 proc path_levels { path } {
   set cells {}
-  foreach point [get_property $path points] {
+  foreach point [lrange [get_property $path points] 1 end] {
     set pin [get_property $point pin]
-    if { ![get_property $pin is_port] } {
-      lappend cells [get_full_name [get_cells -of_objects $pin]]
+    if { ![get_property $pin is_port] && [get_property $pin direction] eq "output" } {
+      lappend cells [get_cells -of_objects $pin]
     }
   }
-  return [expr {[llength [lsort -unique $cells]] - 1}]
+  set buffers 0
+  foreach cell $cells {
+    if { [string match sg13g2_buf_* [get_property $cell ref_name]] } {
+      incr buffers
+    }
+  }
+  return [list [expr {[llength $cells] - $buffers}] $buffers]
 }
 
 proc path_line { path } {
-  format "%.3f %d %s %s" [get_property $path slack] [path_levels $path] \
+  format "%.3f %s %s %s" [get_property $path slack] [path_levels $path] \
     [get_full_name [get_property $path startpoint]] \
     [get_full_name [get_property $path endpoint]]
 }

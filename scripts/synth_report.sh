@@ -107,7 +107,7 @@ awk '
     next
   }
   /^unit [^ ]+ unconstrained$/ { units[++count] = sprintf("%-24s %21s", $2, "unconstrained"); next }
-  /^path [^ ]+ -?[0-9]+\.[0-9]+ [0-9]+ [^ ]+ [^ ]+$/ { slack($3); next }
+  /^path [^ ]+ -?[0-9]+\.[0-9]+ [0-9]+ [0-9]+ [^ ]+ [^ ]+$/ { slack($3); next }
   { fail("unparsed line " FNR " of sta_summary.txt: " $0) }
   END {
     if (failed) exit 1

@@ -70,8 +70,87 @@ target named, on seed 1.
 | Smallest packet at line rate on all eight link ports | 24 bytes | none from 16 to 64 bytes, missed | `make min_packet` |
 
 `make release` fails on a multicast source stall that cuts one branch where
-two are expected, after printing the figures. The full block has not been
-through synthesis: `make synth` did not finish (see the known-issues list).
+two are expected, after printing the figures. The synthesis and timing
+figures are given in the next section.
+
+## Synthesis and timing
+
+`make synth` maps the block onto the SG13G2 standard cells and SRAM macros
+with the synthesis step of OpenROAD-flow-scripts (Yosys with the slang front
+end) and times it with OpenSTA at two corners. The eight largest units are
+synthesized in flow runs of their own, two at a time, and stand as black
+boxes in the top-level run, which keeps every port unit as a module of its
+own so that ABC maps one unit at a time. OpenSTA links the nine netlists, so
+the paths between units are timed. `scripts/synth_report.sh` then prints the
+figures and fails on a missing report, a line it cannot parse or a negative
+slack. `make synth SYN_TOP=grm_conn` maps and times one unit with the same
+constraints. The results are placed under `SYN_WORK` (`/tmp/grm_syn` by
+default).
+
+The corners are listed in the following table. Both are checked for setup
+and hold.
+
+| Corner | Standard cells | SRAM macros |
+|---|---|---|
+| slow | 1.08 V, 125 °C | 1.08 V, 125 °C |
+| fast | 1.32 V, -40 °C | 1.32 V, -55 °C |
+
+The constraints of `syn/constraint.sdc` are listed in the following table.
+
+| Constraint | Value |
+|---|---|
+| Clock `clk` | 10.417 ns (96 MHz) |
+| Clock uncertainty | 0.25 ns for setup, 0.10 ns for hold |
+| Input delay, every input but `clk` | 3.125 ns maximum, 0.521 ns minimum |
+| Output delay, every output | 3.125 ns maximum, 0 ns minimum |
+| Input drive | `sg13g2_buf_4` |
+| Output load | 20 fF |
+| `rst_n` of `grm_top` | false path, because it reaches only the reset synchronizer |
+
+Before placement the reset nets are not buffered, so `scripts/sta.tcl` also
+leaves out the paths from the reset sources (`rst_n` and the last flop of
+the synchronizer) and the paths into asynchronous reset pins. These are to be
+timed on the placed design.
+
+The figures below were measured by `make synth` on the RTL of this release.
+The cell counts and areas include the buffers that ABC inserts on nets of
+high fanout, which the flow removes at floorplan, and the slacks include
+their delay.
+
+| Figure | Measured |
+|---|---|
+| Cells | 1,821,393, of which 772,376 are buffers |
+| Cell area, macros included | 23.34 mm² |
+| SRAM macros | 52, 4.13 mm² |
+| Worst setup slack, slow corner | -65.118 ns |
+| Worst hold slack, slow corner | -0.789 ns |
+| Worst setup slack, fast corner | -24.810 ns |
+| Worst hold slack, fast corner | -0.349 ns |
+| Run time on eight shared cores | 1 h 42 min, of which `grm_conn` took 1 h 38 min and the timing 2 min |
+
+The cells, area and worst slacks of each unit are given in the following
+table. A unit with ten instances shows the sum of their cells and area and
+the worst slack among them.
+
+| Unit | Instances | Cells | Buffers | Area (mm²) | Setup slack, slow (ns) | Hold slack, fast (ns) |
+|---|---|---|---|---|---|---|
+| `grm_conn` | 1 | 691,206 | 355,678 | 6.08 | -20.673 | 0.086 |
+| `grm_ibuf` | 10 | 328,394 | 74,762 | 7.80 | -22.749 | -0.198 |
+| `grm_xsch` | 1 | 292,119 | 152,579 | 3.08 | -18.602 | 0.113 |
+| `grm_cfg` | 1 | 269,209 | 146,968 | 3.12 | -64.107 | -0.310 |
+| `grm_hdr` | 1 | 53,655 | 13,898 | 0.55 | 2.079 | 0.080 |
+| `grm_tmo` | 1 | 47,230 | 9,212 | 0.61 | 5.571 | 0.082 |
+| `grm_stat` | 1 | 41,005 | 10,033 | 0.72 | -8.394 | -0.349 |
+| `grm_txp` | 10 | 37,916 | 3,072 | 0.57 | 1.055 | 0.030 |
+| `grm_rxp` | 10 | 26,357 | 2,136 | 0.33 | 0.669 | 0.057 |
+| `grm_bcst` | 1 | 19,991 | 2,009 | 0.29 | -11.634 | 0.028 |
+| `grm_xbar` | 1 | 14,295 | 2,020 | 0.18 | 9.019 | 0.028 |
+| `grm_rst_sync` | 1 | 3 | 0 | 0.00 | 9.736 | 0.023 |
+| `grm_top` wiring | 1 | 13 | 9 | 0.00 | − | − |
+| Output ports | − | − | − | − | -65.118 | 0.030 |
+
+`make synth` therefore fails. The failing paths and their RTL statements are
+listed in `doc/known_issues.rst`.
 
 ## Use
 
@@ -87,7 +166,7 @@ cores, past the aim of ten minutes.
 | `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` to copies of the source |
 | `make latency`, `make release` | measure the unloaded latency and the release of stalled wormholes |
 | `make rate`, `make throughput`, `make isolation`, `make min_packet` | measure the performance figures (outside CI, each fails when its target is missed) |
-| `make synth` | synthesis with the OpenROAD flow and corner timing (outside CI) |
+| `make synth` | synthesis with the OpenROAD flow and timing at two corners, `SYN_TOP=grm_conn` for one unit (outside CI) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache where
 present, and for synthesis OpenROAD-flow-scripts with the IHP SG13G2 kit
