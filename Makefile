@@ -110,20 +110,27 @@ clean:
 # ============================================================================
 # Synthesis and corner timing (outside CI)
 # ============================================================================
-SYN_WORK ?= $(TMPDIR)/grm_syn
-SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
-STD_LIB  := $(FLOW_HOME)/platforms/ihp-sg13g2/lib
-SRAMS    := RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist \
-            RM_IHPSG13_2P_512x32_c2_bm_bist
+# The large units are synthesized in flow runs of their own, two at a time,
+# and the top run leaves them as black boxes. OpenSTA links all the netlists,
+# so the paths between units are timed. SYN_TOP can name one unit instead.
+SYN_TOP   ?= grm_top
+SYN_WORK  ?= $(TMPDIR)/grm_syn
+SYN_JOBS  ?= 2
+SYN_SPLIT := grm_conn grm_xsch grm_cfg grm_tmo grm_hdr grm_stat grm_bcst grm_xbar
+SYN_PARTS := $(if $(filter grm_top,$(SYN_TOP)),$(SYN_SPLIT) grm_top,$(SYN_TOP))
+SYN_FLOW   = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile WORK_HOME=$(SYN_WORK) \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1)
+SYN_NETLIST = $(SYN_WORK)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
 
-.PHONY: synth
+.PHONY: synth $(SYN_PARTS:%=synth_%)
 synth:
 	mkdir -p $(SYN_WORK)
-	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
-	NETLIST=$$(ls $(SYN_WORK)/results/ihp-sg13g2/grm_top/base/1_synth.v) SDC=syn/constraint.sdc CORNER=slow \
-	  LIBS="$(STD_LIB)/sg13g2_stdcell_slow_1p08V_125C.lib $(foreach m,$(SRAMS),$(SRAM_LIB)/$(m)_slow_1p08V_125C.lib)" \
-	  REPORT=$(SYN_WORK)/sta_slow.txt openroad -exit -no_init scripts/sta.tcl
-	NETLIST=$$(ls $(SYN_WORK)/results/ihp-sg13g2/grm_top/base/1_synth.v) SDC=syn/constraint.sdc CORNER=fast \
-	  LIBS="$(STD_LIB)/sg13g2_stdcell_fast_1p32V_m40C.lib $(foreach m,$(SRAMS),$(SRAM_LIB)/$(m)_fast_1p32V_m55C.lib)" \
-	  REPORT=$(SYN_WORK)/sta_fast.txt openroad -exit -no_init scripts/sta.tcl
-	scripts/synth_report.sh $(SYN_WORK)
+	$(MAKE) -j$(SYN_JOBS) $(SYN_PARTS:%=synth_%)
+	rm -f $(SYN_WORK)/reports/ihp-sg13g2/$(SYN_TOP)/base/sta_*
+	SYN_NETLISTS="$(foreach part,$(SYN_PARTS),$(call SYN_NETLIST,$(part)))" \
+	  $(call SYN_FLOW,$(SYN_TOP)) run OPENROAD_EXE=$$(command -v sta) \
+	  RUN_SCRIPT=$(CURDIR)/scripts/sta.tcl RUN_LOG_NAME_STEM=1_3_sta
+	scripts/synth_report.sh $(SYN_WORK) $(SYN_TOP) $(SYN_PARTS)
+
+$(SYN_PARTS:%=synth_%): synth_%:
+	$(if $(filter grm_top,$*),SYN_SPLIT="$(SYN_SPLIT)") $(call SYN_FLOW,$*) $(call SYN_NETLIST,$*)
