@@ -88,4 +88,37 @@ package grm_sched_pkg;
     return ~(onehot | (onehot - NUM_VCS'(1)));
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Round-robin picks: the lowest requester in the priority mask, else the
+  // lowest requester. The masked copy sits below the plain one and a prefix
+  // OR keeps the first set bit, so the depth grows with log2 of the width.
+  // --------------------------------------------------------------------------
+  function automatic logic [NUM_PORTS-1:0] port_pick(logic [NUM_PORTS-1:0] req,
+                                                     logic [NUM_PORTS-1:0] prio);
+    logic [2*NUM_PORTS-1:0] both;
+    logic [2*NUM_PORTS-1:0] seen;
+    logic [2*NUM_PORTS-1:0] first;
+    both = {req, req & prio};
+    seen = both;
+    for (int step = 1; step < 2 * NUM_PORTS; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    first = both & ~(seen << 1);
+    return first[NUM_PORTS-1:0] | first[2*NUM_PORTS-1:NUM_PORTS];
+  endfunction
+
+  function automatic logic [NUM_VCS-1:0] vc_pick(logic [NUM_VCS-1:0] req,
+                                                 logic [NUM_VCS-1:0] prio);
+    logic [2*NUM_VCS-1:0] both;
+    logic [2*NUM_VCS-1:0] seen;
+    logic [2*NUM_VCS-1:0] first;
+    both = {req, req & prio};
+    seen = both;
+    for (int step = 1; step < 2 * NUM_VCS; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    first = both & ~(seen << 1);
+    return first[NUM_VCS-1:0] | first[2*NUM_VCS-1:NUM_VCS];
+  endfunction
+
 endpackage

@@ -171,7 +171,7 @@ module grm_xsch
   // ==========================================================================
   logic [NUM_PORTS-1:0] owed_now[NUM_PORTS][NUM_VCS];
   logic [NUM_PORTS-1:0] req_now [NUM_PORTS][NUM_VCS];
-  logic [NUM_PORTS-1:0] starved [NUM_PORTS][NUM_VCS];
+  logic [  NUM_VCS-1:0] starved [NUM_PORTS][NUM_PORTS];
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -215,7 +215,7 @@ module grm_xsch
   logic       [  NUM_VCS-1:0] ahead_open   [NUM_PORTS];
   logic       [NUM_PORTS-1:0] req_ahead    [NUM_PORTS][NUM_VCS];
   // verilator lint_off UNUSEDSIGNAL
-  logic       [NUM_PORTS-1:0] ahead_starved[NUM_PORTS][NUM_VCS];
+  logic       [  NUM_VCS-1:0] ahead_starved[NUM_PORTS][NUM_PORTS];
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -518,11 +518,7 @@ module grm_xsch
     for (int j = 0; j < NUM_PORTS; j++) begin
       sink_run_d[j] = second_owed[j] & ~credit_ge1[j];
       for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          if (starved[i][v][j]) begin
-            sink_run_d[j][conn_now[i][v].out_vc[j]] = 1'b1;
-          end
-        end
+        sink_run_d[j] = sink_run_d[j] | starved[i][j];
       end
       if (grant_d[j].valid) begin
         sink_run_d[j][grant_d[j].out_vc] = 1'b0;

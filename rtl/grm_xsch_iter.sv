@@ -40,17 +40,10 @@ module grm_xsch_iter
   // ==========================================================================
   // Grants
   // ==========================================================================
-  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_out
-    grm_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_out_arb (
-        .req (out_req[j]),
-        .prio(out_prio[j]),
-        .gnt (out_gnt[j])
-    );
-  end
-
   always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      out_gnt[j] = port_pick(out_req[j], out_prio[j]);
+    end
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         in_gnt[i][j] = out_gnt[j][i];
@@ -65,29 +58,18 @@ module grm_xsch_iter
   // Acceptance
   // ==========================================================================
   // One VC per input, which takes every branch granted to it
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
-    grm_rr_arb #(
-        .N(NUM_VCS)
-    ) u_vc_arb (
-        .req (vc_got[i]),
-        .prio(vc_prio[i]),
-        .gnt (vc_acc[i])
-    );
-  end
-
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0] outs;
+      vc_acc[i]      = vc_pick(vc_got[i], vc_prio[i]);
       in_match[i].vc = '0;
       outs           = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (vc_acc[i][v]) begin
-          in_match[i].vc = in_match[i].vc | VC_W'(v);
-          outs           = outs | req[i][v];
-        end
+        in_match[i].vc = in_match[i].vc | (vc_acc[i][v] ? VC_W'(v) : '0);
+        outs           = outs | (vc_acc[i][v] ? req[i][v] : '0);
       end
       in_match[i].outs  = outs & in_gnt[i];
-      in_match[i].valid = vc_acc[i] != '0;
+      in_match[i].valid = vc_got[i] != '0;
     end
   end
 
