@@ -274,7 +274,11 @@ and the run that shows it.
        accept one VC and all its granted branches, and pointers move only
        on first-iteration accepts.
      - ``make throughput`` before and after, random top-level tests
-     - Built. Worst output 96.0 % before, 95.35 % after (target 99 %)
+     - Built. Worst output 96.0 % before, 95.35 % after on seed 1
+       (target 99 %). The two iterations leave the match maximal, and the
+       rest of the loss is in the requests (see the known-issues list).
+       Generic depth of the matcher 131 levels, 205 before its request
+       terms were shared.
    * - CR-3
      - Back-to-back packets on one VC cost at least three cycles each, so
        one VC of short packets missed line rate.

@@ -123,13 +123,13 @@ printed by the make target named, which fails while the target is missed.
      - Make target
    * - Throughput, eight link ports at line rate, uniform destinations
      - 99 % of offered load on every output
-     - 95.35 % on the worst output (96.0 % with the matcher before the
-       request, grant and accept rework)
+     - 95.35 % on the worst output, seed 1 (96.0 % with the matcher before
+       the request, grant and accept rework)
      - ``make throughput``
    * - Isolation, one VN stalled at one sink
      - every other VN changes by less than 1 %
-     - 1.51 % (VN 4 gains words while VN 0 is stalled; 0.84 % before the
-       matcher and allocator rework)
+     - 1.51 % on seed 1 (VN 4 gains words while VN 0 is stalled; 0.84 %
+       before the matcher and allocator rework)
      - ``make isolation``
    * - One VC of back-to-back 16-byte packets
      - line rate, 0.977 words per cycle
@@ -145,8 +145,53 @@ printed by the make target named, which fails while the target is missed.
      - ``make rate``
    * - Smallest packet at line rate on all eight link ports
      - 24 bytes
-     - none from 16 to 64 bytes (64-byte packets reach 98.06 %)
+     - none from 16 to 64 bytes on seed 1. Sizes of 4 to 7 bytes past a
+       multiple of 8 hold line rate from 20 bytes on, and the others stay
+       below it (95.5 % at 24 to 27 bytes, 98.06 % at 64 bytes).
      - ``make min_packet``
+
+The matcher was instrumented in simulation on seed 1 to find where output
+slots are lost. The results are given in the following table, as shares of
+the output cycles without a word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Output idle while
+     - ``make throughput``
+     - ``make min_packet``, 24 to 27 bytes
+   * - Some input VC asks for the output, and every such input sends a
+       word to another output
+     - 68 %
+     - 0 %
+   * - An idle input asks for the output
+     - 3.5 %
+     - 0 %
+   * - An owner of one of its output VCs has no word in its window
+     - 27 %
+     - 47 %
+   * - No input VC holds a connection to the output with a word
+     - 1.2 %
+     - 53 %
+   * - Read held off by a bank veto, or no credit
+     - 0.4 %
+     - 0 %
+
+Outputs are idle in 22 % of the cycles of the throughput run. The two
+iterations leave the match maximal in almost every cycle, and 20 % of the
+words are granted in the second iteration. First-iteration accepts that the
+final stage drops (4 % of them) are covered by the second iteration. A
+maximum matching of the same requests would be 17 % larger, and the match is
+below that size in 78 % of the cycles. The loss therefore comes from the
+sparse requests that wormhole routing leaves (each input VC holds one output
+VC and receives its words interleaved with seven others), and the
+round-robin choices of a maximal match do not recover it. An accept pointer
+over output ports, as in iSLIP, instead of over VCs was tried and gave
+94.96 % and 1.84 % on seed 1, so it was not kept. In the packet-size run the
+matcher never leaves an output idle while a request waits. The input idles
+because its VCs hold words without a connection (83 % of its idle cycles),
+which points at the lookup and allocation of each next packet.
 
 The one-VC rates of 16 and 24-byte packets reached line rate with the
 one-stage allocator and the reworked matcher together. The two-stage
@@ -167,6 +212,37 @@ stopped. The worst slack at either corner and the cell count of the full
 block are therefore not known. The allocator's generic-gate depth fell from
 168 to 45 levels with its split into two stages, at a larger raw cell count
 (about 396,000 Yosys generic cells against 294,000 before).
+
+The matcher (``grm_xsch``) alone was synthesized flat with Yosys and mapped
+onto the slow-corner SG13G2 library with ABC at a 10,417 ps target. The
+figures are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - RTL
+     - Generic gates
+     - Generic depth
+     - Mapped cells
+   * - Before sharing the request terms
+     - 153,540
+     - 205 levels
+     - 109,718 (1.23 mm2)
+   * - Today
+     - 152,300
+     - 131 levels
+     - 104,410 (1.24 mm2)
+
+The depth fell once the starved branches were gathered per output VC
+instead of written into the sink-timer vector one input VC after another.
+The longest path now runs from an abort through the closed output VCs, the
+requests, the second iteration and an output slot into a credit counter.
+The size is far above the aim of 40,000 cells. About 58,600 generic gates
+(35,100 of them multiplexers) are in the body of ``grm_xsch``, where whole
+connection and window entries are selected by VC index for the aborts, the
+look-ahead state and the final stage. The 20 request blocks, two per input
+port, hold most of the rest.
 
 Deliberate Test Faults
 ======================

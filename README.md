@@ -62,7 +62,7 @@ target named, on seed 1.
 | Latency, unicast with deletion | within 10 cycles | 10 cycles | `make latency` |
 | Release of a source stall, unicast and multicast | within the timeout plus 16 cycles | 3 cycles past the timeout | `make release` |
 | Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 6 cycles past the timeout | `make release` |
-| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 95.35 % on the worst output, missed | `make throughput` |
+| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 95.35 % on the worst output, missed (matcher maximal, see the known-issues list) | `make throughput` |
 | Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 1.51 %, missed | `make isolation` |
 | Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.751, missed | `make rate` |
 | Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | 0.668, missed | `make rate` |
