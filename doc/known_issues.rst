@@ -146,7 +146,9 @@ printed by the make target named, which fails while the target is missed.
      - ``make rate``
    * - Smallest packet at line rate on all eight link ports
      - 24 bytes
-     - none from 16 to 64 bytes (64-byte packets reach 98.06 %)
+     - none from 16 to 64 bytes on seed 1. Sizes of 4 to 7 bytes past a
+       multiple of 8 hold line rate from 20 bytes on, and the others stay
+       below it (95.5 % at 24 to 27 bytes, 98.06 % at 64 bytes).
      - ``make min_packet``
 
 The allocator takes over an output VC held alone by the same input VC in
@@ -363,6 +365,37 @@ loaded from its own shadow entry, the unit maps to 110,472 cells and
 1.90 mm2, against 110,186 cells and 1.93 mm2 with the per-entry address
 comparisons, and its generic cells fall from 30,197 to 10,665. Its timing
 was not analysed.
+
+The matcher (``grm_xsch``) alone was synthesized flat with Yosys and mapped
+onto the slow-corner SG13G2 library with ABC at a 10,417 ps target. The
+figures are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - RTL
+     - Generic gates
+     - Generic depth
+     - Mapped cells
+   * - Before sharing the request terms
+     - 153,540
+     - 205 levels
+     - 109,718 (1.23 mm2)
+   * - Today
+     - 152,300
+     - 131 levels
+     - 104,410 (1.24 mm2)
+
+The depth fell once the starved branches were gathered per output VC
+instead of written into the sink-timer vector one input VC after another.
+The longest path now runs from an abort through the closed output VCs, the
+requests, the second iteration and an output slot into a credit counter.
+The size is far above the aim of 40,000 cells. About 58,600 generic gates
+(35,100 of them multiplexers) are in the body of ``grm_xsch``, where whole
+connection and window entries are selected by VC index for the aborts, the
+look-ahead state and the final stage. The 20 request blocks, two per input
+port, hold most of the rest.
 
 Deliberate Test Faults
 ======================
