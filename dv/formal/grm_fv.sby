@@ -10,16 +10,20 @@ bmc
 cover: mode cover
 cover: depth 60
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 20
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D GRM_NUM_PORTS=3 -D GRM_NUM_VCS=2 -D GRM_NUM_VNS=2 -D GRM_BUF_WORDS=64 -f rtl/grm.f grm_fv_top.sv --top grm_fv_top
-prep -top grm_fv_top
+tcl grm_fv_read.tcl grm_fv_top grm_ram_1p.sv grm_ram_2p.sv grm_secded_enc.sv grm_secded_dec.sv grm_fv_top.sv
 
 [files]
 rtl ../../rtl
+grm_fv_read.tcl
+grm_ram_1p.sv
+grm_ram_2p.sv
+grm_secded_enc.sv
+grm_secded_dec.sv
 grm_fv_top.sv

@@ -31,14 +31,18 @@ module grm_fv_top
   localparam int unsigned PEND_W   = 6;
   localparam int unsigned WAIT_W   = 7;
   localparam int unsigned MAX_BYTE = 2 ** INDEX_W - 1;
+  localparam logic [7:0]  FIRST_BAD_ADDR = 8'd10;
 
   // Cargo bytes carry their origin in bits [7:6], and bytes of the tracked
-  // packet their byte index in bits [5:0]. The switch examines only the
-  // first byte of a packet, so the colours restrict no behaviour of it.
+  // packet their byte index in bits [5:0]. Cargo of a packet that must be
+  // spilled at its lookup (a first byte of 10 or more) has bits [5:0] all
+  // ones, and no other cargo does. The switch examines only the first byte
+  // of a packet, so the colours restrict no behaviour of it.
   localparam logic [1:0] COLOUR_OTHER  = 2'b00;
   localparam logic [1:0] COLOUR_BEFORE = 2'b01;
   localparam logic [1:0] COLOUR_AFTER  = 2'b10;
   localparam logic [1:0] COLOUR_TRACK  = 2'b11;
+  localparam logic [INDEX_W-1:0] SPILL_MARK = '1;
 
   // ==========================================================================
   // Switch
@@ -226,10 +230,18 @@ module grm_fv_top
     end
   end
 
-  // Colour and index expected of cargo byte k of a receive word
-  function automatic logic cargo_ok(logic [7:0] value, logic [1:0] colour, logic [INDEX_W:0] index);
+  // Colour and index expected of cargo byte k of a receive word. The proofs
+  // also fix the rest of an untracked byte, because the switch moves cargo
+  // without looking at it and free bits only slow the solver.
+  function automatic logic cargo_ok(logic [7:0] value, logic [1:0] colour, logic [INDEX_W:0] index,
+                                    logic spilled);
     if (colour == COLOUR_TRACK) cargo_ok = value == {COLOUR_TRACK, index[INDEX_W-1:0]};
-    else cargo_ok = value[7:6] == colour;
+    else if (spilled) cargo_ok = value == {colour, SPILL_MARK};
+`ifdef FORMAL
+    else cargo_ok = value == {colour, INDEX_W'(0)};
+`else
+    else cargo_ok = value[7:6] == colour && value[5:0] != SPILL_MARK;
+`endif
   endfunction
 
   // ==========================================================================
@@ -248,11 +260,13 @@ module grm_fv_top
       else colour = COLOUR_AFTER;
 
       legal = word_ok(rx_data[p], rx_flag[p]);
-      if (rx_head[p] && (rx_end[p] == '0 || !rx_dest_ok[p])) legal = 1'b0;
+      if (rx_head[p] && (rx_end[p] == '0 || (!rx_dest_ok[p] && rx_data[p][7:0] < FIRST_BAD_ADDR)))
+        legal = 1'b0;
       for (int k = 0; k < BYTES_W; k++) begin
         if (POS_W'(k) < rx_end[p] && !(rx_head[p] && k == 0)) begin
           if (!cargo_ok(rx_data[p][8*k+:8], colour,
-                        (p == tp && in_word) ? ((in_pick ? '0 : in_bytes_q) + (INDEX_W + 1)'(k)) : '0))
+                        (p == tp && in_word) ? ((in_pick ? '0 : in_bytes_q) + (INDEX_W + 1)'(k)) : '0,
+                        !rx_dest_ok[p]))
             legal = 1'b0;
         end
       end
@@ -415,17 +429,21 @@ module grm_fv_top
   logic [NUM_PORTS-1:1] tx_has_track;
   logic [NUM_PORTS-1:1] tx_has_before;
   logic [NUM_PORTS-1:1] tx_has_after;
+  logic [NUM_PORTS-1:1] tx_has_spilled;
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_tx_colours
     always_comb begin
       tx_has_track[p]  = 1'b0;
       tx_has_before[p] = 1'b0;
       tx_has_after[p]  = 1'b0;
+      tx_has_spilled[p] = 1'b0;
       for (int k = 0; k < BYTES_W; k++) begin
         if (tx_valid[p] && !tx_flag[p][k]) begin
           if (tx_data[p][8*k+6+:2] == COLOUR_TRACK) tx_has_track[p] = 1'b1;
           if (tx_data[p][8*k+6+:2] == COLOUR_BEFORE) tx_has_before[p] = 1'b1;
           if (tx_data[p][8*k+6+:2] == COLOUR_AFTER) tx_has_after[p] = 1'b1;
+          if (tx_data[p][8*k+6+:2] != COLOUR_TRACK && tx_data[p][8*k+:INDEX_W] == SPILL_MARK)
+            tx_has_spilled[p] = 1'b1;
         end
       end
     end
@@ -484,6 +502,7 @@ module grm_fv_top
   logic [NUM_PORTS-1:1] p_track_only_own;
   logic [NUM_PORTS-1:1] p_track_vc;
   logic [NUM_PORTS-1:1] p_order;
+  logic [NUM_PORTS-1:1] p_spilled;
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_port_props
     assign p_word_format[p]    = !tx_valid[p] || word_ok(tx_data[p], tx_flag[p]);
@@ -492,6 +511,7 @@ module grm_fv_top
     assign p_track_only_own[p] = !tx_has_track[p] || (p == tq && out_word);
     assign p_track_vc[p]       = !(tx_has_track[p] || tx_has_before[p] || tx_has_after[p])
                                  || tx_vc[p] == track_vc_q;
+    assign p_spilled[p]        = !tx_has_spilled[p];
     assign p_order[p]          = !(p == tq && tx_vc[p] == track_vc_q)
                                  || ((!tx_has_before[p] || (out_state_q == TRACK_WAIT && !out_word))
                                      && (!tx_has_after[p] || out_state_q == TRACK_DONE));
@@ -532,6 +552,7 @@ module grm_fv_top
       a_track_only_own : assert (&p_track_only_own);
       a_track_vc :       assert (&p_track_vc);
       a_order :          assert (&p_order);
+      a_spilled :        assert (&p_spilled);
       a_track_whole :    assert (p_track_whole);
       a_track_once :     assert (p_track_once);
       a_latency_head :   assert (p_latency_head);
@@ -557,6 +578,7 @@ module grm_fv_top
   a_track_only_own : assert property (@(posedge clk) disable iff (!check_on) &p_track_only_own);
   a_track_vc :       assert property (@(posedge clk) disable iff (!check_on) &p_track_vc);
   a_order :          assert property (@(posedge clk) disable iff (!check_on) &p_order);
+  a_spilled :        assert property (@(posedge clk) disable iff (!check_on) &p_spilled);
   a_track_whole :    assert property (@(posedge clk) disable iff (!check_on) out_word |-> out_bytes_ok);
   a_track_once :     assert property (@(posedge clk) disable iff (!check_on) out_first |-> out_state_q == TRACK_WAIT);
   a_latency_head :   assert property (@(posedge clk) disable iff (!check_on) p_latency_head);

@@ -73,7 +73,9 @@ module tb_fv;
     value.push_back(dest);
     flag_of.push_back(1'b0);
     for (int unsigned i = 1; i < bytes; i++) begin
-      value.push_back(colour == 2'b11 ? {colour, 6'(i)} : {colour, 6'($urandom)});
+      if (colour == 2'b11) value.push_back({colour, 6'(i)});
+      else if (dest >= 8'd10) value.push_back({colour, 6'h3f});
+      else value.push_back({colour, 6'($urandom_range(0, 62))});
       flag_of.push_back(1'b0);
     end
     value.push_back(($urandom_range(0, 7) == 0) ? 8'(CTRL_EEP) : 8'(CTRL_EOP));
@@ -118,7 +120,8 @@ module tb_fv;
           int unsigned bytes;
           logic [7:0]  dest;
           bytes = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 8) : $urandom_range(1, 40);
-          dest  = 8'($urandom_range(1, NUM_PORTS - 1));
+          dest  = ($urandom_range(0, 7) == 0) ? 8'($urandom_range(10, 255))
+                                              : 8'($urandom_range(1, NUM_PORTS - 1));
           if (tracked_vc && !picked && allow_pick && (pick_now || $urandom_range(0, 9) == 0)) begin
             dest  = 8'(track_dest);
             bytes = $urandom_range(2, MAX_TRACK);
