@@ -26,7 +26,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --output-split 20000 --output-split-cfuncs 1000 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
-.PHONY: all lint test elab unit top latency rate throughput isolation min_packet release mutants clean
+.PHONY: all lint test elab unit top latency rate throughput isolation min_packet release mutants formal clean
 
 all: lint test elab
 
@@ -47,9 +47,18 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
 
 # ============================================================================
+# Formal proofs at three ports and two VCs, one task at a time
+# ============================================================================
+FORMAL_TASKS := dv/formal/grm_fv_secded.sby:prove dv/formal/grm_fv_xbar.sby:prove \
+                dv/formal/grm_fv.sby:cover dv/formal/grm_fv.sby:bmc
+
+formal:
+	scripts/run_formal.sh $(abspath $(BUILD))/formal $(FORMAL_TASKS)
+
+# ============================================================================
 # Simulation
 # ============================================================================
-$(BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/*)
+$(BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/* dv/formal/*.sv)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) \
 	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp) \

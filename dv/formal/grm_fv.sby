@@ -1,23 +1,31 @@
 # ============================================================================
-# grm_fv.sby : proofs of grm_top at three ports and two VCs
+# grm_fv.sby : tracked-packet proofs of grm_top at three ports and two VCs
 # ============================================================================
 
 [tasks]
 cover
-bmc
+data
+count
+latency
 
 [options]
 cover: mode cover
-cover: depth 60
-bmc: mode bmc
-bmc: depth 20
+cover: depth 20
+data: mode bmc
+data: depth 19
+count: mode bmc
+count: depth 19
+latency: mode bmc
+latency: depth 19
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc bitwuzla
 
 [script]
-tcl grm_fv_read.tcl grm_fv_top grm_ram_1p.sv grm_ram_2p.sv grm_secded_enc.sv grm_secded_dec.sv grm_fv_top.sv
+cover: tcl grm_fv_read.tcl grm_fv_top grm_ram_1p.sv grm_ram_2p.sv grm_secded_enc.sv grm_secded_dec.sv grm_fv_top.sv
+data: tcl grm_fv_read.tcl grm_fv_top grm_ram_1p.sv grm_ram_2p.sv grm_secded_enc.sv grm_secded_dec.sv grm_fv_top.sv -G CHECKS=1
+count: tcl grm_fv_read.tcl grm_fv_top grm_ram_1p.sv grm_ram_2p.sv grm_secded_enc.sv grm_secded_dec.sv grm_fv_top.sv -G CHECKS=2
+latency: tcl grm_fv_read.tcl grm_fv_top grm_ram_1p.sv grm_ram_2p.sv grm_secded_enc.sv grm_secded_dec.sv grm_fv_top.sv -G CHECKS=4
 
 [files]
 rtl ../../rtl

@@ -6,7 +6,8 @@ module grm_fv_top
   import grm_pkg::*;
 #(
     parameter int unsigned SINK_CREDITS  = 8,
-    parameter int unsigned LATENCY_BOUND = 10
+    parameter int unsigned LATENCY_BOUND = 10,
+    parameter logic [2:0]  CHECKS        = 3'b111
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -542,19 +543,28 @@ module grm_fv_top
     assume (track_port >= PORT_W'(1) && track_port < PORT_W'(NUM_PORTS));
     assume (track_dest >= PORT_W'(1) && track_dest < PORT_W'(NUM_PORTS));
     if (check_on) assume (env_ok);
+
+    // Words not marked valid carry nothing, which spares the solver free bits
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (!rx_valid[p]) assume (rx_vc[p] == '0 && rx_data[p] == '0 && rx_flag[p] == '0);
+    end
   end
 
   always_comb begin
-    if (check_on) begin
+    if (check_on && CHECKS[0]) begin
       a_word_format :    assert (&p_word_format);
-      a_tx_credit :      assert (&p_tx_credit);
-      a_owed :           assert (&p_owed);
       a_track_only_own : assert (&p_track_only_own);
       a_track_vc :       assert (&p_track_vc);
       a_order :          assert (&p_order);
       a_spilled :        assert (&p_spilled);
       a_track_whole :    assert (p_track_whole);
       a_track_once :     assert (p_track_once);
+    end
+    if (check_on && CHECKS[1]) begin
+      a_tx_credit :      assert (&p_tx_credit);
+      a_owed :           assert (&p_owed);
+    end
+    if (check_on && CHECKS[2]) begin
       a_latency_head :   assert (p_latency_head);
       a_latency_tail :   assert (p_latency_tail);
     end

@@ -25,24 +25,26 @@ module grm_fv_xbar
   // Reference pipeline
   // ==========================================================================
   // A grant of stage 5 meets the read data of its input port in stage 7 and
-  // leaves as the slot of stage 8
+  // is presented to the transmit register of stage 8 in that cycle
   out_grant_t [NUM_PORTS-1:0] grant_s6;
   out_grant_t [NUM_PORTS-1:0] grant_s7;
   tx_slot_t   [NUM_PORTS-1:0] expect_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_s6  <= '0;
-      grant_s7  <= '0;
-      expect_s8 <= '0;
+      grant_s6 <= '0;
+      grant_s7 <= '0;
     end else begin
       grant_s6 <= grant_s5;
       grant_s7 <= grant_s6;
-      for (int q = 0; q < NUM_PORTS; q++) begin
-        expect_s8[q].grant     <= grant_s7[q];
-        expect_s8[q].word      <= rd_s7[grant_s7[q].in_port].word;
-        expect_s8[q].ecc_fatal <= rd_s7[grant_s7[q].in_port].ecc_fatal;
-      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      expect_s8[q].grant     = grant_s7[q];
+      expect_s8[q].word      = rd_s7[grant_s7[q].in_port].word;
+      expect_s8[q].ecc_fatal = rd_s7[grant_s7[q].in_port].ecc_fatal;
     end
   end
 

@@ -5,7 +5,7 @@
 module tb_fv;
   import grm_pkg::*;
 
-  localparam int unsigned EPISODES       = 16;
+  localparam int unsigned EPISODES       = 40;
   localparam int unsigned TRAFFIC_CYCLES = 800;
   localparam int unsigned DRAIN_LIMIT    = 2000;
   localparam int unsigned SINK_CREDITS   = 8;
@@ -42,6 +42,44 @@ module tb_fv;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Crossbar and SECDED harnesses on random inputs
+  // ==========================================================================
+  out_grant_t [NUM_PORTS-1:0] xbar_grant;
+  rd_data_t   [NUM_PORTS-1:0] xbar_read;
+  word_t                      secded_word;
+  logic       [6:0]           secded_first;
+  logic       [6:0]           secded_second;
+  logic       [1:0]           secded_flips;
+
+  grm_fv_xbar u_fv_xbar (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .grant_s5(xbar_grant),
+      .rd_s7   (xbar_read)
+  );
+
+  grm_fv_secded u_fv_secded (
+      .clk       (clk),
+      .word      (secded_word),
+      .first_bit (secded_first),
+      .second_bit(secded_second),
+      .flips     (secded_flips)
+  );
+
+  always @(negedge clk) begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      xbar_grant[q]         = {$urandom, $urandom};
+      xbar_grant[q].in_port = PORT_W'($urandom_range(0, NUM_PORTS - 1));
+      xbar_read[q]          = {$urandom, $urandom, $urandom};
+    end
+    secded_word   = {$urandom, $urandom, $urandom};
+    secded_first  = 7'($urandom_range(0, ECC_WORD_W - 1));
+    secded_second = 7'($urandom_range(0, ECC_WORD_W - 2));
+    if (secded_second >= secded_first) secded_second++;
+    secded_flips = 2'($urandom_range(0, 2));
+  end
 
   // ==========================================================================
   // Stimulus state
