@@ -18,6 +18,8 @@ count: depth 19
 latency: mode bmc
 latency: depth 19
 
+vcd_sim on
+
 [engines]
 smtbmc bitwuzla
 

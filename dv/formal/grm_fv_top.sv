@@ -351,15 +351,32 @@ module grm_fv_top
     end
   end
 
-  logic switch_empty;
-  always_comb begin
-    switch_empty = 1'b1;
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (owed_q[p][v] != '0 || rx_open_q[p][v]) switch_empty = 1'b0;
+  // A packet spilled at its lookup leaves no mark on the pins, so the switch
+  // counts as empty only while no such packet has arrived since reset
+  logic spill_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_seen_q <= 1'b0;
+    end else begin
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (rx_head[p] && !rx_dest_ok[p]) spill_seen_q <= 1'b1;
       end
     end
   end
+
+  logic switch_drained;
+  logic switch_empty;
+  always_comb begin
+    switch_drained = 1'b1;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (owed_q[p][v] != '0 || rx_open_q[p][v]) switch_drained = 1'b0;
+      end
+    end
+  end
+
+  assign switch_empty = switch_drained && !spill_seen_q;
 
   // ==========================================================================
   // Transmit monitor

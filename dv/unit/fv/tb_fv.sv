@@ -95,6 +95,7 @@ module tb_fv;
   word_s       words  [NUM_PORTS-1:1][NUM_VCS][$];
   bit          picked;
   bit          allow_pick;
+  bit          spills_on;
   bit          heads_on;
   bit          pick_now;
   bit          sink_full;
@@ -158,7 +159,7 @@ module tb_fv;
           int unsigned bytes;
           logic [7:0]  dest;
           bytes = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 8) : $urandom_range(1, 40);
-          dest  = ($urandom_range(0, 7) == 0) ? 8'($urandom_range(10, 255))
+          dest  = (spills_on && $urandom_range(0, 7) == 0) ? 8'($urandom_range(10, 255))
                                               : 8'($urandom_range(1, NUM_PORTS - 1));
           if (tracked_vc && !picked && allow_pick && (pick_now || $urandom_range(0, 9) == 0)) begin
             dest  = 8'(track_dest);
@@ -209,7 +210,7 @@ module tb_fv;
 
   // Nothing open on input and nothing owed on output
   function automatic bit drained();
-    drained = u_fv.switch_empty && rx_valid == '0;
+    drained = u_fv.switch_drained && rx_valid == '0;
     for (int p = 1; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         if (words[p][v].size() != 0) drained = 1'b0;
@@ -252,6 +253,7 @@ module tb_fv;
 
     // Random traffic; the tracked packet is picked in it or after it
     allow_pick = !quiet_pick;
+    spills_on  = !quiet_pick;
     repeat (TRAFFIC_CYCLES) step();
     heads_on  = 1'b0;
     sink_full = 1'b1;
