@@ -50,7 +50,8 @@ elab:
 # Formal proofs at three ports and two VCs, one task at a time
 # ============================================================================
 FORMAL_TASKS := dv/formal/grm_fv_secded.sby:prove dv/formal/grm_fv_xbar.sby:prove \
-                dv/formal/grm_fv.sby:cover dv/formal/grm_fv.sby:bmc
+                dv/formal/grm_fv.sby:cover dv/formal/grm_fv.sby:data \
+                dv/formal/grm_fv.sby:count dv/formal/grm_fv.sby:latency
 
 formal:
 	scripts/run_formal.sh $(abspath $(BUILD))/formal $(FORMAL_TASKS)

@@ -178,9 +178,9 @@ fails, because a mutant run needs a passing test to catch it.
 Checks Not Yet in CI
 ====================
 
-Coverage, the formal proofs at small sizes and ``make pnr`` are not run
-yet. The performance figures run outside ``make test`` because each takes
-minutes. The Verilator lint of the build with the bound checkers is not part
+Coverage and ``make pnr`` are not run yet. The performance figures and
+``make formal`` run outside ``make test`` because each takes minutes
+(``make formal`` takes 19 min 20 s in one solver thread). The Verilator lint of the build with the bound checkers is not part
 of ``make lint``, because it takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.
 

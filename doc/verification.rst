@@ -138,6 +138,9 @@ The unit testbenches are listed in the following table.
      - Random event streams, one-word-packet storms on every port through
        every VC (DR-12), counter reads at random times, interrupt set, mask
        and clear, reset in mid-traffic
+   * - ``unit_fv``
+     - The proof harnesses in simulation at three ports and two VCs (see
+       section `Formal Proofs`_)
    * - ``unit_bcst``
      - Random messages on every port and from port 0 against a model of the
        forwarding rule, with echoes and old sequences, rate limits, sequence
@@ -346,6 +349,125 @@ may be cut. The tests count the cut branches against the number their
 stimulus must produce. In the flush test the packets of the flushed port that
 were in flight may also be cut or lost, and packets to it may be spilled,
 so the model forgets what is still owed once the flush is over.
+
+Formal Proofs
+=============
+
+Harness
+-------
+
+The proofs run in SymbiYosys on a reduced build with ``GRM_NUM_PORTS`` = 3,
+``GRM_NUM_VCS`` = 2, ``GRM_NUM_VNS`` = 2 and ``GRM_BUF_WORDS`` = 64, the
+smallest power of two that holds the quota and reserve words of two VCs.
+Port 0 is the configuration port, so ports 1 and 2 carry the traffic. The
+harness ``grm_fv_top`` applies reset in the first cycle and keeps the
+configuration at its reset values: APB and broadcast are idle, ``link_up``
+is high and every VC v is in VN v. Packets use path addresses 1 and 2, and
+first bytes of 10 to 255 make packets that must be spilled at their lookup.
+
+The codecs follow the rules of the interface specification. A word is sent
+only with a credit and while ``port_ready`` is high, it is framed correctly
+and no packet is empty. A sink grants at most eight words ahead on each VC,
+and only while its port is ready.
+
+The solver chooses a tracked input VC, a destination and the packet to
+track among the packets of that VC to that destination. Bits [7:6] of every
+cargo byte give its origin: another input VC, a packet of the tracked VC
+before the tracked one, the tracked packet or a packet after it. Bits [5:0]
+of the tracked packet's bytes hold the byte index, and the cargo of a packet
+to be spilled has them all set. The switch examines only the first byte of a
+packet, so the colours restrict no behaviour of it. The tracked packet has
+at least two bytes and at most 63.
+
+The RAM wrappers are replaced by array models with the same timing, and the
+SECDED encoder and decoder by a pass-through, because the proofs inject no
+upset. ``grm_fv_secded`` proves the round trip of the real encoder and
+decoder that this relies on.
+
+Results
+-------
+
+``make formal`` runs every task one at a time with one solver thread, prints
+the result, depth and time of each and fails on a failed, undecided or
+errored task. A bounded proof holds for
+every input sequence of its depth from reset. The proofs and their results
+are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 18 20
+
+   * - Property
+     - Scope
+     - Depth
+     - Result
+   * - Tracked packet whole and in order: every byte once and in sequence,
+       its end marker at its own length and of its own value
+     - ``grm_top``, task ``data``
+     - BMC, 19 cycles
+     - pass
+   * - No interleaving: no other word inside the tracked packet on its
+       output VC, and no tracked byte outside it
+     - ``grm_top``, task ``data``
+     - BMC, 19 cycles
+     - pass
+   * - Order per input VC and output VC: no earlier packet of the tracked VC
+       after it, no later packet before it, on the VC of its VN
+     - ``grm_top``, task ``data``
+     - BMC, 19 cycles
+     - pass
+   * - Spilled packets never leave the switch, every output word well
+       framed
+     - ``grm_top``, task ``data``
+     - BMC, 19 cycles
+     - pass
+   * - Nothing duplicated: end markers on each output VC never exceed the
+       packets accepted for it, no word without a transmit credit
+     - ``grm_top``, task ``count``
+     - BMC, 19 cycles
+     - pass
+   * - Progress: in an empty switch with the sink granting credit, the
+       tracked packet's first word leaves by cycle 10 and its end marker by
+       cycle 10 + n for n input words sent back to back
+     - ``grm_top``, task ``latency``
+     - BMC, 19 cycles
+     - pass
+   * - Reachability of the tracked packet's delivery, of its delivery in an
+       empty switch, of its start with another packet owed on its output VC
+       and of another word on that VC while it waits
+     - ``grm_top``, task ``cover``
+     - cover, 20 cycles
+     - reached by cycle 17
+   * - Every grant leaves the crossbar once, with the read word of its input
+       port
+     - ``grm_xbar``
+     - induction, k = 4
+     - pass
+   * - SECDED round trip: a clean word unchanged, every single upset
+       corrected, every double upset fatal
+     - ``grm_secded_enc``, ``grm_secded_dec``
+     - combinational, every input
+     - pass
+
+For the progress bound the switch is empty when every packet accepted
+before the tracked head has been delivered whole and no packet has been
+spilled since reset, because a spill leaves no mark on the pins. Cycle 0 is
+the cycle of the tracked head on the receive pins, as in the latency figure
+of the interface specification. The end-marker bound allows the tail its
+10 cycles and one more slot for the second word of a deleted tail.
+
+The first output word of a packet can leave at cycle 16 after reset, so the
+19-cycle bound covers initialization, the first packets of every input VC and
+the first words of the tracked packet. Each further cycle of depth more than
+doubles the solver time of the whole switch, which is three to eight minutes
+per task at 19 cycles. Longer packets, full buffers and sustained contention
+remain with the simulation tests.
+
+Each property is also written as a concurrent assertion in its harness.
+``unit_fv`` runs the three harnesses in Verilator at the reduced sizes with
+random traffic, backpressure, spilled packets and tracked packets in a busy
+and in an empty switch, and checks after every episode that the switch
+drained with every packet delivered.
 
 Performance Figures
 ===================

@@ -87,6 +87,7 @@ cores, past the aim of ten minutes.
 | `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` to copies of the source |
 | `make latency`, `make release` | measure the unloaded latency and the release of stalled wormholes |
 | `make rate`, `make throughput`, `make isolation`, `make min_packet` | measure the performance figures (outside CI, each fails when its target is missed) |
+| `make formal` | SymbiYosys proofs at three ports and two VCs, one task at a time, each with its result and depth (outside CI) |
 | `make synth` | synthesis with the OpenROAD flow and corner timing (outside CI) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache where
