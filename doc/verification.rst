@@ -376,8 +376,10 @@ cargo byte give its origin: another input VC, a packet of the tracked VC
 before the tracked one, the tracked packet or a packet after it. Bits [5:0]
 of the tracked packet's bytes hold the byte index, and the cargo of a packet
 to be spilled has them all set. The switch examines only the first byte of a
-packet, so the colours restrict no behaviour of it. The tracked packet has
-at least two bytes and at most 63.
+packet, so the colours restrict no behaviour of it. The proofs also fix the
+other bits of untracked cargo and drive zeros on receive pins without
+``rx_valid``, to spare the solver free bits. The tracked packet has at least
+two bytes and at most 63.
 
 The RAM wrappers are replaced by array models with the same timing, and the
 SECDED encoder and decoder by a pass-through, because the proofs inject no
@@ -389,9 +391,8 @@ Results
 
 ``make formal`` runs every task one at a time with one solver thread, prints
 the result, depth and time of each and fails on a failed, undecided or
-errored task. A bounded proof holds for
-every input sequence of its depth from reset. The proofs and their results
-are given in the following table.
+errored task. A bounded proof holds for every input sequence of its depth
+from reset. The proofs and their results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -453,7 +454,8 @@ For the progress bound the switch is empty when every packet accepted
 before the tracked head has been delivered whole and no packet has been
 spilled since reset, because a spill leaves no mark on the pins. Cycle 0 is
 the cycle of the tracked head on the receive pins, as in the latency figure
-of the interface specification. The end-marker bound allows the tail its
+of the interface specification. The sink grants credit when it tops up its
+eight words ahead in every cycle. The end-marker bound allows the tail its
 10 cycles and one more slot for the second word of a deleted tail.
 
 The first output word of a packet can leave at cycle 16 after reset, so the
@@ -463,8 +465,19 @@ doubles the solver time of the whole switch, which is three to eight minutes
 per task at 19 cycles. Longer packets, full buffers and sustained contention
 remain with the simulation tests.
 
-Each property is also written as a concurrent assertion in its harness.
-``unit_fv`` runs the three harnesses in Verilator at the reduced sizes with
+A crossbar fault that inverts one cargo bit of every tail word, applied to a
+copy of the source, is found by task ``data`` at cycle 16 in five minutes.
+
+The proofs do not cover the spill and routing-error counts (no counter is
+read), timeouts, link loss, disable and flush, logical addresses, multicast
+and configuration changes. Of the unit proofs planned for a switch too large
+to prove whole, only the crossbar's is done. The word lists of the input
+buffer and the output VC ownership of the allocator are checked by their
+bound checkers in simulation only.
+
+Each property is also written as a concurrent assertion in its harness, and
+the crossbar's also in its bound checker (``grm_xbar_chk``), which every
+simulation runs. ``unit_fv`` runs the three harnesses in Verilator at the reduced sizes with
 random traffic, backpressure, spilled packets and tracked packets in a busy
 and in an empty switch, and checks after every episode that the switch
 drained with every packet delivered.

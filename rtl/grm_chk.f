@@ -18,3 +18,5 @@ rtl/chk/grm_tmo_chk.sv
 rtl/chk/grm_tmo_bind.sv
 rtl/chk/grm_bcst_chk.sv
 rtl/chk/grm_bcst_bind.sv
+rtl/chk/grm_xbar_chk.sv
+rtl/chk/grm_xbar_bind.sv
