@@ -5,21 +5,21 @@
 module grm_fv_secded
   import grm_pkg::*;
 (
-    input logic      clk,
-    input word_t     word,
-    input logic [6:0] first_bit,
-    input logic [6:0] second_bit,
-    input logic [1:0] flips
+    input logic        clk,
+    input word_t       word,
+    input logic  [6:0] first_bit,
+    input logic  [6:0] second_bit,
+    input logic  [1:0] flips
 );
 
   localparam int unsigned CODE_W = ECC_WORD_W;
 
-  ecc_word_t        stored;
-  ecc_word_t        upset;
-  logic [CODE_W-1:0] flip_mask;
-  word_t            read_word;
-  logic             corrected;
-  logic             fatal;
+  ecc_word_t              stored;
+  ecc_word_t              upset;
+  logic      [CODE_W-1:0] flip_mask;
+  word_t                  read_word;
+  logic                   corrected;
+  logic                   fatal;
 
   grm_secded_enc u_enc (
       .word    (word),
@@ -56,14 +56,17 @@ module grm_fv_secded
 `ifdef FORMAL
   always_comb begin
     assume (inputs_ok);
-    a_clean :  assert (p_clean);
+    a_clean : assert (p_clean);
     a_single : assert (p_single);
     a_double : assert (p_double);
   end
 `else
-  a_clean :  assert property (@(posedge clk) inputs_ok |-> p_clean);
-  a_single : assert property (@(posedge clk) inputs_ok |-> p_single);
-  a_double : assert property (@(posedge clk) inputs_ok |-> p_double);
+  a_clean :
+  assert property (@(posedge clk) inputs_ok |-> p_clean);
+  a_single :
+  assert property (@(posedge clk) inputs_ok |-> p_single);
+  a_double :
+  assert property (@(posedge clk) inputs_ok |-> p_double);
 `endif
 
 endmodule

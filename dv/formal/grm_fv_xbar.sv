@@ -81,13 +81,16 @@ module grm_fv_xbar
     if (rst_n) begin
       a_slot_valid : assert (&p_slot_valid);
       a_slot_grant : assert (&p_slot_grant);
-      a_slot_word :  assert (&p_slot_word);
+      a_slot_word : assert (&p_slot_word);
     end
   end
 `else
-  a_slot_valid : assert property (@(posedge clk) disable iff (!rst_n) &p_slot_valid);
-  a_slot_grant : assert property (@(posedge clk) disable iff (!rst_n) &p_slot_grant);
-  a_slot_word :  assert property (@(posedge clk) disable iff (!rst_n) &p_slot_word);
+  a_slot_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) &p_slot_valid);
+  a_slot_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) &p_slot_grant);
+  a_slot_word :
+  assert property (@(posedge clk) disable iff (!rst_n) &p_slot_word);
 `endif
 
 endmodule

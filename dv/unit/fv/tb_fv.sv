@@ -5,23 +5,23 @@
 module tb_fv;
   import grm_pkg::*;
 
-  localparam int unsigned EPISODES       = 40;
+  localparam int unsigned EPISODES = 40;
   localparam int unsigned TRAFFIC_CYCLES = 800;
-  localparam int unsigned DRAIN_LIMIT    = 2000;
-  localparam int unsigned SINK_CREDITS   = 8;
-  localparam int unsigned MAX_TRACK      = 63;
-  localparam int unsigned MAX_WORDS      = 8;
+  localparam int unsigned DRAIN_LIMIT = 2000;
+  localparam int unsigned SINK_CREDITS = 8;
+  localparam int unsigned MAX_TRACK = 63;
+  localparam int unsigned MAX_WORDS = 8;
 
   logic                              clk;
   logic                              rst_n;
   logic [NUM_PORTS-1:1]              rx_valid;
-  logic [NUM_PORTS-1:1][VC_W-1:0]    rx_vc;
-  logic [NUM_PORTS-1:1][DATA_W-1:0]  rx_data;
+  logic [NUM_PORTS-1:1][   VC_W-1:0] rx_vc;
+  logic [NUM_PORTS-1:1][ DATA_W-1:0] rx_data;
   logic [NUM_PORTS-1:1][BYTES_W-1:0] rx_flag;
   logic [NUM_PORTS-1:1][NUM_VCS-1:0] tx_credit;
-  logic [PORT_W-1:0]                 track_port;
-  logic [VC_W-1:0]                   track_vc;
-  logic [PORT_W-1:0]                 track_dest;
+  logic [   PORT_W-1:0]              track_port;
+  logic [     VC_W-1:0]              track_vc;
+  logic [   PORT_W-1:0]              track_dest;
   logic                              track_pick;
 
   grm_fv_top #(
@@ -49,9 +49,9 @@ module tb_fv;
   out_grant_t [NUM_PORTS-1:0] xbar_grant;
   rd_data_t   [NUM_PORTS-1:0] xbar_read;
   word_t                      secded_word;
-  logic       [6:0]           secded_first;
-  logic       [6:0]           secded_second;
-  logic       [1:0]           secded_flips;
+  logic       [          6:0] secded_first;
+  logic       [          6:0] secded_second;
+  logic       [          1:0] secded_flips;
 
   grm_fv_xbar u_fv_xbar (
       .clk     (clk),
@@ -90,9 +90,9 @@ module tb_fv;
   } word_s;
 
   int unsigned seed;
-  int unsigned held_rx[NUM_PORTS-1:1][NUM_VCS];
-  int unsigned held_tx[NUM_PORTS-1:1][NUM_VCS];
-  word_s       words  [NUM_PORTS-1:1][NUM_VCS][$];
+  int unsigned held_rx       [NUM_PORTS-1:1][NUM_VCS];
+  int unsigned held_tx       [NUM_PORTS-1:1][NUM_VCS];
+  word_s       words         [NUM_PORTS-1:1][NUM_VCS] [$];
   bit          picked;
   bit          allow_pick;
   bit          spills_on;
@@ -107,7 +107,7 @@ module tb_fv;
   // Words of a packet of the given bytes, byte 0 its address
   function automatic void make_packet(int p, int v, int unsigned bytes, logic [7:0] dest,
                                       logic [1:0] colour);
-    logic [7:0] value[$];
+    logic [7:0] value  [$];
     logic       flag_of[$];
     value.push_back(dest);
     flag_of.push_back(1'b0);
@@ -149,18 +149,19 @@ module tb_fv;
       v = $urandom_range(0, NUM_VCS - 1);
       // The tracked VC alone sends in the quiet run of the tracked packet
       if (pick_now) v = int'(track_vc);
-      if (u_fv.port_ready[p] && held_rx[p][v] > 0 && $urandom_range(0, 99) < load
-          && (words[p][v].size() != 0 || heads_on || (pick_now && p == int'(track_port)))
-          && (!pick_now || p == int'(track_port))) begin
+      if (u_fv.port_ready[p] && held_rx[p][v] > 0 && $urandom_range(
+              0, 99
+          ) < load && (words[p][v].size() != 0 || heads_on || (pick_now && p == int'(track_port)))
+              && (!pick_now || p == int'(track_port))) begin
         bit tracked_vc;
         tracked_vc = p == int'(track_port) && v == int'(track_vc);
 
         if (words[p][v].size() == 0) begin
           int unsigned bytes;
-          logic [7:0]  dest;
+          logic [7:0] dest;
           bytes = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 8) : $urandom_range(1, 40);
-          dest  = (spills_on && $urandom_range(0, 7) == 0) ? 8'($urandom_range(10, 255))
-                                              : 8'($urandom_range(1, NUM_PORTS - 1));
+          dest = (spills_on && $urandom_range(0, 7) == 0) ? 8'($urandom_range(10, 255)) :
+              8'($urandom_range(1, NUM_PORTS - 1));
           if (tracked_vc && !picked && allow_pick && (pick_now || $urandom_range(0, 9) == 0)) begin
             dest  = 8'(track_dest);
             bytes = $urandom_range(2, MAX_TRACK);
@@ -184,7 +185,9 @@ module tb_fv;
     for (int p = 1; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         if (u_fv.port_ready[p] && held_tx[p][v] < (sink_full ? SINK_CREDITS : sink_depth)
-            && (sink_full || $urandom_range(0, 99) < 30)) begin
+            && (sink_full || $urandom_range(
+                0, 99
+            ) < 30)) begin
           tx_credit[p][v] = 1'b1;
         end
       end
@@ -253,7 +256,7 @@ module tb_fv;
 
     // Random traffic; the tracked packet is picked in it or after it
     allow_pick = !quiet_pick;
-    spills_on  = !quiet_pick;
+    spills_on = !quiet_pick;
     repeat (TRAFFIC_CYCLES) step();
     heads_on  = 1'b0;
     sink_full = 1'b1;
@@ -267,7 +270,7 @@ module tb_fv;
     if (quiet_pick) begin
       allow_pick = 1'b1;
       pick_now   = 1'b1;
-      load     = 100;
+      load       = 100;
       while (!picked || words[int'(track_port)][int'(track_vc)].size() != 0) step();
       pick_now = 1'b0;
       waited   = 0;
@@ -278,7 +281,8 @@ module tb_fv;
     end
 
     // Nothing lost: every packet owed was delivered
-    if (!drained()) $fatal(1, "tb_fv: episode %0d did not drain in %0d cycles", number, DRAIN_LIMIT);
+    if (!drained())
+      $fatal(1, "tb_fv: episode %0d did not drain in %0d cycles", number, DRAIN_LIMIT);
     if (picked) begin
       if (u_fv.out_state_q != 2'd2) $fatal(1, "tb_fv: tracked packet not delivered");
       tracked++;
