@@ -423,7 +423,8 @@ from reset. The proofs and their results are given in the following table.
      - BMC, 19 cycles
      - pass
    * - Nothing duplicated: end markers on each output VC never exceed the
-       packets accepted for it, no word without a transmit credit
+       packets accepted for it. No word without a transmit credit, and no
+       receive credit while ``port_ready`` is low.
      - ``grm_top``, task ``count``
      - BMC, 19 cycles
      - pass

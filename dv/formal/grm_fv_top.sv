@@ -516,6 +516,7 @@ module grm_fv_top
   // Pins and credits
   logic [NUM_PORTS-1:1] p_word_format;
   logic [NUM_PORTS-1:1] p_tx_credit;
+  logic [NUM_PORTS-1:1] p_rx_credit;
   logic [NUM_PORTS-1:1] p_owed;
   logic [NUM_PORTS-1:1] p_track_only_own;
   logic [NUM_PORTS-1:1] p_track_vc;
@@ -525,6 +526,7 @@ module grm_fv_top
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_port_props
     assign p_word_format[p]    = !tx_valid[p] || word_ok(tx_data[p], tx_flag[p]);
     assign p_tx_credit[p]      = !tx_valid[p] || tx_held_q[p][tx_vc[p]] != '0;
+    assign p_rx_credit[p]      = rx_credit[p] == '0 || port_ready[p];
     assign p_owed[p]           = !(tx_valid[p] && tx_flag[p] != '0) || owed_q[p][tx_vc[p]] != '0;
     assign p_track_only_own[p] = !tx_has_track[p] || (p == tq && out_word);
     assign p_track_vc[p]       = !(tx_has_track[p] || tx_has_before[p] || tx_has_after[p])
@@ -579,6 +581,7 @@ module grm_fv_top
     end
     if (check_on && CHECKS[1]) begin
       a_tx_credit :      assert (&p_tx_credit);
+      a_rx_credit :      assert (&p_rx_credit);
       a_owed :           assert (&p_owed);
     end
     if (check_on && CHECKS[2]) begin
@@ -601,6 +604,7 @@ module grm_fv_top
   a_env :            assert property (@(posedge clk) disable iff (!check_on) env_ok);
   a_word_format :    assert property (@(posedge clk) disable iff (!check_on) &p_word_format);
   a_tx_credit :      assert property (@(posedge clk) disable iff (!check_on) &p_tx_credit);
+  a_rx_credit :      assert property (@(posedge clk) disable iff (!check_on) &p_rx_credit);
   a_owed :           assert property (@(posedge clk) disable iff (!check_on) &p_owed);
   a_track_only_own : assert property (@(posedge clk) disable iff (!check_on) &p_track_only_own);
   a_track_vc :       assert property (@(posedge clk) disable iff (!check_on) &p_track_vc);
