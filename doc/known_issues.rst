@@ -180,8 +180,9 @@ Checks Not Yet in CI
 
 Coverage and ``make pnr`` are not run yet. The performance figures and
 ``make formal`` run outside ``make test`` because each takes minutes
-(``make formal`` takes 19 min 20 s in one solver thread). The Verilator lint of the build with the bound checkers is not part
-of ``make lint``, because it takes several minutes more. The checkers are
+(``make formal`` takes 18 min 25 s in one solver thread). The Verilator lint
+of the build with the bound checkers is not part of ``make lint``, because it
+takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.
 
 ``make -j4 lint test elab mutants`` takes 16 min 54 s on eight cores in a
