@@ -47,7 +47,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
 
 # ============================================================================
-# Formal proofs at three ports and two VCs, one task at a time
+# Formal proofs at three ports and two VCs, four tasks at a time
 # ============================================================================
 FORMAL_TASKS := dv/formal/grm_fv_secded.sby:prove dv/formal/grm_fv_xbar.sby:prove \
                 dv/formal/grm_fv.sby:cover dv/formal/grm_fv.sby:data \

@@ -409,9 +409,8 @@ all of them. Three rows have not yet been drawn to bring it back to 30.
 Checks Not Yet in CI
 ====================
 
-Coverage and ``make pnr`` are not run yet. The performance figures and
-``make formal`` run outside ``make test`` because each takes minutes
-(``make formal`` takes 18 min 25 s in one solver thread). The Verilator lint
+Coverage and ``make pnr`` are not run yet. The performance figures run
+outside ``make test`` because each takes minutes. The Verilator lint
 of the build with the bound checkers is not part of ``make lint``, because it
 takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.

@@ -420,7 +420,7 @@ decoder that this relies on.
 Results
 -------
 
-``make formal`` runs every task one at a time with one solver thread, prints
+``make formal`` runs four tasks at a time with one solver thread each, prints
 the result, depth and time of each and fails on a failed, undecided or
 errored task. A bounded proof holds for every input sequence of its depth
 from reset. The proofs and their results are given in the following table.

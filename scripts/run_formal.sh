@@ -1,17 +1,20 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_formal.sh : run sby tasks one at a time, print result and depth
+# run_formal.sh : run sby tasks side by side, print result and depth
 # ============================================================================
-# Arguments: work folder, then FILE:TASK pairs. A task passes only when sby
-# reports PASS; a failed, undecided or errored task fails the run.
+# Arguments: work folder, then FILE:TASK pairs. FORMAL_JOBS tasks run at a
+# time. A task passes only when sby reports PASS; a failed, undecided or
+# errored task fails the run.
 set -u
 work=$1
 shift
 mkdir -p "$work"
-failed=0 passed=0
+rm -f "$work"/*.result
 
-for item in "$@"; do
-  file=${item%%:*} task=${item#*:}
+run_task() {
+  local work=$1 item=$2
+  local file=${item%%:*} task=${item#*:}
+  local name dir start rc seconds mode depth result scope
   name=$(basename "$file" .sby)_$task
   dir=$work/$name
   rm -rf "$dir"
@@ -32,12 +35,29 @@ for item in "$@"; do
     cover) scope="cover, up to $depth steps" ;;
     *)     scope="bmc, depth $depth" ;;
   esac
-  printf '%-28s %-6s %-26s %5d s\n' "$name" "$result" "$scope" "$seconds"
-  if [ "$result" = PASS ]; then
+  {
+    printf '%-28s %-6s %-26s %5d s\n' "$name" "$result" "$scope" "$seconds"
+    [ "$result" = PASS ] || grep -E 'Assert failed|Unreached cover|summary: .*(FAIL|failed|ERROR|UNKNOWN)|ERROR' "$work/$name.log" | head -8
+  } > "$work/$name.result"
+}
+export -f run_task
+
+printf '%s\n' "$@" | xargs -P "${FORMAL_JOBS:-4}" -I{} bash -c 'run_task "$@"' _ "$work" {}
+
+# Every task must leave a result line, in the order given
+failed=0 passed=0
+for item in "$@"; do
+  file=${item%%:*} task=${item#*:}
+  name=$(basename "$file" .sby)_$task
+  if [ -f "$work/$name.result" ]; then
+    cat "$work/$name.result"
+  else
+    echo "$name: no result"
+  fi
+  if head -1 "$work/$name.result" 2> /dev/null | awk '{exit !($2 == "PASS")}'; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
-    grep -E 'Assert failed|Unreached cover|summary: .*(FAIL|failed|ERROR|UNKNOWN)|ERROR' "$work/$name.log" | head -8
   fi
 done
 
