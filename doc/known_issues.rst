@@ -28,21 +28,19 @@ The gaps below remain in the units as they stand.
        ends is granted later, and the first packet sent on that VC after the
        flush then leaves on the flushed packet's route. The allocator does
        not yet drop the requests and lookup results of a flushed port.
-   * - Spill count of a multicast that keeps branches
-     - A multicast whose branch is closed by its sink timer while its other
-       branches take the rest of the packet is not counted as spilled,
-       because the input buffer discards none of its words. The allocator
-       marks the cut, but the counter takes spills from the input buffer
-       alone.
+   * - Spill count of a discarded second word
+     - The input buffer marks a packet as spilled once, whatever the loss.
+       The second word of a deleted tail discarded at an output is reported
+       with its input VC only, so it marks the packet of that VC whose tail
+       left the window last. When another packet of the VC has finished
+       while the second word waited for its sink timer, the later packet is
+       marked in its place, so the older one may go uncounted and the later
+       one counted although it arrived whole.
    * - Multicast source stall with words held
      - The source-stall timer of a multicast also runs while words wait
        that no branch has received. A branch out of credit holds the other
        branch to a word ahead of it, so the timer cuts both branches of a
        source that has not stalled (see ``source_held_words``).
-   * - Routing errors for a port that is down
-     - A packet spilled at its lookup because its destination port is down
-       is counted as spilled and not as a routing error (see
-       ``route_error_kinds``).
    * - Owed EEPs per output VC
      - Each output VC counts up to seven owed EEPs. Closes of further new
        owners before a credit returns would lose EEPs, and the matcher's
@@ -90,11 +88,6 @@ list stays current. A name without a seed covers every seed of the test.
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
        and 0.801 words per cycle on seed 1), where the hand-over between
        packets must cost no slot. See the missed targets.
-   * - ``known-fail:route_errors``
-     - The routing-error counter of port 4 reads 4 where the model expects
-       5 (cycle 1388 of seed 1). A packet whose single destination port is
-       disabled is spilled by the allocator but not counted as a routing
-       error, as it is for the other lookup failures.
    * - ``known-fail:route_error_kinds``
      - Packets spilled for a disabled destination are not counted as
        routing errors (port 1 reads 10 where 12 are expected, cycle 2073 of

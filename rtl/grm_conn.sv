@@ -29,12 +29,12 @@ module grm_conn
     input close_branch_t [NUM_PORTS-1:0] tmo_conn_close,
     input src_abort_t    [NUM_PORTS-1:0] tmo_conn_abort,
 
-    output port_events_t [NUM_PORTS-1:0] conn_stat_events
+    output logic         [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_cut,
+    output port_events_t [NUM_PORTS-1:0]              conn_stat_events
 );
 
   localparam int unsigned WAIT_MAX    = (1 << MCAST_WAIT_W) - 1;
   localparam int unsigned BLOCK_W     = 1;
-  localparam int unsigned SPILL_CNT_W = 3;
   localparam int unsigned ROUTE_CNT_W = 4;
 
   // ==========================================================================
@@ -85,7 +85,6 @@ module grm_conn
   logic [NUM_LOOKUPS-1:0]                             res_take;
   logic [NUM_LOOKUPS-1:0]                             res_live;
   logic [NUM_LOOKUPS-1:0]                             res_doom;
-  logic [NUM_LOOKUPS-1:0]                             res_fail;
   logic [NUM_LOOKUPS-1:0]                             res_redo;
   logic [NUM_LOOKUPS-1:0][NUM_PORTS-1:0]              res_want;
   ovc_set_t [NUM_LOOKUPS-1:0]                         res_ask;
@@ -127,7 +126,6 @@ module grm_conn
     assign res_take[k] = ok && !failed;
     assign res_live[k] = ok && !failed && !dead;
     assign res_doom[k] = ok && (failed || dead);
-    assign res_fail[k] = ok && failed;
     assign res_redo[k] = res.valid && (stale || busy);
     assign res_ask[k]  = res_live[k] ? ovc_decode(res_want[k], res.out_vc) : '0;
   end
@@ -420,8 +418,8 @@ module grm_conn
   // ==========================================================================
   // Input VC state
   // ==========================================================================
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] spill_event;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]      route_event;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] cut_d;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] route_event;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -447,7 +445,6 @@ module grm_conn
         logic [NUM_PORTS-1:0] next_cut;
         logic                 promote;
         logic                 to_cur;
-        logic                 fail;
         logic                 doom;
         logic                 spill_now;
         conn_t                new_conn;
@@ -456,7 +453,6 @@ module grm_conn
         res        = res_hit[1][p][v] ? hdr_conn_result[1] : hdr_conn_result[0];
         take_now   = (res_hit[0][p][v] && res_take[0]) || (res_hit[1][p][v] && res_take[1]);
         res_doomed = (res_hit[0][p][v] && res_doom[0]) || (res_hit[1][p][v] && res_doom[1]);
-        fail       = (res_hit[0][p][v] && res_fail[0]) || (res_hit[1][p][v] && res_fail[1]);
         pass_now   = (res_hit[0][p][v] && res_pass[0]) || (res_hit[1][p][v] && res_pass[1]);
         pass_want  = res_hit[1][p][v] ? res_want[1] : res_want[0];
 
@@ -606,13 +602,12 @@ module grm_conn
                            (pending[p][v] && commit_event);
         spill_d[p][v]    = spill_now;
 
-        // A packet counts once as spilled, at its lookup or at its first
-        // lost branch. A doomed next packet and a cut current one can spill
-        // in the same cycle.
-        route_event[p][v] = fail;
-        spill_event[p][v] = 2'(doom) +
-                            2'((cur_open && !counted_q[p][v] && cur_cut != '0) ||
-                               (promote && (req_q[p][v].lost || next_cut != '0)));
+        // A result spilled for a failed lookup or a down port is a routing
+        // error. The input buffer counts the spill, from its own discards and
+        // from the first lost branch of the packet it has open.
+        route_event[p][v] = res_doomed;
+        cut_d[p][v]       = (cur_open && !counted_q[p][v] && cur_cut != '0) ||
+                            (promote && (req_q[p][v].lost || next_cut != '0));
       end
     end
   end
@@ -620,49 +615,23 @@ module grm_conn
   // ==========================================================================
   // Statistics events
   // ==========================================================================
-  // Several VCs of a port can spill in one cycle, and both lookups can fail
-  // on one port, so events wait in small counts and leave one per cycle
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][SPILL_CNT_W-1:0] spill_cnt_q;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][SPILL_CNT_W-1:0] spill_cnt_d;
-  logic [NUM_PORTS-1:0][    NUM_VCS-1:0]              spill_wait;
-  logic [NUM_PORTS-1:0][    NUM_VCS-1:0]              spill_pick;
-  logic [NUM_PORTS-1:0][    NUM_VCS-1:0]              spill_prio_q;
-  logic [NUM_PORTS-1:0][    NUM_VCS-1:0]              spill_prio_d;
+  // Both lookups can fail on one port, so routing errors wait in a count
   logic [NUM_PORTS-1:0][ROUTE_CNT_W-1:0]              route_cnt_q;
   logic [NUM_PORTS-1:0][ROUTE_CNT_W-1:0]              route_cnt_d;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stat
-    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-      assign spill_wait[p][v] = spill_cnt_q[p][v] != '0;
-    end
-
-    grm_rr_arb #(
-        .N(NUM_VCS)
-    ) u_arb (
-        .req (spill_wait[p]),
-        .prio(spill_prio_q[p]),
-        .gnt (spill_pick[p])
-    );
-
     always_comb begin
       logic [1:0] route_new;
 
       route_new = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        spill_cnt_d[p][v] = spill_cnt_q[p][v] + SPILL_CNT_W'(spill_event[p][v]) -
-                            SPILL_CNT_W'(spill_pick[p][v]);
         route_new = route_new + 2'(route_event[p][v]);
       end
       route_cnt_d[p]  = route_cnt_q[p] + ROUTE_CNT_W'(route_new) -
                         ROUTE_CNT_W'(route_cnt_q[p] != '0);
-      spill_prio_d[p] = (spill_wait[p] != '0) ? vc_prio_after(spill_pick[p]) : spill_prio_q[p];
 
       conn_stat_events[p]           = '0;
-      conn_stat_events[p].spill     = spill_wait[p] != '0;
       conn_stat_events[p].err_route = route_cnt_q[p] != '0;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        conn_stat_events[p].spill_vc |= {VC_W{spill_pick[p][v]}} & VC_W'(v);
-      end
     end
   end
 
@@ -682,12 +651,11 @@ module grm_conn
       acc_prio_q         <= '0;
       owner_q            <= '0;
       ovc_prio_q         <= '0;
-      spill_cnt_q        <= '0;
-      spill_prio_q       <= '0;
       route_cnt_q        <= '0;
       commit_cnt_q       <= '0;
       conn_ibuf_relookup <= '0;
       conn_ibuf_spill    <= '0;
+      conn_ibuf_cut      <= '0;
     end else begin
       cur_q              <= cur_d;
       lost_q             <= lost_d;
@@ -700,12 +668,11 @@ module grm_conn
       acc_prio_q         <= acc_prio_d;
       owner_q            <= owner_d;
       ovc_prio_q         <= ovc_prio_d;
-      spill_cnt_q        <= spill_cnt_d;
-      spill_prio_q       <= spill_prio_d;
       route_cnt_q        <= route_cnt_d;
       commit_cnt_q       <= cfg_conn_commit_cnt;
       conn_ibuf_relookup <= relookup_d;
       conn_ibuf_spill    <= spill_d;
+      conn_ibuf_cut      <= cut_d;
     end
   end
 

@@ -28,6 +28,7 @@ module grm_ibuf
     input  logic [NUM_VCS-1:0]      conn_ibuf_relookup,
     input  logic [NUM_VCS-1:0]      conn_ibuf_spill,
     output logic [NUM_VCS-1:0]      ibuf_conn_spilling,
+    input  logic [NUM_VCS-1:0]      conn_ibuf_cut,
 
     // Matcher and crossbar
     output win_entry_t [  NUM_VCS-1:0] ibuf_xsch_win0,
@@ -52,9 +53,12 @@ module grm_ibuf
   localparam int unsigned FLUSH_CYCLES = 24;
   localparam int unsigned FLUSH_QUIET = 4;
   localparam int unsigned FLUSH_CNT_W = $clog2(FLUSH_CYCLES);
-  localparam int unsigned SPILL_WAIT_W = 2;
+  localparam int unsigned SPILL_WAIT_W = 3;
+  localparam int unsigned PKT_SEQ_W = 2;
+  localparam int unsigned PKT_SLOTS = 1 << PKT_SEQ_W;
 
   typedef logic [BANK_ADDR_W:0] bank_count_t;
+  typedef logic [PKT_SEQ_W-1:0] pkt_seq_t;
 
   typedef struct packed {
     logic [VC_W-1:0] vc;
@@ -321,8 +325,7 @@ module grm_ibuf
   logic                   chase_valid;
   logic  [BUF_ADDR_W-1:0] chase_addr;
   logic                   err_link;
-  logic                   spill_count;
-  logic  [      VC_W-1:0] spill_count_vc;
+  logic  [   NUM_VCS-1:0] spill_pop;
   logic  [   NUM_VCS-1:0] tail_pop;
 
   assign write_desc.addr       = write_addr;
@@ -360,8 +363,7 @@ module grm_ibuf
       .free_valid        (free_valid),
       .free_addr         (free_addr),
       .free_vc           (free_vc),
-      .spill_count       (spill_count),
-      .spill_count_vc    (spill_count_vc),
+      .spill_pop         (spill_pop),
       .tail_pop          (tail_pop),
       .chase_valid       (chase_valid),
       .chase_addr        (chase_addr),
@@ -416,26 +418,93 @@ module grm_ibuf
   // ==========================================================================
   // Spill counts
   // ==========================================================================
-  // A packet counts once, so the discarded second words of its deleting
-  // branches count only the first time. The flag of a VC stands for the
-  // packet whose tail left the window last, which every such report names.
-  logic [NUM_VCS-1:0]                   second_counted_q;
-  logic [NUM_VCS-1:0]                   second_new;
+  // A packet counts once, so every loss marks the packet it belongs to and
+  // only the first mark counts. Each VC numbers its packets in the order their
+  // tails leave the window and keeps the marks of the open packet and the
+  // three before it. A spilled word and a branch lost in the allocator belong
+  // to the open packet, an ECC read error to the packet of its grant, and a
+  // second word discarded at an output to the packet whose tail left last.
+  pkt_seq_t [NUM_VCS-1:0]                   open_seq_q;
+  logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] counted_q;
+  logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] loss_hit;
+  logic     [NUM_VCS-1:0]                   tail_pop_q;
+  pkt_seq_t                                 read_seq_s7_q;
+  logic     [   VC_W-1:0]                   read_vc_s7_q;
+  pkt_seq_t                                 read_seq_q;
+  logic     [   VC_W-1:0]                   read_vc_q;
+  logic                                     read_fatal;
+  logic     [NUM_VCS-1:0][SPILL_WAIT_W-1:0] spill_new;
+
+  // Packet of each read. A grant that pops its packet's tail has already
+  // moved the open number on when the read leaves s6, so that step is taken
+  // back. The error is seen three edges after the grant, at most three tails
+  // later, while the packet's mark is still kept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_pop_q    <= '0;
+      read_seq_s7_q <= '0;
+      read_vc_s7_q  <= '0;
+      read_seq_q    <= '0;
+      read_vc_q     <= '0;
+    end else begin
+      tail_pop_q <= tail_pop;
+      if (rd_s6_q.valid) begin
+        read_seq_s7_q <= open_seq_q[rd_s6_q.vc] - pkt_seq_t'(tail_pop_q[rd_s6_q.vc]);
+        read_vc_s7_q  <= rd_s6_q.vc;
+      end
+      if (rd_s7_valid_q) begin
+        read_seq_q <= read_seq_s7_q;
+        read_vc_q  <= read_vc_s7_q;
+      end
+    end
+  end
+
+  assign read_fatal = ibuf_xbar_rd_s7.valid && ibuf_xbar_rd_s7.ecc_fatal;
+
+  // Losses of this cycle
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      logic [PKT_SLOTS-1:0] fresh;
+      loss_hit[v] = '0;
+      if (!flush_q) begin
+        loss_hit[v][open_seq_q[v]] |= spill_pop[v] || conn_ibuf_cut[v];
+        loss_hit[v][open_seq_q[v]-pkt_seq_t'(1)] |= txp_ibuf_second_spill[v];
+        loss_hit[v][read_seq_q] |= read_fatal && read_vc_q == VC_W'(v);
+      end
+      fresh        = loss_hit[v] & ~counted_q[v];
+      spill_new[v] = '0;
+      for (int unsigned slot = 0; slot < PKT_SLOTS; slot++) begin
+        spill_new[v] = spill_new[v] + SPILL_WAIT_W'(fresh[slot]);
+      end
+    end
+  end
+
+  // Marks, cleared for each packet as it opens
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_seq_q <= '0;
+      counted_q  <= '0;
+    end else if (flush_q) begin
+      open_seq_q <= '0;
+      counted_q  <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        logic [PKT_SLOTS-1:0] opening;
+        opening = '0;
+        if (tail_pop[v]) begin
+          open_seq_q[v] <= open_seq_q[v] + pkt_seq_t'(1);
+          opening[open_seq_q[v]+pkt_seq_t'(1)] = 1'b1;
+        end
+        counted_q[v] <= (counted_q[v] | loss_hit[v]) & ~opening;
+      end
+    end
+  end
+
   logic [NUM_VCS-1:0][SPILL_WAIT_W-1:0] spill_wait_q;
   logic [NUM_VCS-1:0]                   spill_ready;
   logic [NUM_VCS-1:0]                   spill_pick;
   logic [NUM_VCS-1:0]                   spill_prio_q;
   logic [   VC_W-1:0]                   spill_pick_vc;
-
-  assign second_new = txp_ibuf_second_spill & ~second_counted_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      second_counted_q <= '0;
-    end else begin
-      second_counted_q <= (second_counted_q | second_new) & ~tail_pop;
-    end
-  end
 
   // Counts wait per VC and leave one per cycle
   always_comb begin
@@ -465,10 +534,7 @@ module grm_ibuf
       spill_prio_q <= '0;
     end else begin
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
-        spill_wait_q[v] <= spill_wait_q[v]
-                         + SPILL_WAIT_W'(spill_count && spill_count_vc == VC_W'(v))
-                         + SPILL_WAIT_W'(second_new[v])
-                         - SPILL_WAIT_W'(spill_pick[v]);
+        spill_wait_q[v] <= spill_wait_q[v] + spill_new[v] - SPILL_WAIT_W'(spill_pick[v]);
       end
       if (spill_ready != '0) spill_prio_q <= ~((spill_pick << 1) - NUM_VCS'(1));
     end

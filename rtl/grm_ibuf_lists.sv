@@ -41,9 +41,8 @@ module grm_ibuf_lists
     output logic [NUM_FREES-1:0][BUF_ADDR_W-1:0] free_addr,
     output logic [NUM_FREES-1:0][      VC_W-1:0] free_vc,
 
-    // A spilled packet lost its first word in this cycle
-    output logic               spill_count,
-    output logic [   VC_W-1:0] spill_count_vc,
+    // Window pops: spilled words, and tails granted or spilled
+    output logic [NUM_VCS-1:0] spill_pop,
     output logic [NUM_VCS-1:0] tail_pop,
 
     // Descriptor read from the link RAM in this cycle
@@ -356,31 +355,9 @@ module grm_ibuf_lists
   end
 
   // ==========================================================================
-  // Spill count
+  // Pops seen by the spill count
   // ==========================================================================
-  // A packet is counted at the first word the spill discards, which is its
-  // head unless the spill began in mid-packet. One VC spills per cycle, so
-  // one count per cycle is enough.
-  logic [NUM_VCS-1:0] spill_fresh_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spill_fresh_q <= '0;
-    end else if (clear) begin
-      spill_fresh_q <= '0;
-    end else begin
-      for (int unsigned v = 0; v < NUM_VCS; v++) begin
-        if (conn_ibuf_spill[v]) begin
-          spill_fresh_q[v] <= 1'b1;
-        end else if (spill_issue && spill_gnt[v]) begin
-          spill_fresh_q[v] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign spill_count    = spill_issue && (spill_fresh_q[spill_vc] || win0[spill_vc].desc.head);
-  assign spill_count_vc = spill_vc;
+  assign spill_pop = spill_issue ? spill_gnt : '0;
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin

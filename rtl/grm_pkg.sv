@@ -101,14 +101,15 @@ package grm_pkg;
     MODE_RSVD   = 2'd3
   } route_mode_e;
 
+  // A destination port that is down is judged by the allocator when the
+  // result arrives, so it has no lookup error of its own
   typedef enum logic [2:0] {
     LKERR_NONE     = 3'd0,
     LKERR_BAD_PATH = 3'd1,
     LKERR_BAD_ROUTE = 3'd2,
     LKERR_NO_VC    = 3'd3,
     LKERR_PARITY   = 3'd4,
-    LKERR_UNMAPPED = 3'd5,
-    LKERR_PORT_DOWN = 3'd6
+    LKERR_UNMAPPED = 3'd5
   } lookup_err_e;
 
   // --------------------------------------------------------------------------

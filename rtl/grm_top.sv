@@ -185,6 +185,7 @@ module grm_top
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   hdr_ibuf_ack;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_relookup;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_spill;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_cut;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_conn_spilling;
   win_entry_t   [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_xsch_win0;
   win_entry_t   [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_xsch_win1;
@@ -242,6 +243,7 @@ module grm_top
       .hdr_ibuf_ack          (hdr_ibuf_ack[p]),
       .conn_ibuf_relookup    (conn_ibuf_relookup[p]),
       .conn_ibuf_spill       (conn_ibuf_spill[p]),
+      .conn_ibuf_cut         (conn_ibuf_cut[p]),
       .ibuf_conn_spilling    (ibuf_conn_spilling[p]),
       .ibuf_xsch_win0        (ibuf_xsch_win0[p]),
       .ibuf_xsch_win1        (ibuf_xsch_win1[p]),
@@ -318,6 +320,7 @@ module grm_top
     .xsch_conn_done_s5   (xsch_conn_done_s5),
     .tmo_conn_close      (tmo_conn_close),
     .tmo_conn_abort      (tmo_conn_abort),
+    .conn_ibuf_cut       (conn_ibuf_cut),
     .conn_stat_events    (conn_stat_events)
   );
 
@@ -415,8 +418,8 @@ module grm_top
   // ==========================================================================
   port_events_t [NUM_PORTS-1:0] route_stat_events;
 
-  // Spills are counted where the words are discarded, in the input buffer,
-  // and reach grm_stat on the routing-event vector
+  // Spills are counted in the input buffer and reach grm_stat on the
+  // routing-event vector
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       route_stat_events[p]          = conn_stat_events[p];

@@ -4,7 +4,6 @@
 
 bind grm_conn grm_conn_chk #(
     .BLOCK_W    (BLOCK_W),
-    .SPILL_CNT_W(SPILL_CNT_W),
     .ROUTE_CNT_W(ROUTE_CNT_W)
 ) u_conn_chk (
     .clk               (clk),
@@ -21,6 +20,5 @@ bind grm_conn grm_conn_chk #(
     .got               (got),
     .acc_take          (acc_take),
     .want              (want),
-    .spill_cnt_q       (spill_cnt_q),
     .route_cnt_q       (route_cnt_q)
 );

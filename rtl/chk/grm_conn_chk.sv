@@ -8,7 +8,6 @@ module grm_conn_chk
   import grm_conn_pkg::*;
 #(
     parameter int unsigned BLOCK_W     = 2,
-    parameter int unsigned SPILL_CNT_W = 2,
     parameter int unsigned ROUTE_CNT_W = 4
 ) (
     input logic                                                       clk,
@@ -25,7 +24,6 @@ module grm_conn_chk
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] got,
     input logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]                acc_take,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  NUM_PORTS-1:0] want,
-    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][SPILL_CNT_W-1:0] spill_cnt_q,
     input logic       [NUM_PORTS-1:0][ROUTE_CNT_W-1:0]                route_cnt_q
 );
 
@@ -104,7 +102,6 @@ module grm_conn_chk
           err_shared_vn = 1'b1;
         end
         port_seen = port_seen | ovc_decode(asking[p][v], req_q[p][v].out_vc);
-        if (spill_cnt_q[p][v] == '1) err_count_full = 1'b1;
 
         if (held_q[p][v]) begin
           vn_holders[req_q[p][v].vn]++;

@@ -2,7 +2,9 @@
 // grm_ibuf_bind.sv : attaches grm_ibuf_chk to grm_ibuf
 // ============================================================================
 
-bind grm_ibuf grm_ibuf_chk u_ibuf_chk (
+bind grm_ibuf grm_ibuf_chk #(
+    .SPILL_WAIT_W(SPILL_WAIT_W)
+) u_ibuf_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (flush_q),
@@ -23,5 +25,8 @@ bind grm_ibuf grm_ibuf_chk u_ibuf_chk (
     .credits_out   (u_space.credits_q),
     .words         (u_space.words_q),
     .occupied      (u_space.occupied_q),
-    .free_words    (free_words)
+    .free_words    (free_words),
+    .spill_wait    (spill_wait_q),
+    .spill_new     (spill_new),
+    .spill_pick    (spill_pick)
 );

@@ -5,7 +5,8 @@
 module grm_ibuf_chk
   import grm_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH = 4
+    parameter int unsigned FIFO_DEPTH   = 4,
+    parameter int unsigned SPILL_WAIT_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +34,12 @@ module grm_ibuf_chk
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] credits_out,
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] words,
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] occupied,
-    input logic [BUF_CNT_W-1:0]                free_words
+    input logic [BUF_CNT_W-1:0]                free_words,
+
+    // Spill counts
+    input logic [NUM_VCS-1:0][SPILL_WAIT_W-1:0] spill_wait,
+    input logic [NUM_VCS-1:0][SPILL_WAIT_W-1:0] spill_new,
+    input logic [NUM_VCS-1:0]                   spill_pick
 );
 
   localparam int unsigned QUOTA_WORDS = 16;
@@ -168,6 +174,20 @@ module grm_ibuf_chk
   a_occupancy_sum :
   assert property (@(posedge clk) disable iff (!rst_n || flush) occupied_sum == BUF_WORDS)
   else $error("free words plus occupancy is %0d", occupied_sum);
+
+  // ==========================================================================
+  // Spill counts
+  // ==========================================================================
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_spill
+    a_spill_wait_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(spill_wait[v]) + 32'(spill_new[v]) - 32'(spill_pick[v]) < (32'd1 << SPILL_WAIT_W))
+    else $error("spill counts of VC %0d wrap", v);
+
+    a_spill_pick_has_count :
+    assert property (@(posedge clk) disable iff (!rst_n) spill_pick[v] |-> spill_wait[v] != '0)
+    else $error("spill count of VC %0d sent with none waiting", v);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -21,6 +21,7 @@ module tb_conn;
   logic          [P-1:0][V-1:0]           relookup;
   logic          [P-1:0][V-1:0]           spill;
   logic          [P-1:0][V-1:0]           spilling;
+  logic          [P-1:0][V-1:0]           cut;
   conn_t         [P-1:0][V-1:0]           conn;
   conn_t         [P-1:0][V-1:0]           conn_next;
   release_t      [P-1:0]                  release_s5;
@@ -47,6 +48,7 @@ module tb_conn;
       .xsch_conn_done_s5   (done_s5),
       .tmo_conn_close      (close),
       .tmo_conn_abort      (abort),
+      .conn_ibuf_cut       (cut),
       .conn_stat_events    (events)
   );
 
@@ -97,8 +99,8 @@ module tb_conn;
   int          uses       [P][V];
   int          gar_ptr    [P][V];
 
-  int          exp_spill  [P][V];
-  int          obs_spill  [P][V];
+  int          exp_cut    [P][V];
+  int          obs_cut    [P][V];
   int          exp_route  [P];
   int          obs_route  [P];
 
@@ -252,7 +254,7 @@ module tb_conn;
 
     cur_active[p][v][q] = 1'b0;
     give_back(q, inv[q][vn_of[p][v]]);
-    if (!cur_counted[p][v]) exp_spill[p][v]++;
+    if (!cur_counted[p][v]) exp_cut[p][v]++;
     cur_counted[p][v] = 1'b1;
     cur_cut[p][v]     = 1'b1;
     if (cur_active[p][v] == '0) expect_spill[p][v] = 1'b1;
@@ -263,8 +265,8 @@ module tb_conn;
   // ==========================================================================
   task automatic observe();
     for (int p = 0; p < np; p++) begin
-      if (events[p].spill) obs_spill[p][events[p].spill_vc]++;
       if (events[p].err_route) obs_route[p]++;
+      for (int v = 0; v < nv; v++) if (cut[p][v]) obs_cut[p][v]++;
       for (int v = 0; v < nv; v++) observe_vc(p, v);
     end
   endtask
@@ -305,8 +307,7 @@ module tb_conn;
         pkt_t k;
         k = waitq[p][v].pop_front();
         lk_busy[p][v] = 1'b0;
-        exp_spill[p][v]++;
-        if (k.err) exp_route[p]++;
+        exp_route[p]++;
         spilled++;
       end
     end
@@ -475,7 +476,7 @@ module tb_conn;
           if (next_id[p][v] != -1 && next_branches[p][v][q]) begin
             next_branches[p][v][q] = 1'b0;
             give_back(q, inv[q][vn_of[p][v]]);
-            if (!next_cut[p][v]) exp_spill[p][v]++;
+            if (!next_cut[p][v]) exp_cut[p][v]++;
             next_cut[p][v] = 1'b1;
           end
         end
@@ -916,8 +917,8 @@ module tb_conn;
         holder[p][v]  = -1;
         uses[p][v]    = 0;
         gar_ptr[p][v] = 0;
-        exp_spill[p][v] = 0;
-        obs_spill[p][v] = 0;
+        exp_cut[p][v] = 0;
+        obs_cut[p][v] = 0;
         expect_spill[p][v] = 1'b0;
         done_sent[p][v] = 1'b0;
         spill_run[p][v] = 0;
@@ -976,9 +977,9 @@ module tb_conn;
                        exp_route[p]));
       end
       for (int v = 0; v < nv; v++) begin
-        if (obs_spill[p][v] != exp_spill[p][v]) begin
-          fail($sformatf("%0d.%0d: %0d spills counted, %0d expected", p, v, obs_spill[p][v],
-                         exp_spill[p][v]));
+        if (obs_cut[p][v] != exp_cut[p][v]) begin
+          fail($sformatf("%0d.%0d: %0d packets lost a branch, %0d expected", p, v, obs_cut[p][v],
+                         exp_cut[p][v]));
         end
       end
     end

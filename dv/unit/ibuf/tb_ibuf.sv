@@ -23,6 +23,7 @@ module tb_ibuf;
     logic       close;
     int         addr;
     int         flips;
+    int         pkt;
   } entry_t;
 
   typedef struct {
@@ -30,6 +31,7 @@ module tb_ibuf;
     word_t word;
     int    flips;
     int    due;
+    int    pkt;
   } read_t;
 
   // ==========================================================================
@@ -67,6 +69,7 @@ module tb_ibuf;
   logic         [  NUM_VCS-1:0]      spill;
   logic         [  NUM_VCS-1:0]      spilling_out;
   logic         [  NUM_VCS-1:0]      second_rep;
+  logic         [  NUM_VCS-1:0]      cut;
   win_entry_t   [  NUM_VCS-1:0]      win0;
   win_entry_t   [  NUM_VCS-1:0]      win1;
   logic         [NUM_BANKS-1:0]      veto;
@@ -92,6 +95,7 @@ module tb_ibuf;
       .conn_ibuf_relookup    (relookup),
       .conn_ibuf_spill       (spill),
       .ibuf_conn_spilling    (spilling_out),
+      .conn_ibuf_cut         (cut),
       .ibuf_xsch_win0        (win0),
       .ibuf_xsch_win1        (win1),
       .ibuf_xsch_bank_veto   (veto),
@@ -145,6 +149,7 @@ module tb_ibuf;
   int                        relookup_rate = 0;
   int                        spill_rate = 0;
   int                        second_per_1000 = 0;
+  int                        cut_per_1000 = 0;
   bit                        link_up = 1'b1;
   bit                        allow_flush = 1'b0;
   bit                        src_rr = 1'b0;
@@ -165,10 +170,13 @@ module tb_ibuf;
   int                        heads_gone          [NUM_VCS];
   bit                        open_packet         [NUM_VCS];
   bit                        spilling            [NUM_VCS];
-  bit                        spill_fresh         [NUM_VCS];
   int                        spill_age           [NUM_VCS];
-  bit                        second_counted      [NUM_VCS];
+  int                        send_pkt            [NUM_VCS];
+  int                        last_tail_pkt       [NUM_VCS];
+  bit                        pkt_marked          [NUM_VCS] [int];
   int                        second_reports = 0;
+  int                        cut_reports = 0;
+  int                        cut_counts = 0;
   int                        flush_quiet = 0;
   int                        second_counts = 0;
   int                        spill_expected      [NUM_VCS];
@@ -229,6 +237,14 @@ module tb_ibuf;
 
   function automatic bit chance(input int percent);
     return ($urandom % 100) < percent;
+  endfunction
+
+  // A packet counts once as spilled, at its first loss of any kind
+  function automatic bit mark_lost(input int v, input int pkt);
+    if (pkt_marked[v].exists(pkt)) return 1'b0;
+    pkt_marked[v][pkt] = 1'b1;
+    spill_expected[v]++;
+    return 1'b1;
   endfunction
 
   // ==========================================================================
@@ -312,6 +328,7 @@ module tb_ibuf;
       relookup      <= '0;
       spill         <= '0;
       second_rep    <= '0;
+      cut           <= '0;
       port_up_q = 1'b0;
       port_up <= 1'b0;
     end else begin
@@ -334,16 +351,12 @@ module tb_ibuf;
       free_next[v] = 0;
     end
 
-    // Discarded second words count once per packet, the one whose tail left
-    // the window last
+    // A discarded second word belongs to the packet whose tail left the
+    // window last, and a lost branch to the packet at the front
     for (v = 0; v < NUM_VCS; v++) begin
       if (second_rep[v]) begin
         second_reports++;
-        if (!second_counted[v]) begin
-          second_counted[v] = 1'b1;
-          spill_expected[v]++;
-          second_counts++;
-        end
+        if (mark_lost(v, last_tail_pkt[v])) second_counts++;
       end
     end
 
@@ -387,10 +400,8 @@ module tb_ibuf;
         spilled_total++;
         if (e.head) heads_gone[v]++;
         if (e.tail) spilling[v] = 1'b0;
-        if (e.tail) second_counted[v] = 1'b0;
-        // A spilled packet counts once, when its first word is discarded
-        if (spill_fresh[v] || e.head) spill_expected[v]++;
-        spill_fresh[v] = 1'b0;
+        if (e.tail) last_tail_pkt[v] = e.pkt;
+        void'(mark_lost(v, e.pkt));
       end
     end
 
@@ -427,11 +438,12 @@ module tb_ibuf;
       r.word  = model[v][0].word;
       r.flips = model[v][0].flips;
       r.due   = cycle + READ_LATENCY;
+      r.pkt   = model[v][0].pkt;
       reads.push_back(r);
       if (grant.last) begin
         e = model[v].pop_front();
         if (e.head) heads_gone[v]++;
-        if (e.tail) second_counted[v] = 1'b0;
+        if (e.tail) last_tail_pkt[v] = e.pkt;
         if (!flush) free_next[v]++;
       end
     end
@@ -467,6 +479,8 @@ module tb_ibuf;
       end
       corrected_seen += int'(rd_data.ecc_corrected);
       fatal_seen += int'(rd_data.ecc_fatal);
+      // The word is replaced by EEP and the rest of the packet is not sent
+      if (rd_data.ecc_fatal && !flush) void'(mark_lost(r.vc, r.pkt));
     end else if (events.err_ecc_single || events.err_ecc_double) begin
       fail("ECC event without read data");
     end
@@ -489,8 +503,8 @@ module tb_ibuf;
         heads_gone[v]  = 0;
         open_packet[v] = 1'b0;
         spilling[v]    = 1'b0;
-        spill_fresh[v] = 1'b0;
         reserve_due[v] = 1'b0;
+        last_tail_pkt[v] = -1;
         ack_timer[v]   = 0;
       end
     end
@@ -591,7 +605,6 @@ module tb_ibuf;
         spill_now[v]   = 1'b0;
         spill_d[v]     = 1'b1;
         spilling[v]    = 1'b1;
-        spill_fresh[v] = 1'b1;
         spill_age[v]   = 0;
       end else if (flush) begin
         spill_now[v] = 1'b0;
@@ -602,7 +615,6 @@ module tb_ibuf;
           )) begin
         spill_d[v]     = 1'b1;
         spilling[v]    = 1'b1;
-        spill_fresh[v] = 1'b1;
         spill_age[v]   = 0;
       end else if (!spilling[v] && !flush && looked_up[v] > heads_gone[v] && !ack_d[v]
                    && !(grant.valid && int'(grant.vc) == v) && chance(
@@ -619,9 +631,19 @@ module tb_ibuf;
     spill         <= spill_d;
 
     // A VC being spilled is left out, because its tail leaves the window a
-    // cycle before the model sees it
+    // cycle before the model sees it. A lost branch names the packet at the
+    // front after this cycle's pops.
     for (v = 0; v < NUM_VCS; v++) begin
-      second_rep[v] <= !flush && !spilling[v] && ($urandom % 1000) < second_per_1000;
+      bit cut_now;
+      second_rep[v] <= !flush && !spilling[v] && last_tail_pkt[v] >= 0
+                    && ($urandom % 1000) < second_per_1000;
+      cut_now = !flush && !allow_flush && !spilling[v] && model[v].size() > 0
+             && ($urandom % 1000) < cut_per_1000;
+      cut[v] <= cut_now;
+      if (cut_now) begin
+        cut_reports++;
+        if (mark_lost(v, model[v][0].pkt)) cut_counts++;
+      end
     end
     match_go_q    <= chance(match_rate);
     match_start_q <= VC_W'($urandom);
@@ -682,6 +704,8 @@ module tb_ibuf;
     send_tail_q       <= e.tail;
     send_tail_past0_q <= e.tail_past0;
     send_close_q      <= e.close;
+    if (e.head) send_pkt[v]++;
+    e.pkt = send_pkt[v];
     model[v].push_back(e);
     if (e.head) heads[v].push_back(e.addr_byte);
     words[v]++;
@@ -916,7 +940,9 @@ module tb_ibuf;
   task automatic phase_ecc();
     int address;
     int v;
+    int counted;
     v = 3;
+    counted = spill_expected[v];
     set_all(1'b0, 1'b1);
     src_on[v] = 1'b1;
     while (model[v].size() < 6 || model[v][1].addr < 0) @(posedge clk);
@@ -932,6 +958,7 @@ module tb_ibuf;
     drain("ecc");
     mcast_rate = 0;
     if (corrected_seen == 0 || fatal_seen == 0) fail("ecc: errors not reported");
+    if (spill_expected[v] - counted != 1) fail("ecc: the packet of the bad word not spilled once");
   endtask
 
   // Spill of a whole packet, and of an open packet whose source stopped
@@ -1096,6 +1123,7 @@ module tb_ibuf;
     mcast_rate      = 20;
     ack_delay       = 4;
     second_per_1000 = 4;
+    cut_per_1000    = 3;
     for (int t = 0; t < cycles; t += 500) begin
       src_rate   = 30 + $urandom % 71;
       match_rate = 30 + $urandom % 71;
@@ -1116,12 +1144,17 @@ module tb_ibuf;
     mcast_rate      = 0;
     ack_delay       = 2;
     second_per_1000 = 0;
+    cut_per_1000    = 0;
     share_limit     = SHARE_W'(MAX_SHARE);
     drain("random");
     $display("[%0d] random: %0d discarded second words reported, %0d counted", cycle,
              second_reports, second_counts);
     if (second_counts == 0 || second_reports == second_counts)
       fail("random: no second word reported twice for one packet");
+    $display("[%0d] random: %0d lost branches reported, %0d counted", cycle, cut_reports,
+             cut_counts);
+    if (cut_counts == 0 || cut_reports == cut_counts)
+      fail("random: no packet lost two branches");
     $display("[%0d] random: %0d relookups requested again, %0d acknowledged", cycle,
              relookup_checks, relookup_acks);
     if (relookup_checks == 0 || relookup_acks == 0) fail("random: no relookup checked");
@@ -1142,6 +1175,8 @@ module tb_ibuf;
       free_next[v]    = 0;
       relookup_due[v] = -1;
       rerequested[v]  = 1'b0;
+      send_pkt[v]      = 0;
+      last_tail_pkt[v] = -1;
     end
     set_all(1'b0, 1'b0);
     share_limit = SHARE_W'(MAX_SHARE);
