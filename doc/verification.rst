@@ -85,8 +85,10 @@ The unit testbenches are listed in the following table.
        one word per cycle, the alternating stalled and flowing pattern on a
        near-full buffer (DR-1), seven VCs filling pool and quotas with the
        eighth paused and credits unused (SR-1), lookup requests and
-       re-requests, spill with its rate and one count per spilled packet,
-       ECC errors through the RAM backdoor, integrity flushes
+       re-requests, spill with its rate, ECC errors through the RAM
+       backdoor, integrity flushes, and one spill count per packet that
+       loses words to a spill, a lost branch, an uncorrectable read or a
+       discarded second word, each packet marked by the testbench
    * - ``unit_tmo``
      - Random run conditions on all 160 timers against a behavioural timer
        model, with limit changes while running, every timer of a port
@@ -109,7 +111,8 @@ The unit testbenches are listed in the following table.
        streams of one VN checked against the wait bound (SR-5), a commit
        while a multicast holds a reservation followed by unicast to the old
        branches (DR-8), ports going down under open, prepared and waiting
-       packets, and the spill and routing-error counts
+       packets, the lost-branch events of the spill count, and the
+       routing-error count of failed lookups and of lookups to a down port
    * - ``unit_xsch``
      - Random connections with random multicast residues under contention
        and credit withholding down to one credit per output VC, each word
@@ -344,6 +347,13 @@ The top-level tests are listed in the following table.
        multicast and group-adaptive entries with bad parity (forced). Each
        error is followed by a good packet on the same VC, and the
        routing-error and spill counters of every port and VC are read.
+   * - ``ecc_uncorrectable``
+     - Double-bit errors forced through the RAM backdoor into two waiting
+       words of one unicast and into one word of the next, then a whole
+       packet on the same VC. Each branch ends with EEP at the first bad
+       word, and the uncorrectable ECC counters, the spill counters of every
+       port and VC (one per packet) and the ECC and spill interrupts are
+       checked against the model.
    * - ``source_held_words``
      - A multicast whose deleting branch holds one to four credits while
        the source stops after eight words. The source timer may close the

@@ -98,6 +98,8 @@ int  model_flush_expected(int port);
 void model_drop_input(int port);
 int  model_spill_count(int port, int vc);
 int  model_route_error_count(int port);
+void model_ecc_fatal(int port, int vc);
+int  model_ecc_fatal_count(int port);
 int  model_cut_count(void);
 
 /* Called by the core model */

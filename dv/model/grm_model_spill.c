@@ -22,6 +22,8 @@ static int       cut_allowed[GRM_PORTS];
 
 static long      spills[GRM_PORTS][GRM_VCS];
 static long      route_errors[GRM_PORTS];
+static long      ecc_fatal[GRM_PORTS];
+static int       ecc_cut[GRM_PORTS][GRM_VCS];
 static long      cuts;
 
 /* Sequence numbers of recently cut packets per input, so that a packet cut
@@ -40,6 +42,8 @@ void model_spill_reset(void) {
   memset(cut_allowed, 0, sizeof cut_allowed);
   memset(spills, 0, sizeof spills);
   memset(route_errors, 0, sizeof route_errors);
+  memset(ecc_fatal, 0, sizeof ecc_fatal);
+  memset(ecc_cut, 0, sizeof ecc_cut);
   memset(cut_seq, 0, sizeof cut_seq);
   cuts = 0;
 }
@@ -60,7 +64,8 @@ void model_spill_lookup(int port, int vc) {
 
 /* A delivery of whole words of the branch's bytes followed by an EEP word is
  * a closed branch. It is accepted only where a live timer or a flush of the
- * input port can close the branch. The EOP word alone may be the part lost. */
+ * input port can close the branch, or where an uncorrectable word of the input
+ * VC replaced the rest with EEP. The EOP word alone may be the part lost. */
 int model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
                     const unsigned char *want, int want_len, int want_marker,
                     const svOpenArrayHandle bytes, int len, int end_marker) {
@@ -71,10 +76,11 @@ int model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
   if (end_marker != GRM_CTRL_EEP || len < 0 || len % 8 != 0 || len > want_len) return 0;
   if (len == want_len && want_marker == GRM_CTRL_EEP) return 0;
   if (!live_timeout[in_port].src_stall && !live_timeout[out_port].sink_stall &&
-      !cut_allowed[in_port])
+      !cut_allowed[in_port] && !ecc_cut[in_port][in_vc])
     return 0;
   for (i = 0; i < len; i++)
     if (*(const unsigned char *)svGetArrElemPtr1(bytes, i) != want[i]) return 0;
+  ecc_cut[in_port][in_vc] = 0;
 
   slot = &cut_seq[in_port][in_vc][seq % SEQ_SLOTS];
   if (*slot != seq + 1) {
@@ -108,5 +114,15 @@ int model_spill_count(int port, int vc) {
 }
 
 int model_route_error_count(int port) { return port_ok(port) ? (int)route_errors[port] : 0; }
+
+/* One read of a word with a double-bit error in input VC <port,vc>. The next
+ * packet of that VC delivered cut is the one holding the word. */
+void model_ecc_fatal(int port, int vc) {
+  if (!port_ok(port) || vc < 0 || vc >= GRM_VCS) return;
+  ecc_fatal[port]++;
+  ecc_cut[port][vc] = 1;
+}
+
+int model_ecc_fatal_count(int port) { return port_ok(port) ? (int)ecc_fatal[port] : 0; }
 
 int model_cut_count(void) { return (int)cuts; }

@@ -10,6 +10,8 @@ import "DPI-C" function void model_drop_input(int port);
 import "DPI-C" function int model_spill_count(int port, int vc);
 import "DPI-C" function int model_route_error_count(int port);
 import "DPI-C" function int model_cut_count();
+import "DPI-C" function void model_ecc_fatal(int port, int vc);
+import "DPI-C" function int model_ecc_fatal_count(int port);
 
 localparam int unsigned TMO_LIMIT       = 300;
 localparam int unsigned TMO_BOUND       = 16;
@@ -797,6 +799,72 @@ task automatic test_reset_alone();
 endtask
 
 // ============================================================================
+// ecc_uncorrectable
+// ============================================================================
+// Words of a unicast wait in the input buffer while the sink holds its
+// credits, and two of them get a double-bit error. The branch ends with EEP
+// at the first of them, both reads count as uncorrectable and the packet
+// counts once as spilled. A second packet has one bad word, and a third on
+// the same VC is whole.
+localparam int unsigned ECC_LA   = 90;
+localparam int unsigned ECC_IN   = 3;
+localparam int unsigned ECC_VC   = 2;
+localparam int unsigned ECC_OUT  = 6;
+
+task automatic ecc_upset(input int unsigned bad_words, input string what);
+  logic [BUF_ADDR_W-1:0] address[2];
+  int unsigned bits[2] = '{9, 40};
+
+  tmo_clog(ECC_OUT, 2);
+  send(ECC_IN, ECC_VC, new_packet(ECC_LA, 90));
+  repeat (300) @(posedge clk);
+  if (!dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win0[ECC_VC].valid ||
+      !dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win1[ECC_VC].valid) begin
+    sb.error($sformatf("%s: no words waiting in the input buffer", what));
+    return;
+  end
+
+  @(negedge clk);
+  address[0] = dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win0[ECC_VC].desc.addr;
+  address[1] = dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win1[ECC_VC].desc.addr;
+  for (int unsigned w = 0; w < bad_words; w++) begin
+    foreach (bits[b]) begin
+      if (address[w][0]) dut.g_port[ECC_IN].u_ibuf.g_bank[1].u_ram.flip_bit(address[w] >> 1, bits[b]);
+      else dut.g_port[ECC_IN].u_ibuf.g_bank[0].u_ram.flip_bit(address[w] >> 1, bits[b]);
+    end
+    model_ecc_fatal(ECC_IN, ECC_VC);
+  end
+  tmo_unclog(ECC_OUT);
+  expect_quiet(what);
+  codec_restart(ECC_OUT, 32);
+endtask
+
+task automatic test_ecc_uncorrectable();
+  logic [31:0] value;
+  int cuts;
+
+  cfg_route(ECC_LA, 1 << ECC_OUT, MODE_SINGLE, 0);
+  cfg_commit();
+  cuts = model_cut_count();
+
+  ecc_upset(2, "two bad words");
+  ecc_upset(1, "one bad word");
+  send(ECC_IN, ECC_VC, new_packet(ECC_LA, 90));
+  expect_quiet("whole packet after the bad words");
+  tmo_check_cuts("ecc_uncorrectable", cuts, 2);
+
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    tmo_read_counter(403 + 6 * p, value);
+    if (value != 32'(model_ecc_fatal_count(p)))
+      sb.error($sformatf("uncorrectable ECC counter of port %0d reads %0d, expected %0d", p,
+                         value, model_ecc_fatal_count(p)));
+  end
+  tmo_check_spills("ecc_uncorrectable");
+  tmo_check_irq("ecc_uncorrectable", IRQ_ECC, 1'b1);
+  tmo_check_irq("ecc_uncorrectable", IRQ_SPILL, 1'b1);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_tmo_test(input string name, output bit handled);
@@ -811,6 +879,7 @@ task automatic run_tmo_test(input string name, output bit handled);
     "port_disable":    test_port_disable();
     "integrity_flush": test_integrity_flush();
     "reset_alone":     test_reset_alone();
+    "ecc_uncorrectable": test_ecc_uncorrectable();
     default:           handled = 1'b0;
   endcase
 endtask
