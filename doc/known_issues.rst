@@ -88,12 +88,6 @@ list stays current. A name without a seed covers every seed of the test.
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
        and 0.801 words per cycle on seed 1), where the hand-over between
        packets must cost no slot. See the missed targets.
-   * - ``known-fail:route_error_kinds``
-     - Packets spilled for a disabled destination are not counted as
-       routing errors (port 1 reads 10 where 12 are expected, cycle 2073 of
-       seed 1). The test stops there, so its cases of live entries with bad
-       parity have not run since the live routing table was indexed by the
-       whole address byte.
    * - ``known-fail:source_held_words``
      - With one credit on the deleting branch, the other branch is closed
        with EEP after 3 of 8 words (reported in cycle 790 of seed 1) while

@@ -7,6 +7,7 @@
 localparam int unsigned SYS_VN       = 21;
 localparam int unsigned SYS_LATENCY  = 10;
 localparam int unsigned SYS_STREAMS  = 5;
+localparam int unsigned SYS_SCRUB_BOUND = 2012;
 
 // ============================================================================
 // Helpers
@@ -172,6 +173,7 @@ task automatic test_route_error_kinds();
   route_entry_t [NUM_LOG_ADDRS-1:0] upset;
   int unsigned entries[3] = '{GOOD_SINGLE, GOOD_MCAST, GOOD_GROUP};
   logic [31:0] data;
+  longint upset_cycle;
 
   apb_write(REG_IRQ_MASK, (1 << IRQ_ROUTE) | (1 << IRQ_SPILL));
   cfg_route(GOOD_SINGLE, 1 << 5, MODE_SINGLE, 0);
@@ -265,11 +267,14 @@ task automatic test_route_error_kinds();
   @(negedge clk);
   $assertoff(0, dut.u_cfg.u_cfg_chk);
   force dut.u_cfg.u_tables.live_route = upset;
+  upset_cycle = longint'(tb_cycle);
   for (int p = 1; p < NUM_PORTS; p++)
     foreach (entries[i]) sys_error_then_good(p, (p + i) % NUM_VCS, entries[i], 10 + 7 * i + p);
   expect_quiet("route entries with bad parity");
 
-  // the scrubber sees the same bad parity, so the upset is in the live table
+  // the scrubber sees the same bad parity, so the upset is in the live table,
+  // within two walks of the whole table
+  while (longint'(tb_cycle) < upset_cycle + longint'(SYS_SCRUB_BOUND)) @(posedge clk);
   apb_read(REG_ERROR, data);
   if (!data[ERR_SCRUB])
     sb.error("route_error_kinds: ERROR.SCRUB not set while live entries have bad parity");
