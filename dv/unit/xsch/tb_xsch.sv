@@ -67,6 +67,7 @@ module tb_xsch;
       .tmo_conn_close      (close),
       .tmo_conn_abort      (abort),
       .ibuf_conn_spilling  ('0),
+      .conn_ibuf_cut       (),
       .conn_stat_events    ()
   );
 
