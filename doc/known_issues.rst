@@ -72,19 +72,6 @@ list stays current. A name without a seed covers every seed of the test.
 
    * - Test
      - Reason
-   * - ``known-fail:mixed_traffic:1``
-     - The reference model matches an address-only packet on <5,5> (packet
-       20 of <7,6>, sent in order) to an identical packet of another input
-       that was made optional when port 5's link dropped and never arrived,
-       and then reports packet 23 of <7,6> out of order (cycle 3748). A
-       trace of the crossbar grants shows the switch right. The model scans
-       the inputs in index order and must prefer a packet that has to
-       arrive on the output over one that is optional there.
-   * - ``known-fail:mixed_traffic:3``
-     - The same matching fault of the model. An EOP-only word on <5,6> from
-       packet 16 of <9,2> is matched to a group-adaptive packet of <4,3> that
-       could have produced the same word, whose real delivery on <1,1> is
-       then reported as unexpected (cycle 4025).
    * - ``known-fail:rate_one_vc``
      - Back-to-back packets on one VC of one, two, three, four and eight
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668

@@ -644,9 +644,12 @@ void model_drop_input(int port) {
   }
 }
 
+/* An entry that can only arrive on this port */
+static int must_arrive(const expect_t *e, int port) { return owed_ports(e) == 1u << port; }
+
 int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
                        int end_marker) {
-  expect_t *late = NULL, *late_blocker = NULL, *closest = NULL;
+  expect_t *late = NULL, *late_blocker = NULL, *closest = NULL, *loose = NULL;
   int p, v, i, closest_prefix = -1, pending = 0;
 
   matched_input = -1;
@@ -667,11 +670,17 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
         pending++;
         prefix = e->complete ? compare(e, port, bytes, len, end_marker) : 0;
         if (prefix < 0) {
-          if (!blocker) {
+          if (!blocker && must_arrive(e, port)) {
             snprintf(message, sizeof message, "from <%d,%d> packet %u", e->in_port, e->in_vc,
                      e->seq);
             take(e, port);
             return GRM_CHECK_OK;
+          }
+          /* Equal words of an optional or group entry are taken only when no
+           * entry that must arrive here matches them. */
+          if (!blocker) {
+            if (!loose) loose = e;
+            continue;
           }
           if (!late) {
             late = e;
@@ -688,6 +697,13 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
         if (e->kind != KIND_GROUP && !(e->optional & (1u << port)) && !blocker) blocker = e;
       }
     }
+  }
+
+  if (loose) {
+    snprintf(message, sizeof message, "from <%d,%d> packet %u", loose->in_port, loose->in_vc,
+             loose->seq);
+    take(loose, port);
+    return GRM_CHECK_OK;
   }
 
   if (late) {
