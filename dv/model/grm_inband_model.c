@@ -28,6 +28,7 @@ void bc_model_commit(void);
 #define ERR_VN_MAP    0x01
 #define ERR_ROUTE     0x02
 #define ERR_ADDR      0x08
+#define ERR_SCRUB     0x10
 #define ERR_INBAND    0x40
 
 /* ============================================================================
@@ -42,6 +43,11 @@ typedef struct {
 } image_t;
 
 static image_t shadow;
+static image_t written;
+static image_t live;
+static unsigned vn_inv_written[GRM_PORTS * GRM_VNS];
+static unsigned live_vn_inv[GRM_PORTS * GRM_VNS];
+static unsigned scrub_info;
 static unsigned commit_cnt;
 static unsigned mcast_wait;
 static unsigned time_chan;
@@ -64,6 +70,8 @@ static int popcount(unsigned x) {
   return n;
 }
 
+static unsigned inverse(int p, int n);
+
 void ib_model_reset(void) {
   int p, v;
   memset(&shadow, 0, sizeof shadow);
@@ -71,6 +79,12 @@ void ib_model_reset(void) {
     shadow.port_ctrl[p] = 0x7001;
     for (v = 0; v < GRM_VCS; v++) shadow.vn_map[8 * p + v] = 0x100 | (unsigned)v;
   }
+  memset(&written, 0, sizeof written);
+  memset(vn_inv_written, 0, sizeof vn_inv_written);
+  live = shadow;
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VNS; v++) live_vn_inv[GRM_VNS * p + v] = inverse(p, v);
+  scrub_info = 0;
   commit_cnt = 0;
   mcast_wait = 64;
   time_chan = 0;
@@ -98,6 +112,18 @@ static int reject(unsigned addr, unsigned bit) {
   return IB_REJECTED;
 }
 
+/* Written shadow entries to the live image */
+static void commit_image(void) {
+  unsigned *from = (unsigned *)&shadow, *mark = (unsigned *)&written, *to = (unsigned *)&live;
+  size_t i;
+  for (i = 0; i < sizeof(image_t) / sizeof(unsigned); i++)
+    if (mark[i]) to[i] = from[i];
+  for (i = 0; i < GRM_PORTS * GRM_VNS; i++)
+    if (vn_inv_written[i]) live_vn_inv[i] = inverse((int)i / GRM_VNS, (int)i % GRM_VNS);
+  memset(&written, 0, sizeof written);
+  memset(vn_inv_written, 0, sizeof vn_inv_written);
+}
+
 /* ============================================================================
  * Accesses, as APB with every strobe
  * ============================================================================ */
@@ -110,6 +136,7 @@ int ib_model_write(int address, int value) {
   switch (addr) {
     case 0x0004:
       if (data & 1) {
+        commit_image();
         model_commit();
         bc_model_commit();
         commit_cnt = (commit_cnt + 1) & 0xffff;
@@ -151,23 +178,27 @@ int ib_model_write(int address, int value) {
     i = (addr - 0x0080) / 4;
     if (((data >> 8) & 0x7f) > 112) return reject(addr, ERR_ROUTE);
     shadow.port_ctrl[i] = data & 0x7f01;
+    written.port_ctrl[i] = 1;
     model_set_port_enable((int)i, (int)(data & 1));
     dirty = 1;
     return IB_DONE;
   }
   if (addr >= 0x0100 && addr < 0x0150) {
     shadow.timeout[(addr - 0x0100) / 4] = data & 0xfffff;
+    written.timeout[(addr - 0x0100) / 4] = 1;
     dirty = 1;
     return IB_DONE;
   }
   if (addr >= 0x0200 && addr < 0x0280) {
     i = (addr - 0x0200) / 4;
     shadow.bcast[i] = data & 0x03ffff01;
+    written.bcast[i] = 1;
     bc_model_set_bcast((int)i, (int)shadow.bcast[i]);
     dirty = 1;
     return IB_DONE;
   }
   if (addr >= 0x0400 && addr < 0x0540) {
+    unsigned before[GRM_VNS];
     int p, v, n, valid, w;
     i = (addr - 0x0400) / 4;
     p = (int)i / GRM_VCS;
@@ -179,7 +210,11 @@ int ib_model_write(int address, int value) {
         if (w != v && (shadow.vn_map[8 * p + w] & 0x100) &&
             (int)(shadow.vn_map[8 * p + w] & 0x3f) == n)
           return reject(addr, ERR_VN_MAP);
+    for (w = 0; w < GRM_VNS; w++) before[w] = inverse(p, w);
     shadow.vn_map[i] = data & 0x13f;
+    written.vn_map[i] = 1;
+    for (w = 0; w < GRM_VNS; w++)
+      if (inverse(p, w) != before[w]) vn_inv_written[GRM_VNS * p + w] = 1;
     model_set_vn(p, v, n, valid);
     dirty = 1;
     return IB_DONE;
@@ -191,6 +226,7 @@ int ib_model_write(int address, int value) {
     if (mode == 3 || (mode == 0 && ports != 0 && popcount(ports) != 1) || (del & ~ports))
       return reject(addr, ERR_ROUTE);
     shadow.route[i] = data & 0x03ff33ff;
+    written.route[i] = 1;
     model_set_route((int)i, (int)ports, (int)mode, (int)del);
     dirty = 1;
     return IB_DONE;
@@ -212,6 +248,7 @@ int ib_model_read(int address, int *value) {
     case 0x0014: *value = (int)error_addr; return IB_DONE;
     case 0x0020: *value = (int)mcast_wait; return IB_DONE;
     case 0x0024: *value = (int)time_chan; return IB_DONE;
+    case 0x0030: *value = (int)scrub_info; return IB_DONE;
     case 0x0038: *value = (int)bc_quiet; return IB_DONE;
     case 0x0040:
     case 0x0044: *value = (int)bc_tx[(addr - 0x40) / 4]; return IB_DONE;
@@ -249,6 +286,64 @@ int ib_model_read(int address, int *value) {
 }
 
 int ib_model_dirty(void) { return dirty; }
+
+/* ============================================================================
+ * Live tables and the scrubber
+ * ============================================================================ */
+/* Entry of a table register in the live image, in the register's format.
+ * Returns 0 for a table address the image does not hold. */
+static unsigned *live_entry(unsigned addr, unsigned **mark) {
+  if (addr >= 0x0080 && addr < 0x00A8) {
+    *mark = &written.port_ctrl[(addr - 0x0080) / 4];
+    return &live.port_ctrl[(addr - 0x0080) / 4];
+  }
+  if (addr >= 0x0100 && addr < 0x0150) {
+    *mark = &written.timeout[(addr - 0x0100) / 4];
+    return &live.timeout[(addr - 0x0100) / 4];
+  }
+  if (addr >= 0x0200 && addr < 0x0280) {
+    *mark = &written.bcast[(addr - 0x0200) / 4];
+    return &live.bcast[(addr - 0x0200) / 4];
+  }
+  if (addr >= 0x0400 && addr < 0x0540) {
+    *mark = &written.vn_map[(addr - 0x0400) / 4];
+    return &live.vn_map[(addr - 0x0400) / 4];
+  }
+  if (addr >= 0x0880 && addr < 0x0C00) {
+    *mark = &written.route[(addr - 0x0800) / 4];
+    return &live.route[(addr - 0x0800) / 4];
+  }
+  if (addr >= 0x1000 && addr < 0x1A00) {
+    *mark = &vn_inv_written[(addr - 0x1000) / 4];
+    return &live_vn_inv[(addr - 0x1000) / 4];
+  }
+  return 0;
+}
+
+/* Returns -1 for an address outside the live tables */
+int ib_model_live(int address) {
+  unsigned addr = (unsigned)address & 0xffff, *mark, *entry;
+  if (addr & 3) return -1;
+  if (addr >= 0x0800 && addr < 0x0880) return 0;
+  entry = live_entry(addr, &mark);
+  return entry ? (int)*entry : -1;
+}
+
+/* The scrubber repairs the live entry of a register after an upset: restored
+ * as it was committed, or cleared when its shadow entry holds a write not yet
+ * committed. Returns the repair (0 restored, 1 cleared), or -1 for an address
+ * outside the live tables. */
+int ib_model_scrub(int address) {
+  unsigned addr = (unsigned)address & 0xffff, *mark, *entry = live_entry(addr, &mark);
+  unsigned cleared, count = scrub_info >> 24;
+  if ((addr & 3) || !entry) return -1;
+  cleared = *mark ? 1u : 0u;
+  if (cleared) *entry = 0;
+  if (count < 255) count++;
+  scrub_info = count << 24 | cleared << 16 | addr;
+  error_bits |= ERR_SCRUB;
+  return (int)cleared;
+}
 
 int ib_model_error(void) { return (int)error_bits; }
 

@@ -339,20 +339,49 @@ endtask
     release TABLE; \
   end
 
-// The entry comes back exactly as it was committed
-`define GRM_SCRUB_RESTORE(WHAT, TABLE, OFFSET) \
+// Every entry of a live table against the model's live image
+`define GRM_SCRUB_COMPARE(WHAT, TABLE, ENTRY) \
   begin \
-    static logic [$bits(TABLE)-1:0] saved_image; \
-    bit restored; \
-    saved_image = TABLE; \
+    int wrong; \
+    wrong = 0; \
+    if ($bits(TABLE[$low(TABLE)]) != $bits(ENTRY($low(TABLE)))) \
+      sb.error($sformatf("%s: live entry of %0d bits, model entry of %0d", WHAT, \
+                         $bits(TABLE[$low(TABLE)]), $bits(ENTRY($low(TABLE))))); \
+    for (int i = $low(TABLE); i <= $high(TABLE); i++) \
+      if (TABLE[i] !== ENTRY(i)) begin \
+        wrong++; \
+        if (wrong <= 4) \
+          sb.error($sformatf("%s: live entry %0d is 0x%0h, model 0x%0h", WHAT, i, TABLE[i], \
+                             ENTRY(i))); \
+      end \
+  end
+
+`define GRM_SCRUB_COMPARE2(WHAT, TABLE, ENTRY) \
+  begin \
+    int wrong; \
+    wrong = 0; \
+    if ($bits(TABLE[$low(TABLE, 1)][$low(TABLE, 2)]) != \
+        $bits(ENTRY($low(TABLE, 1), $low(TABLE, 2)))) \
+      sb.error($sformatf("%s: live entry of %0d bits, model entry of %0d", WHAT, \
+                         $bits(TABLE[$low(TABLE, 1)][$low(TABLE, 2)]), \
+                         $bits(ENTRY($low(TABLE, 1), $low(TABLE, 2))))); \
+    for (int i = $low(TABLE, 1); i <= $high(TABLE, 1); i++) \
+      for (int j = $low(TABLE, 2); j <= $high(TABLE, 2); j++) \
+        if (TABLE[i][j] !== ENTRY(i, j)) begin \
+          wrong++; \
+          if (wrong <= 4) \
+            sb.error($sformatf("%s: live entry [%0d][%0d] is 0x%0h, model 0x%0h", WHAT, i, j, \
+                               TABLE[i][j], ENTRY(i, j))); \
+        end \
+  end
+
+// The table matches the model before the upset and after the repair
+`define GRM_SCRUB_RESTORE(WHAT, ADDR, COMPARE, TABLE, ENTRY, OFFSET) \
+  begin \
+    `COMPARE({WHAT, " before the upset"}, TABLE, ENTRY) \
     `GRM_SCRUB_UPSET(TABLE, OFFSET) \
-    scrub_wait(WHAT); \
-    restored = 1'b0; \
-    for (int c = 0; c < 2000 && !restored; c++) begin \
-      @(posedge clk); \
-      restored = TABLE === saved_image; \
-    end \
-    if (!restored) sb.error($sformatf("%s: live entry not restored", WHAT)); \
+    scrub_wait(WHAT, ADDR, 1'b0); \
+    `COMPARE({WHAT, " after the repair"}, TABLE, ENTRY) \
     $asserton(0, dut.u_cfg); \
   end
 
@@ -360,10 +389,90 @@ localparam int unsigned SCRUB_WAIT = 60000;
 
 bit scrub_first = 1'b1;
 
-// ERROR.SCRUB, SCRUB_INFO and the error interrupt after one upset
-task automatic scrub_wait(input string what);
+import "DPI-C" function int ib_model_live(int address);
+import "DPI-C" function int ib_model_scrub(int address);
+
+// Live entries of the model, each with even parity over its fields
+function automatic logic [31:0] scrub_live(logic [15:0] addr);
+  int value;
+  value = ib_model_live(addr);
+  if (value < 0) $fatal(1, "register image holds no live entry at 0x%04h", addr);
+  return 32'(value);
+endfunction
+
+function automatic route_entry_t scrub_route_entry(int la);
+  route_entry_t entry;
+  logic [31:0] value;
+  value = scrub_live(ib_route(la));
+  entry.ports    = value[9:0];
+  entry.mode     = route_mode_e'(value[13:12]);
+  entry.del_mask = value[25:16];
+  entry.parity   = ^{entry.del_mask, entry.mode, entry.ports};
+  return entry;
+endfunction
+
+function automatic vn_entry_t scrub_vn_entry(int port, int vc);
+  vn_entry_t entry;
+  logic [31:0] value;
+  value = scrub_live(ib_vn_map(port, vc));
+  entry.vn     = value[VN_W-1:0];
+  entry.valid  = value[8];
+  entry.parity = ^{entry.valid, entry.vn};
+  return entry;
+endfunction
+
+function automatic vn_inv_entry_t scrub_vn_inv_entry(int port, int vn);
+  vn_inv_entry_t entry;
+  logic [31:0] value;
+  value = scrub_live(ib_vn_inv(port, vn));
+  entry.vc     = value[VC_W-1:0];
+  entry.valid  = value[8];
+  entry.parity = ^{entry.valid, entry.vc};
+  return entry;
+endfunction
+
+function automatic timeout_live_t scrub_timeout_entry(int port);
+  timeout_live_t entry;
+  logic [31:0] src;
+  logic [31:0] sink;
+  src  = scrub_live(WIN_TIMEOUT + 16'(8 * port));
+  sink = scrub_live(WIN_TIMEOUT + 16'(8 * port + 4));
+  entry.limits.src_stall  = src[TIMEOUT_W-1:0];
+  entry.limits.sink_stall = sink[TIMEOUT_W-1:0];
+  entry.src_parity        = ^entry.limits.src_stall;
+  entry.sink_parity       = ^entry.limits.sink_stall;
+  return entry;
+endfunction
+
+function automatic port_ctrl_live_t scrub_port_ctrl_entry(int port);
+  port_ctrl_live_t entry;
+  logic [31:0] value;
+  value = scrub_live(WIN_PORT_CTRL + 16'(4 * port));
+  entry.ctrl.enable      = value[0];
+  entry.ctrl.share_limit = value[14:8];
+  entry.parity           = ^entry.ctrl;
+  return entry;
+endfunction
+
+function automatic bcast_live_t scrub_bcast_entry(int chan);
+  bcast_live_t entry;
+  logic [31:0] value;
+  value = scrub_live(WIN_BCAST + 16'(4 * chan));
+  entry.chan.enable    = value[0];
+  entry.chan.rate      = value[15:8];
+  entry.chan.port_mask = value[25:16];
+  entry.parity         = ^entry.chan;
+  return entry;
+endfunction
+
+// ERROR.SCRUB, SCRUB_INFO and the error interrupt after an upset of the
+// live entry of one register, repaired as the model decides
+task automatic scrub_wait(input string what, input logic [15:0] addr, input bit cleared);
   logic [31:0] data;
   bit seen;
+  if (ib_model_scrub(addr) != int'(cleared))
+    sb.error($sformatf("%s: the model does not expect the entry %s", what,
+                       cleared ? "cleared" : "restored"));
   seen = 1'b0;
   for (int unsigned c = 0; c < SCRUB_WAIT && !seen; c += 64) begin
     repeat (64) @(posedge clk);
@@ -376,14 +485,15 @@ task automatic scrub_wait(input string what);
     sb.error($sformatf("%s: ERROR.SCRUB not set %0d cycles after the upset", what, SCRUB_WAIT));
     return;
   end
-  apb_read(REG_SCRUB_INFO, data);
-  if (data == 0) sb.error($sformatf("%s: SCRUB_INFO reads 0 after a scrub error", what));
+  ib_apb_check(REG_ERROR);
+  ib_apb_check(REG_SCRUB_INFO);
   if (scrub_first) ib_irq_cycle(what, IRQ_ERROR);
   scrub_first = 1'b0;
   ib_apb_write(REG_ERROR, 1 << ERR_SCRUB);
   apb_write(REG_IRQ_STATUS, 1 << IRQ_ERROR);
   apb_read(REG_ERROR, data);
   if (data[ERR_SCRUB]) sb.error($sformatf("%s: ERROR.SCRUB set again", what));
+  ib_apb_check(REG_SCRUB_INFO);
 endtask
 
 task automatic scrub_check_clean();
@@ -405,17 +515,23 @@ task automatic test_scrub_restore();
   repeat (2000) @(posedge clk);
   scrub_check_clean();
 
-  `GRM_SCRUB_RESTORE("ROUTE[120]", dut.u_cfg.u_tables.live_route,
+  `GRM_SCRUB_RESTORE("ROUTE[120]", ib_route(120), GRM_SCRUB_COMPARE,
+                     dut.u_cfg.u_tables.live_route, scrub_route_entry,
                      `GRM_ELEMENT_BASE(dut.u_cfg.u_tables.live_route, 120))
-  `GRM_SCRUB_RESTORE("VN_MAP[3][2]", dut.u_cfg.u_tables.live_vn,
+  `GRM_SCRUB_RESTORE("VN_MAP[3][2]", ib_vn_map(3, 2), GRM_SCRUB_COMPARE2,
+                     dut.u_cfg.u_tables.live_vn, scrub_vn_entry,
                      `GRM_ELEMENT_BASE2(dut.u_cfg.u_tables.live_vn, 3, 2))
-  `GRM_SCRUB_RESTORE("VN_INV[5][7]", dut.u_cfg.u_tables.live_vn_inv,
+  `GRM_SCRUB_RESTORE("VN_INV[5][7]", ib_vn_inv(5, 7), GRM_SCRUB_COMPARE2,
+                     dut.u_cfg.u_tables.live_vn_inv, scrub_vn_inv_entry,
                      `GRM_ELEMENT_BASE2(dut.u_cfg.u_tables.live_vn_inv, 5, 7))
-  `GRM_SCRUB_RESTORE("TIMEOUT[4]", dut.u_cfg.u_tables.live_timeout,
+  `GRM_SCRUB_RESTORE("TIMEOUT_SRC[4]", WIN_TIMEOUT + 16'(8 * 4), GRM_SCRUB_COMPARE,
+                     dut.u_cfg.u_tables.live_timeout, scrub_timeout_entry,
                      `GRM_ELEMENT_BASE(dut.u_cfg.u_tables.live_timeout, 4) + 19)
-  `GRM_SCRUB_RESTORE("PORT_CTRL[6]", dut.u_cfg.u_tables.live_port_ctrl,
+  `GRM_SCRUB_RESTORE("PORT_CTRL[6]", WIN_PORT_CTRL + 16'(4 * 6), GRM_SCRUB_COMPARE,
+                     dut.u_cfg.u_tables.live_port_ctrl, scrub_port_ctrl_entry,
                      `GRM_ELEMENT_BASE(dut.u_cfg.u_tables.live_port_ctrl, 6) + 1)
-  `GRM_SCRUB_RESTORE("BCAST[10]", dut.u_cfg.u_tables.live_bcast,
+  `GRM_SCRUB_RESTORE("BCAST[10]", WIN_BCAST + 16'(4 * 10), GRM_SCRUB_COMPARE,
+                     dut.u_cfg.u_tables.live_bcast, scrub_bcast_entry,
                      `GRM_ELEMENT_BASE(dut.u_cfg.u_tables.live_bcast, 10) + 5)
 
   // the restored entries carry traffic
@@ -467,7 +583,7 @@ task automatic test_scrub_invalidate();
   ib_apb_write(ib_route(121), ib_route_value(1 << 8, MODE_SINGLE, 0));
   `GRM_SCRUB_UPSET(dut.u_cfg.u_tables.live_route,
                    `GRM_ELEMENT_BASE(dut.u_cfg.u_tables.live_route, 121))
-  scrub_wait("ROUTE[121] written");
+  scrub_wait("ROUTE[121] written", ib_route(121), 1'b1);
   scrub_expect_spill("ROUTE[121]", 2, 1, 121, 7);
 
   // the commit brings the written entry in
@@ -480,7 +596,7 @@ task automatic test_scrub_invalidate();
   ib_apb_write(ib_vn_map(3, 4), 32'h0000_0100 | 40);
   `GRM_SCRUB_UPSET(dut.u_cfg.u_tables.live_vn,
                    `GRM_ELEMENT_BASE2(dut.u_cfg.u_tables.live_vn, 3, 4))
-  scrub_wait("VN_MAP[3][4] written");
+  scrub_wait("VN_MAP[3][4] written", ib_vn_map(3, 4), 1'b1);
   scrub_expect_spill("VN_MAP[3][4]", 3, 4, 5, 5);
 
   ib_apb_write(ib_vn_map(3, 4), 32'h0000_0100 | 4);
