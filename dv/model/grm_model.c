@@ -79,9 +79,14 @@ typedef struct {
   int num_exp;
   expect_t *exp[GRM_PORTS];
   unsigned seq;
+  int cfg_vc;
 } input_t;
 
 static input_t inputs[GRM_PORTS][GRM_VCS];
+
+/* Packets received and sent per <port,VC>, as the statistics count them,
+ * and end words that a codec voided because its link fell in that cycle */
+static long packets[GRM_PACKETS_VOID_EEP + 1][GRM_PORTS][GRM_VCS];
 
 static long counts[GRM_COUNT_CREDIT + 1];
 static int matched_input = -1;
@@ -207,9 +212,11 @@ void model_reset(void) {
       in->len = 0;
       in->num_exp = 0;
       in->seq = 0;
+      in->cfg_vc = -1;
     }
   }
   memset(counts, 0, sizeof counts);
+  memset(packets, 0, sizeof packets);
   matched_input = -1;
   message[0] = '\0';
   model_spill_reset();
@@ -377,6 +384,7 @@ static int route_packet(int port, int vc, int addr, unsigned seq, expect_t **exp
     if (!(cand & (1u << q))) continue;
     if (q == GRM_CFG_PORT) {
       counts[GRM_COUNT_TO_CFG]++;
+      inputs[port][vc].cfg_vc = out_vc[q];
       continue;
     }
     exp[n] = new_expect(port, vc, mode == GRM_MODE_MCAST ? KIND_BRANCH : KIND_UNICAST, 1u << q,
@@ -391,14 +399,23 @@ static void route_head(int port, int vc) {
   input_t *in = &inputs[port][vc];
   int n;
   counts[GRM_COUNT_ACCEPTED]++;
+  in->cfg_vc = -1;
   n = route_packet(port, vc, in->bytes[0], in->seq, in->exp);
   in->spill = n < 0;
   in->num_exp = n < 0 ? 0 : n;
 }
 
+static void count_packet(int which, int port, int vc, int marker) {
+  packets[which][port][vc]++;
+  if (marker == GRM_CTRL_EEP) packets[which + 1][port][vc]++;
+}
+
 static void finish_packet(int port, int vc, int marker) {
   input_t *in = &inputs[port][vc];
   int i;
+  count_packet(GRM_PACKETS_RX, port, vc, marker);
+  if (in->cfg_vc >= 0) count_packet(GRM_PACKETS_TX, GRM_CFG_PORT, in->cfg_vc, marker);
+  in->cfg_vc = -1;
   if (in->spill) {
     counts[GRM_COUNT_SPILLED]++;
     model_spill_lookup(port, vc);
@@ -579,6 +596,9 @@ static int waits_on(const expect_t *e, int port, int vc) {
 /* Ports on which the entry must still arrive */
 static unsigned owed_ports(const expect_t *e) { return e->done ? 0 : e->cand & ~e->optional; }
 
+/* An entry that can only arrive on this port */
+static int must_arrive(const expect_t *e, int port) { return owed_ports(e) == 1u << port; }
+
 /* The entry may be freed here, so callers use it before. */
 static void take(expect_t *e, int port) {
   e->done = 1;
@@ -617,12 +637,15 @@ static int cut_match(int port, int vc, const svOpenArrayHandle bytes, int len, i
         }
         if (model_spill_cut(p, v, e->seq, port, want, want_len, want_marker, bytes, len,
                             end_marker)) {
+          count_packet(GRM_PACKETS_TX, port, vc, end_marker);
           snprintf(message, sizeof message, "from <%d,%d> packet %u, cut after %d bytes", p, v,
                    e->seq, len);
           take(e, port);
           return 1;
         }
-        if (e->kind != KIND_GROUP) break;
+        /* As in the order check, only an entry that must arrive here hides
+         * the later ones of its input */
+        if (must_arrive(e, port)) break;
       }
     }
   return 0;
@@ -643,9 +666,6 @@ void model_drop_input(int port) {
     list_trim(list);
   }
 }
-
-/* An entry that can only arrive on this port */
-static int must_arrive(const expect_t *e, int port) { return owed_ports(e) == 1u << port; }
 
 int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
                        int end_marker) {
@@ -673,6 +693,7 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
           if (!blocker && must_arrive(e, port)) {
             snprintf(message, sizeof message, "from <%d,%d> packet %u", e->in_port, e->in_vc,
                      e->seq);
+            count_packet(GRM_PACKETS_TX, port, vc, end_marker);
             take(e, port);
             return GRM_CHECK_OK;
           }
@@ -702,6 +723,7 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
   if (loose) {
     snprintf(message, sizeof message, "from <%d,%d> packet %u", loose->in_port, loose->in_vc,
              loose->seq);
+    count_packet(GRM_PACKETS_TX, port, vc, end_marker);
     take(loose, port);
     return GRM_CHECK_OK;
   }
@@ -904,6 +926,33 @@ int model_expect_count_port(int port) {
 }
 
 int model_expect_count(void) { return model_expect_count_port(-1); }
+
+/* Packets of an input VC with a branch that was made optional and never
+ * arrived. The switch may have spilled each of them or not. */
+static int loose_packets(int port, int vc) {
+  expect_list_t *list = &lists[port][vc];
+  unsigned last = 0;
+  int i, n = 0, any = 0;
+  for (i = list->head; i < list->tail; i++) {
+    const expect_t *e = list->item[i];
+    if (e->done || !e->complete || !e->optional || owed_ports(e)) continue;
+    if (any && e->seq == last) continue;
+    last = e->seq;
+    any = 1;
+    n++;
+  }
+  return n;
+}
+
+void model_void_tail(int port, int vc, int marker) {
+  if (port_ok(port) && vc_ok(vc)) count_packet(GRM_PACKETS_VOID, port, vc, marker);
+}
+
+int model_packet_count(int which, int port, int vc) {
+  if (!port_ok(port) || !vc_ok(vc) || which < 0 || which > GRM_PACKETS_VOID_EEP) return -1;
+  if (which == GRM_PACKETS_LOOSE) return loose_packets(port, vc);
+  return (int)packets[which][port][vc];
+}
 
 int model_count(int which) {
   if (which == GRM_COUNT_OUTSTANDING) return model_expect_count();

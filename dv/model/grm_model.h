@@ -50,6 +50,15 @@ extern "C" {
 #define GRM_COUNT_CLOSED      8
 #define GRM_COUNT_CREDIT      9
 
+/* model_packet_count selectors */
+#define GRM_PACKETS_RX     0
+#define GRM_PACKETS_RX_EEP 1
+#define GRM_PACKETS_TX     2
+#define GRM_PACKETS_TX_EEP 3
+#define GRM_PACKETS_LOOSE  4
+#define GRM_PACKETS_VOID     5
+#define GRM_PACKETS_VOID_EEP 6
+
 /* ============================================================================
  * Configuration mirror
  * ============================================================================ */
@@ -88,6 +97,8 @@ int model_expect_count(void);
 int model_expect_count_port(int port);
 int model_count(int which);
 int model_unmatched_report(int limit);
+int model_packet_count(int which, int port, int vc);
+void model_void_tail(int port, int vc, int marker);
 
 /* ============================================================================
  * Spilled and cut packets

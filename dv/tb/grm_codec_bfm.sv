@@ -207,7 +207,14 @@ module grm_codec_bfm
       else if (!up && down_cycles > 0)
         sb.error($sformatf("port %0d: tx_valid while the port is down (link_up %b port_ready %b)",
                            PORT, link_up, port_ready));
-      else if (!up) ctl.words_ignored++;
+      else if (!up) begin
+        ctl.words_ignored++;
+        for (int k = 0; k < BYTES_W; k++)
+          if (tx_flag[k]) begin
+            model_void_tail(PORT, int'(tx_vc), int'(tx_data[8*k+:8]));
+            break;
+          end
+      end
       else receive_word(int'(tx_vc), {tx_flag, tx_data});
     end
     down_cycles = up ? 0 : down_cycles + 1;

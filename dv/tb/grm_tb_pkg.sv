@@ -67,6 +67,7 @@ package grm_tb_pkg;
   import "DPI-C" function int model_expect_count_port(int port);
   import "DPI-C" function int model_count(int which);
   import "DPI-C" function int model_unmatched_report(int limit);
+  import "DPI-C" function void model_void_tail(int port, int vc, int marker);
 
   // Cycle count, advanced by the testbench top on every rising edge
   longint unsigned tb_cycle = 0;
