@@ -72,6 +72,18 @@ list stays current. A name without a seed covers every seed of the test.
 
    * - Test
      - Reason
+   * - ``known-fail:fault_mix``
+     - The spill counter of a multicast's input VC stays 0 after one branch
+       of the multicast is closed by its sink timer. In round 0 of seed 1,
+       <1,2> sends 200 bytes to ``ROUTE[252]`` (multicast to ports 7 and
+       3, deletion on 3) while the codec of port 7 holds two words per VC
+       and ``TIMEOUT_SINK[7]`` is 347. The branch to port 7 ends with EEP
+       after 16 bytes and port 3 receives all 199 bytes, so the model
+       expects counter 330 at 1 (2 if a packet of the VC routed to port 6
+       during its link loss was spilled). It reads 0 in cycle 7458. Seeds 2
+       and 3 fail in the same way. This is the open gap on the spill count of a
+       multicast that keeps branches. Every other counter, cut and
+       delivery of the test agrees with the model on all three seeds.
    * - ``known-fail:rate_one_vc``
      - Back-to-back packets on one VC of one, two, three, four and eight
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668

@@ -23,6 +23,14 @@ also checks the three packet invariants of the interface specification
 (order and wholeness per input VC and output VC, no interleaving on an output
 VC, every accepted byte once per branch or spilled with EEP).
 
+The packet model also counts the packets received and sent on every
+<port,VC>, the packets spilled and the routing errors, as the statistics
+counters must. A packet with a branch made optional by a link loss or a
+disable may or may not have been spilled and counted as a routing error, so
+those two counters are checked against a range after such events. An end
+word on the transmit pins in the cycle in which ``link_up`` falls is void at
+the codec, and the sent counters of its output VC may include it or not.
+
 The model routes a packet when its first word is accepted. Two cases need
 help from the test, because the model does not see when a connection is
 made. When a commit makes the lookup of a waiting packet stale, the test
@@ -57,10 +65,12 @@ the entry, because Verilator cannot force one element of an array.
 Every test runs on a fixed seed, has a cycle watchdog and ends with
 ``TEST PASSED`` only when every check held. ``make test`` runs them all and
 counts the tests listed as known failures in the known-issues list apart.
-A line ``NAME:N`` of ``dv/tests/top_tests.txt`` runs test NAME on seed N, and
-each random top-level test runs on seeds 1, 2 and 3. A known failure listed
-as NAME covers every seed of the test, and one listed as NAME:N that seed
-only.
+A line ``NAME:N`` of ``dv/tests/top_tests.txt`` runs test NAME on seed N. The
+random top-level tests (``random_traffic``, ``multicast_group``,
+``mixed_traffic``, ``mixed_all_vns`` and ``fault_mix``) run on seeds 1, 2 and
+3, and every other test runs on the seed given to ``make test`` (``SEED``, 1
+unless set). The unit tests also run on that seed. A known failure listed as
+NAME covers every seed of the test, and one listed as NAME:N that seed only.
 
 Unit Tests
 ==========
@@ -281,12 +291,15 @@ The top-level tests are listed in the following table.
        in-band writes to one ``ROUTE`` entry, every APB write without wait
        states
    * - ``scrub_restore``
-     - A bit upset in a clean live entry of every table restored,
-       ``ERROR.SCRUB``, ``SCRUB_INFO``, the error interrupt, traffic after
+     - A bit upset in a clean live entry of every table restored. Each live
+       table is compared with the model's live image before the upset and
+       after the repair, and ``ERROR`` and every field of ``SCRUB_INFO``
+       with the register image. The error interrupt, traffic after.
    * - ``scrub_invalidate``
      - A bit upset in live ``ROUTE`` and ``VN_MAP`` entries whose shadow
-       entries hold uncommitted writes, the entry invalidated and its packet
-       spilled and counted, the written value after the commit
+       entries hold uncommitted writes, the entry invalidated with
+       ``SCRUB_INFO.cleared`` set and its packet spilled and counted, the
+       written value after the commit
    * - ``source_stall``
      - Source stall on unicast with and without deletion, and on a
        multicast whose deleting branch runs out of credit one word short of
@@ -354,6 +367,18 @@ The top-level tests are listed in the following table.
      - Random unicast, multicast and group-adaptive traffic in eight phases
        whose VN maps together cover all 64 VNs, with random backpressure and
        link losses, three seeds
+   * - ``fault_mix``
+     - Four rounds of random unicast, multicast and group-adaptive traffic
+       between all nine codec ports, with in-band command packets to port 0
+       and their replies from it, under random backpressure. In every round
+       one port loses its link in mid-packet and is disabled by
+       ``PORT_CTRL`` in mid-packet, once in the random traffic and once
+       under the staged stalls.
+       The staged stalls are a unicast and a multicast branch cut by a sink
+       timer and a multicast cut on both branches by a source timer, while
+       background traffic runs, and exactly these four branches must be
+       cut. After each part every counter is read and compared with the
+       model. Three seeds.
 
 Every top-level test checks the receive credits of every port at the pins.
 No credit is pulsed from reset until the port is first ready, and at most

@@ -252,6 +252,7 @@ module grm_tb_top;
   `include "test_inband.svh"
   `include "test_tmo.svh"
   `include "test_system.svh"
+  `include "test_faults.svh"
 
   initial begin
     string test_name;
@@ -279,6 +280,7 @@ module grm_tb_top;
     if (!handled) run_inband_test(test_name, handled);
     if (!handled) run_tmo_test(test_name, handled);
     if (!handled) run_system_test(test_name, handled);
+    if (!handled) run_fault_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();
