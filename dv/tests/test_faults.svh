@@ -6,23 +6,23 @@
 
 import "DPI-C" function int model_packet_count(int which, int port, int vc);
 
-localparam int PACKETS_RX     = 0;
-localparam int PACKETS_RX_EEP = 1;
-localparam int PACKETS_TX     = 2;
-localparam int PACKETS_TX_EEP = 3;
-localparam int PACKETS_LOOSE  = 4;
-localparam int PACKETS_VOID   = 5;
+localparam int PACKETS_RX       = 0;
+localparam int PACKETS_RX_EEP   = 1;
+localparam int PACKETS_TX       = 2;
+localparam int PACKETS_TX_EEP   = 3;
+localparam int PACKETS_LOOSE    = 4;
+localparam int PACKETS_VOID     = 5;
 localparam int PACKETS_VOID_EEP = 6;
 
-localparam int unsigned FAULT_ROUNDS   = 4;
-localparam int unsigned FAULT_PACKETS  = 250;
-localparam int unsigned FAULT_MARGIN   = 800;
-localparam int unsigned FAULT_LIMIT    = 300;
+localparam int unsigned FAULT_ROUNDS  = 4;
+localparam int unsigned FAULT_PACKETS = 250;
+localparam int unsigned FAULT_MARGIN  = 800;
+localparam int unsigned FAULT_LIMIT   = 300;
 
 // Logical addresses kept out of the random draw for the staged stalls
-localparam int FAULT_LA_SINK   = 252;
-localparam int FAULT_LA_SOURCE = 253;
 localparam int FAULT_LA_FIRST_STAGED = 250;
+localparam int FAULT_LA_SINK         = 252;
+localparam int FAULT_LA_SOURCE       = 253;
 
 localparam int FAULT_STALL_VC = 7;
 
