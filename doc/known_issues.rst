@@ -70,19 +70,18 @@ list stays current. A name without a seed covers every seed of the test.
 
    * - Test
      - Reason
-   * - ``known-fail:mixed_traffic:1``
-     - The reference model matches an address-only packet on <5,5> (packet
-       20 of <7,6>, sent in order) to an identical packet of another input
-       that was made optional when port 5's link dropped and never arrived,
-       and then reports packet 23 of <7,6> out of order (cycle 3748). A
-       trace of the crossbar grants shows the switch right. The model scans
-       the inputs in index order and must prefer a packet that has to
-       arrive on the output over one that is optional there.
-   * - ``known-fail:mixed_traffic:3``
-     - The same matching fault of the model. An EOP-only word on <5,6> from
-       packet 16 of <9,2> is matched to a group-adaptive packet of <4,3> that
-       could have produced the same word, whose real delivery on <1,1> is
-       then reported as unexpected (cycle 4025).
+   * - ``known-fail:fault_mix``
+     - The spill counter of a multicast's input VC stays 0 after one branch
+       of the multicast is closed by its sink timer. In round 0 of seed 1,
+       <1,2> sends 200 bytes to ``ROUTE[252]`` (multicast to ports 7 and
+       3, deletion on 3) while the codec of port 7 holds two words per VC
+       and ``TIMEOUT_SINK[7]`` is 347. The branch to port 7 ends with EEP
+       after 16 bytes and port 3 receives all 199 bytes, so the model
+       expects counter 330 at 1 (2 if a packet of the VC routed to port 6
+       during its link loss was spilled). It reads 0 in cycle 7458. Seeds 2
+       and 3 fail in the same way. This is the open gap on the spill count of a
+       multicast that keeps branches. Every other counter, cut and
+       delivery of the test agrees with the model on all three seeds.
    * - ``known-fail:rate_one_vc``
      - Back-to-back packets on one VC of one, two, three, four and eight
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
