@@ -273,6 +273,7 @@ module grm_txp
   logic         send_eop;
   logic         send_eep;
   port_events_t events_next;
+  port_events_t events_q;
 
   always_comb begin
     send_eop = 1'b0;
@@ -311,10 +312,21 @@ module grm_txp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txp_xsch_credit_return <= '0;
-      txp_stat_events        <= '0;
+      events_q               <= '0;
     end else begin
       txp_xsch_credit_return <= drop_credit ? NUM_VCS'(1) << out_vc : '0;
-      txp_stat_events        <= events_next;
+      events_q               <= events_next;
+    end
+  end
+
+  // The codec voids a word on the pins in the cycle link_up falls, so that
+  // word is not counted as sent
+  always_comb begin
+    txp_stat_events = events_q;
+    if (!codec_txp_link_up) begin
+      txp_stat_events.tx_packet = 1'b0;
+      txp_stat_events.tx_eep    = 1'b0;
+      txp_stat_events.tx_vc     = '0;
     end
   end
 

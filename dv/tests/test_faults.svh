@@ -158,9 +158,9 @@ endtask
 
 // Every counter of every port against the model. A packet with a branch made
 // optional by a fault may or may not have been spilled and counted as a
-// routing error, so those two are checked against a range. An end word sent
-// in the cycle its link fell is void at the codec but may have been counted as
-// sent, so the sent counts of its VC are ranges too.
+// routing error, so those two are checked against a range. An end word on the
+// pins in the cycle its link fell is void at the codec and is not counted as
+// sent.
 task automatic fault_counters(input string what);
   logic [31:0] data;
   int unsigned wrong;
@@ -170,19 +170,15 @@ task automatic fault_counters(input string what);
     loose_port = 0;
     for (int v = 0; v < NUM_VCS; v++) begin
       int want[4];
-      int slack[4];
       int loose, spills;
-      slack = '{0, 0, model_packet_count(PACKETS_VOID, p, v),
-                model_packet_count(PACKETS_VOID_EEP, p, v)};
       for (int k = 0; k < 4; k++) begin
         want[k] = model_packet_count(k, p, v);
         apb_read(WIN_COUNTERS + 16'(4 * (80 * k + 8 * p + v)), data);
-        if ($isunknown(data) || data < 32'(want[k]) || data > 32'(want[k] + slack[k])) begin
+        if ($isunknown(data) || data != 32'(want[k])) begin
           wrong++;
           if (wrong <= 8)
-            sb.error($sformatf("%s: counter %0d %s reads %0d, model %0d to %0d", what,
-                               80 * k + 8 * p + v, stat_name(80 * k + 8 * p + v), data, want[k],
-                               want[k] + slack[k]));
+            sb.error($sformatf("%s: counter %0d %s reads %0d, model %0d", what,
+                               80 * k + 8 * p + v, stat_name(80 * k + 8 * p + v), data, want[k]));
         end
       end
       loose = model_packet_count(PACKETS_LOOSE, p, v);
