@@ -44,6 +44,7 @@ module grm_conn_chk
   logic err_gar_count;
   logic err_count_full;
   logic err_two_accepts;
+  logic err_single_ports;
 
   // A next connection alone is taken up in the cycle the spill wait ends
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_alone;
@@ -77,6 +78,7 @@ module grm_conn_chk
     err_gar_count       = 1'b0;
     err_count_full      = 1'b0;
     err_two_accepts     = 1'b0;
+    err_single_ports    = 1'b0;
 
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
@@ -105,6 +107,12 @@ module grm_conn_chk
         end
         port_seen = port_seen | ovc_decode(asking[p][v], req_q[p][v].out_vc);
         if (spill_cnt_q[p][v] == '1) err_count_full = 1'b1;
+
+        // The allocator asks for the ports of a request that are up
+        if (req_q[p][v].valid && !req_q[p][v].doomed && req_q[p][v].mode == MODE_SINGLE &&
+            !$onehot(req_q[p][v].ports)) begin
+          err_single_ports = 1'b1;
+        end
 
         if (held_q[p][v]) begin
           vn_holders[req_q[p][v].vn]++;
@@ -196,6 +204,9 @@ module grm_conn_chk
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n) !err_two_accepts)
   else $error("two VCs of one input port accepted in one cycle");
+  a_single_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_single_ports)
+  else $error("single-mode request with other than one port");
   a_count_room :
   assert property (@(posedge clk) disable iff (!rst_n) !err_count_full)
   else $error("statistics event count full");
