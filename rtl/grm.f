@@ -20,7 +20,10 @@ rtl/grm_rr_arb.sv
 rtl/grm_tmo_timer.sv
 rtl/grm_tmo.sv
 rtl/grm_conn_pkg.sv
+rtl/grm_conn_req.sv
 rtl/grm_conn_grant.sv
+rtl/grm_conn_accept.sv
+rtl/grm_conn_ovc.sv
 rtl/grm_conn_rsv.sv
 rtl/grm_conn.sv
 rtl/grm_xsch_credit.sv

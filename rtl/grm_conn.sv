@@ -53,20 +53,12 @@ module grm_conn
   conn_pend_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   req_d;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][MCAST_WAIT_W-1:0] wait_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][MCAST_WAIT_W-1:0] wait_d;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] gar_prio_q;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] gar_prio_d;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   held_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   held_d;
 
-  // Input ports
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   acc_prio_q;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   acc_prio_d;
-
   // Output VCs
   ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   owner_q;
-  ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   owner_d;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] ovc_prio_q;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] ovc_prio_d;
 
   logic       [COMMIT_CNT_W-1:0]                             commit_cnt_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   relookup_d;
@@ -78,111 +70,62 @@ module grm_conn
   assign commit_event = cfg_conn_commit_cnt != commit_cnt_q;
 
   // ==========================================================================
-  // Lookup results
+  // Lookup results and waiting requests (s3)
   // ==========================================================================
-  // Each result is judged once and then steered to its input VC
-  logic [NUM_LOOKUPS-1:0][NUM_PORTS-1:0][NUM_VCS-1:0] res_hit;
-  logic [NUM_LOOKUPS-1:0]                             res_take;
-  logic [NUM_LOOKUPS-1:0]                             res_live;
-  logic [NUM_LOOKUPS-1:0]                             res_doom;
-  logic [NUM_LOOKUPS-1:0]                             res_fail;
-  logic [NUM_LOOKUPS-1:0]                             res_redo;
-  logic [NUM_LOOKUPS-1:0][NUM_PORTS-1:0]              res_want;
-  ovc_set_t [NUM_LOOKUPS-1:0]                         res_ask;
+  logic     [NUM_LOOKUPS-1:0][NUM_PORTS-1:0][NUM_VCS-1:0] res_hit;
+  logic     [NUM_LOOKUPS-1:0]                             res_take;
+  logic     [NUM_LOOKUPS-1:0]                             res_live;
+  logic     [NUM_LOOKUPS-1:0]                             res_doom;
+  logic     [NUM_LOOKUPS-1:0]                             res_fail;
+  logic     [NUM_LOOKUPS-1:0]                             res_redo;
+  logic     [NUM_LOOKUPS-1:0][NUM_PORTS-1:0]              res_want;
+  ovc_set_t [NUM_LOOKUPS-1:0]                             res_route;
+  ovc_set_t [NUM_LOOKUPS-1:0]                             res_ask;
 
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] req_valid;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req_port
-    for (genvar v = 0; v < NUM_VCS; v++) begin : g_req_vc
-      assign req_valid[p][v] = req_q[p][v].valid;
-    end
-  end
-
-  for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_result
-    // verilator lint_off UNUSEDSIGNAL
-    lookup_res_t res;
-    // verilator lint_on UNUSEDSIGNAL
-    logic        stale;
-    logic        busy;
-    logic        ok;
-    logic        failed;
-    logic        dead;
-
-    assign res = hdr_conn_result[k];
-
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_hit_port
-      for (genvar v = 0; v < NUM_VCS; v++) begin : g_hit_vc
-        assign res_hit[k][p][v] = res.valid && res.in_port == PORT_W'(p) &&
-                                  res.in_vc == VC_W'(v);
-      end
-    end
-
-    assign stale  = res.commit_tag != cfg_conn_commit_cnt;
-    assign busy   = (res_hit[k] & req_valid) != '0;
-    assign ok     = res.valid && !stale && !busy;
-    assign failed = res.err != LKERR_NONE;
-    assign dead   = route_dead(res.mode, res.ports, port_up);
-
-    assign res_want[k] = route_want(res.mode, res.ports, port_up);
-    assign res_take[k] = ok && !failed;
-    assign res_live[k] = ok && !failed && !dead;
-    assign res_doom[k] = ok && (failed || dead);
-    assign res_fail[k] = ok && failed;
-    assign res_redo[k] = res.valid && (stale || busy);
-    assign res_ask[k]  = res_live[k] ? ovc_decode(res_want[k], res.out_vc) : '0;
-  end
-
-  // ==========================================================================
-  // Waiting requests (s3)
-  // ==========================================================================
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pending;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] up_ports;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pend_live;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pend_drop;
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] want;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] asking;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        logic dead;
-        dead            = route_dead(req_q[p][v].mode, req_q[p][v].ports, port_up);
-        pending[p][v]   = req_q[p][v].valid && !req_q[p][v].granted && !req_q[p][v].doomed;
-        pend_live[p][v] = pending[p][v] && !commit_event && !dead;
-        pend_drop[p][v] = pending[p][v] && !commit_event && dead;
-        want[p][v]      = route_want(req_q[p][v].mode, req_q[p][v].ports, port_up);
-        asking[p][v]    = pend_live[p][v] ? want[p][v] : '0;
-      end
-    end
-  end
-
-  // Requests gathered per input port and output VC. The VN map gives a VN at
-  // most one VC per port, so at most one VC of a port asks for an output VC.
   ovc_set_t [NUM_PORTS-1:0] port_ask;
+  ovc_set_t [NUM_PORTS-1:0] port_pend;
   ovc_set_t [NUM_PORTS-1:0] port_rsv;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ask_port
-    for (genvar q = 0; q < NUM_PORTS; q++) begin : g_ask_out
-      for (genvar w = 0; w < NUM_VCS; w++) begin : g_ask
-        logic [NUM_VCS-1:0]     ask_by_vc;
-        logic [NUM_LOOKUPS-1:0] ask_by_res;
-        for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-          assign ask_by_vc[v] = asking[p][v][q] && req_q[p][v].out_vc[q] == VC_W'(w);
-        end
-        for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_res
-          assign ask_by_res[k] = res_ask[k][q][w] &&
-                                 hdr_conn_result[k].in_port == PORT_W'(p);
-        end
-        assign port_ask[p][q][w] = |ask_by_vc || |ask_by_res;
-        assign port_rsv[p][q][w] = |(ask_by_vc & held_q[p]);
-      end
-    end
-  end
+  grm_conn_req u_req (
+      .hdr_conn_result    (hdr_conn_result),
+      .cfg_conn_commit_cnt(cfg_conn_commit_cnt),
+      .port_up            (port_up),
+      .commit_event       (commit_event),
+      .req_q              (req_q),
+      .held_q             (held_q),
+      .res_hit            (res_hit),
+      .res_take           (res_take),
+      .res_live           (res_live),
+      .res_doom           (res_doom),
+      .res_fail           (res_fail),
+      .res_redo           (res_redo),
+      .res_want           (res_want),
+      .res_route          (res_route),
+      .res_ask            (res_ask),
+      .pending            (pending),
+      .up_ports           (up_ports),
+      .pend_live          (pend_live),
+      .pend_drop          (pend_drop),
+      .want               (want),
+      .asking             (asking),
+      .port_ask_s3        (port_ask),
+      .port_pend_s3       (port_pend),
+      .port_rsv_s3        (port_rsv)
+  );
 
   // ==========================================================================
   // Grant stage
   // ==========================================================================
-  ovc_set_t                                             hand_s3;
-  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4;
 
   grm_conn_grant u_grant (
       .clk          (clk),
@@ -191,124 +134,43 @@ module grm_conn
       .port_rsv_s3  (port_rsv),
       .ovc_state    (owner_q),
       .ovc_prio     (ovc_prio_q),
-      .conn_hand_s3 (hand_s3),
       .conn_grant_s4(grant_s4)
   );
 
   // ==========================================================================
-  // Hand-over at the lookup result
+  // Hand-over at the lookup result and acceptance (s4)
   // ==========================================================================
-  // A result whose output VCs are all held by its own input VC, with no other
-  // input asking, takes them in the cycle it arrives. The matcher can then
-  // start the packet right after its predecessor's tail, which the grant and
-  // accept stages would make a cycle late. Group adaptive results go through
-  // both stages, because a free port may come first after their pointer.
-  logic [NUM_LOOKUPS-1:0] res_pass;
-  ovc_set_t [NUM_LOOKUPS-1:0] pass_set;
+  logic     [NUM_LOOKUPS-1:0]                             res_pass;
+  ovc_set_t [NUM_LOOKUPS-1:0]                             pass_set;
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [  NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] got;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     [  NUM_PORTS-1:0][NUM_VCS-1:0]                accept;
+  logic     [  NUM_PORTS-1:0][NUM_PORTS-1:0]              acc_take;
+  ovc_set_t [  NUM_PORTS-1:0]                             acc_set;
 
-  for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_pass
-    logic [NUM_PORTS-1:0] own;
-    for (genvar q = 0; q < NUM_PORTS; q++) begin : g_own
-      assign own[q] = hand_s3[q][hdr_conn_result[k].out_vc[q]];
-    end
-    assign res_pass[k] = res_live[k] && hdr_conn_result[k].mode != MODE_GAR &&
-                         (res_want[k] & ~own) == '0;
-    assign pass_set[k] = res_pass[k] ? res_ask[k] : '0;
-  end
-
-  // ==========================================================================
-  // Acceptance (s4)
-  // ==========================================================================
-  // A grant counts only while its output VC is still free, or still held
-  // alone by the asking port's VC, because the grant stage did not see the
-  // acceptances of the cycle before
-  ovc_set_t [NUM_PORTS-1:0]                             grant_ok;
-  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] got;
-  logic     [NUM_PORTS-1:0][NUM_VCS-1:0]                ready;
-
-  always_comb begin
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      for (int w = 0; w < NUM_VCS; w++) begin
-        logic handable;
-        handable = owner_q[q][w].valid && !owner_q[q][w].shared && owner_q[q][w].fresh;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          grant_ok[p][q][w] = grant_s4[q][w][p] &&
-                              (!owner_q[q][w].valid ||
-                               (handable && owner_q[q][w].port == PORT_W'(p)));
-        end
-      end
-    end
-
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int q = 0; q < NUM_PORTS; q++) begin
-          got[p][v][q] = asking[p][v][q] && grant_ok[p][q][req_q[p][v].out_vc[q]];
-        end
-        unique case (req_q[p][v].mode)
-          MODE_MCAST: ready[p][v] = pend_live[p][v] && got[p][v] == want[p][v];
-          default:    ready[p][v] = pend_live[p][v] && got[p][v] != '0;
-        endcase
-      end
-    end
-  end
-
-  // One VC of a port accepts per cycle, a reservation holder first and the
-  // others in turn
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                accept;
-  logic [NUM_PORTS-1:0]                             acc_any;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              acc_take;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              acc_gar_pick;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][VC_W-1:0]    acc_out_vc;
-  logic [NUM_PORTS-1:0]                             acc_gar;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_acc
-    logic [NUM_VCS-1:0]   held_ready;
-    logic [NUM_VCS-1:0]   held_pick;
-    logic [NUM_VCS-1:0]   rr_pick;
-    logic [NUM_PORTS-1:0] sel_got;
-    logic [NUM_PORTS-1:0] sel_want;
-    logic [NUM_PORTS-1:0] sel_prio;
-
-    assign held_ready = ready[p] & held_q[p];
-    assign held_pick  = held_ready & (~held_ready + NUM_VCS'(1));
-
-    grm_rr_arb #(
-        .N(NUM_VCS)
-    ) u_arb (
-        .req (ready[p]),
-        .prio(acc_prio_q[p]),
-        .gnt (rr_pick)
-    );
-
-    assign accept[p]  = (held_ready != '0) ? held_pick : rr_pick;
-    assign acc_any[p] = ready[p] != '0;
-
-    always_comb begin
-      sel_got       = '0;
-      sel_want      = '0;
-      sel_prio      = '0;
-      acc_out_vc[p] = '0;
-      acc_gar[p]    = 1'b0;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        sel_got       = sel_got | ({NUM_PORTS{accept[p][v]}} & got[p][v]);
-        sel_want      = sel_want | ({NUM_PORTS{accept[p][v]}} & want[p][v]);
-        sel_prio      = sel_prio | ({NUM_PORTS{accept[p][v]}} & gar_prio_q[p][v]);
-        acc_out_vc[p] = acc_out_vc[p] | ({NUM_PORTS * VC_W{accept[p][v]}} & req_q[p][v].out_vc);
-        acc_gar[p]    = acc_gar[p] | (accept[p][v] && req_q[p][v].mode == MODE_GAR);
-      end
-    end
-
-    grm_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_gar (
-        .req (sel_got),
-        .prio(sel_prio),
-        .gnt (acc_gar_pick[p])
-    );
-
-    assign acc_take[p]   = acc_gar[p] ? acc_gar_pick[p] : sel_want;
-    assign acc_prio_d[p] = acc_any[p] ? vc_prio_after(accept[p]) : acc_prio_q[p];
-  end
+  grm_conn_accept u_accept (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .commit_event   (commit_event),
+      .hdr_conn_result(hdr_conn_result),
+      .res_live       (res_live),
+      .res_want       (res_want),
+      .res_route      (res_route),
+      .res_ask        (res_ask),
+      .port_pend_s3   (port_pend),
+      .owner_q        (owner_q),
+      .grant_s4       (grant_s4),
+      .req_q          (req_q),
+      .held_q         (held_q),
+      .up_ports       (up_ports),
+      .res_pass       (res_pass),
+      .pass_set       (pass_set),
+      .got            (got),
+      .accept         (accept),
+      .acc_take       (acc_take),
+      .acc_set        (acc_set)
+  );
 
   // ==========================================================================
   // Reservations, one per VN
@@ -343,79 +205,25 @@ module grm_conn
   // ==========================================================================
   // Output VC state
   // ==========================================================================
-  ovc_set_t                 release_set;
-  ovc_set_t                 close_set;
-  ovc_set_t                 abort_set;
-  ovc_set_t                 end_set;
-  ovc_set_t [NUM_PORTS-1:0] take_by_port;
-  ovc_set_t [NUM_PORTS-1:0] abort_by_port;
-  ovc_set_t                 taken;
+  ovc_set_t release_set;
+  ovc_set_t close_set;
 
-  always_comb begin
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      release_set[q] = xsch_conn_release_s5[q].valid ? vc_onehot(xsch_conn_release_s5[q].out_vc) :
-                       '0;
-      close_set[q]   = tmo_conn_close[q].valid ? vc_onehot(tmo_conn_close[q].out_vc) : '0;
-    end
-
-    // An aborted input VC ends every branch of its current packet
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      logic                           aborted;
-      logic [NUM_PORTS-1:0]           aborted_branches;
-      logic [NUM_PORTS-1:0][VC_W-1:0] aborted_out_vc;
-      aborted          = tmo_conn_abort[p].valid && cur_q[p][tmo_conn_abort[p].vc].valid;
-      aborted_branches = cur_q[p][tmo_conn_abort[p].vc].branches;
-      aborted_out_vc   = cur_q[p][tmo_conn_abort[p].vc].out_vc;
-      abort_by_port[p] = aborted ? ovc_decode(aborted_branches, aborted_out_vc) : '0;
-      take_by_port[p]  = acc_any[p] ? ovc_decode(acc_take[p], acc_out_vc[p]) : '0;
-      for (int k = 0; k < NUM_LOOKUPS; k++) begin
-        take_by_port[p] |= {NUM_PORTS * NUM_VCS{hdr_conn_result[k].in_port == PORT_W'(p)}} &
-                           pass_set[k];
-      end
-    end
-
-    abort_set = '0;
-    taken     = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      abort_set = abort_set | abort_by_port[p];
-      taken     = taken | take_by_port[p];
-    end
-  end
-
-  // A tail release, a sink-stall close or a source abort ends the current
-  // use of an output VC, and a port going down ends every use
-  assign end_set = release_set | close_set | abort_set;
-
-  always_comb begin
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      for (int w = 0; w < NUM_VCS; w++) begin
-        logic [NUM_PORTS-1:0] taker;
-        for (int p = 0; p < NUM_PORTS; p++) taker[p] = take_by_port[p][q][w];
-
-        owner_d[q][w]    = owner_q[q][w];
-        ovc_prio_d[q][w] = ovc_prio_q[q][w];
-        if (commit_event) owner_d[q][w].fresh = 1'b0;
-        if (taken[q][w]) begin
-          owner_d[q][w].valid  = 1'b1;
-          owner_d[q][w].shared = owner_q[q][w].valid && !end_set[q][w];
-          owner_d[q][w].fresh  = 1'b1;
-          owner_d[q][w].port   = '0;
-          for (int p = 0; p < NUM_PORTS; p++) begin
-            owner_d[q][w].port |= {PORT_W{taker[p]}} & PORT_W'(p);
-          end
-          ovc_prio_d[q][w] = port_prio_after(taker);
-        end else if (!port_up[q]) begin
-          owner_d[q][w] = '0;
-        end else if (end_set[q][w]) begin
-          if (owner_q[q][w].shared) begin
-            owner_d[q][w].shared = 1'b0;
-          end else begin
-            owner_d[q][w] = '0;
-          end
-        end
-      end
-    end
-  end
+  grm_conn_ovc u_ovc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .commit_event        (commit_event),
+      .port_up             (port_up),
+      .pass_set            (pass_set),
+      .acc_set             (acc_set),
+      .cur_q               (cur_q),
+      .xsch_conn_release_s5(xsch_conn_release_s5),
+      .tmo_conn_close      (tmo_conn_close),
+      .tmo_conn_abort      (tmo_conn_abort),
+      .release_set         (release_set),
+      .close_set           (close_set),
+      .owner_q             (owner_q),
+      .ovc_prio_q          (ovc_prio_q)
+  );
 
   // ==========================================================================
   // Input VC state
@@ -450,6 +258,10 @@ module grm_conn
         logic                 fail;
         logic                 doom;
         logic                 spill_now;
+        logic                 take_live;
+        logic                 req_load;
+        logic                 req_keep;
+        logic                 req_doom;
         conn_t                new_conn;
         conn_t                next_conn;
 
@@ -512,11 +324,16 @@ module grm_conn
         next_conn.out_vc   = req_q[p][v].out_vc;
         next_conn.del_mask = req_q[p][v].del_mask;
 
-        // Current connection
+        // Current connection. A VC that takes a new connection has no open
+        // and no granted packet, so the late to_cur selects last.
         cur_d[p][v]     = cur_q[p][v];
         lost_d[p][v]    = cur_lost;
         counted_d[p][v] = counted_q[p][v] || cur_cut != '0;
-        if (cur_spill) begin
+        if (to_cur) begin
+          cur_d[p][v]     = new_conn;
+          lost_d[p][v]    = 1'b0;
+          counted_d[p][v] = 1'b0;
+        end else if (cur_spill) begin
           cur_d[p][v]     = '0;
           lost_d[p][v]    = 1'b0;
           counted_d[p][v] = 1'b0;
@@ -524,10 +341,6 @@ module grm_conn
           cur_d[p][v]     = next_conn;
           lost_d[p][v]    = req_q[p][v].lost || next_cut != '0;
           counted_d[p][v] = lost_d[p][v];
-        end else if (to_cur) begin
-          cur_d[p][v]     = new_conn;
-          lost_d[p][v]    = 1'b0;
-          counted_d[p][v] = 1'b0;
         end else if (!cur_open) begin
           cur_d[p][v]     = '0;
           lost_d[p][v]    = 1'b0;
@@ -536,43 +349,34 @@ module grm_conn
           cur_d[p][v].branches = cur_left;
         end
 
-        // Waiting, prepared or doomed next packet
-        req_d[p][v] = req_q[p][v];
-        if (promote) begin
-          req_d[p][v] = '0;
-        end else if (accept[p][v]) begin
-          if (to_cur) begin
-            req_d[p][v] = '0;
-          end else begin
-            req_d[p][v].granted  = 1'b1;
-            req_d[p][v].branches = acc_take[p];
-          end
-        end else if (spill_now && !cur_spill) begin
-          req_d[p][v] = '0;
-        end else if (doom) begin
-          req_d[p][v]        = '0;
-          req_d[p][v].valid  = 1'b1;
-          req_d[p][v].doomed = 1'b1;
-        end else if (take_now) begin
-          req_d[p][v]          = '0;
-          req_d[p][v].valid    = 1'b1;
-          req_d[p][v].mode     = res.mode;
-          req_d[p][v].ports    = res.ports;
-          req_d[p][v].out_vc   = res.out_vc;
-          req_d[p][v].del_mask = res.del_mask;
-          req_d[p][v].vn       = res.vn;
-          if (to_cur) begin
-            req_d[p][v] = '0;
-          end else if (pass_now) begin
-            req_d[p][v].granted  = 1'b1;
-            req_d[p][v].branches = pass_want;
-          end
-        end else if (pending[p][v] && commit_event) begin
-          req_d[p][v] = '0;
-        end else if (next_valid) begin
-          req_d[p][v].branches = req_q[p][v].branches & ~next_cut;
-          req_d[p][v].lost     = req_q[p][v].lost || next_cut != '0;
-        end
+        // Waiting, prepared or doomed next packet. A result is taken only
+        // by a VC without a request and an acceptance only by a VC with a
+        // waiting one, so the wide fields are either loaded from the result,
+        // kept or cleared, and the late terms select last.
+        take_live = take_now && !doom;
+        req_load  = take_live && !to_cur;
+        req_keep  = !take_live && (accept[p][v] ? !to_cur :
+                                   !(promote || (spill_now && !cur_spill) || doom ||
+                                     (pending[p][v] && commit_event)));
+        req_doom  = doom && !(spill_now && !cur_spill);
+
+        req_d[p][v].valid    = req_load || (req_keep && req_q[p][v].valid) || req_doom;
+        req_d[p][v].granted  = (req_load && pass_now) ||
+                               (req_keep && (accept[p][v] || req_q[p][v].granted));
+        req_d[p][v].doomed   = (req_keep && req_q[p][v].doomed) || req_doom;
+        req_d[p][v].lost     = req_keep && (req_q[p][v].lost || next_cut != '0);
+        req_d[p][v].mode     = req_load ? res.mode : req_keep ? req_q[p][v].mode : MODE_SINGLE;
+        req_d[p][v].ports    = ({NUM_PORTS{req_load}} & res.ports) |
+                               ({NUM_PORTS{req_keep}} & req_q[p][v].ports);
+        req_d[p][v].out_vc   = ({NUM_PORTS * VC_W{req_load}} & res.out_vc) |
+                               ({NUM_PORTS * VC_W{req_keep}} & req_q[p][v].out_vc);
+        req_d[p][v].del_mask = ({NUM_PORTS{req_load}} & res.del_mask) |
+                               ({NUM_PORTS{req_keep}} & req_q[p][v].del_mask);
+        req_d[p][v].vn       = ({VN_W{req_load}} & res.vn) | ({VN_W{req_keep}} & req_q[p][v].vn);
+        req_d[p][v].branches = ({NUM_PORTS{req_load && pass_now}} & pass_want) |
+                               ({NUM_PORTS{req_keep && accept[p][v]}} & acc_take[p]) |
+                               ({NUM_PORTS{req_keep && !accept[p][v]}} &
+                                req_q[p][v].branches & ~next_cut);
 
         // Spill wait: the buffer shows the spill from the second cycle after
         // the request, and the rest of the packet must not be matched
@@ -596,11 +400,6 @@ module grm_conn
 
         held_d[p][v] = (held_q[p][v] || rsv_award[p][v]) && pend_live[p][v] &&
                        !accept[p][v] && (req_q[p][v].ports & ~port_up) == '0;
-
-        gar_prio_d[p][v] = gar_prio_q[p][v];
-        if (accept[p][v] && acc_gar[p]) begin
-          gar_prio_d[p][v] = port_prio_after(acc_gar_pick[p]);
-        end
 
         relookup_d[p][v] = (res_hit[0][p][v] && res_redo[0]) || (res_hit[1][p][v] && res_redo[1]) ||
                            (pending[p][v] && commit_event);
@@ -677,11 +476,7 @@ module grm_conn
       block_q            <= '0;
       req_q              <= '0;
       wait_q             <= '0;
-      gar_prio_q         <= '0;
       held_q             <= '0;
-      acc_prio_q         <= '0;
-      owner_q            <= '0;
-      ovc_prio_q         <= '0;
       spill_cnt_q        <= '0;
       spill_prio_q       <= '0;
       route_cnt_q        <= '0;
@@ -695,11 +490,7 @@ module grm_conn
       block_q            <= block_d;
       req_q              <= req_d;
       wait_q             <= wait_d;
-      gar_prio_q         <= gar_prio_d;
       held_q             <= held_d;
-      acc_prio_q         <= acc_prio_d;
-      owner_q            <= owner_d;
-      ovc_prio_q         <= ovc_prio_d;
       spill_cnt_q        <= spill_cnt_d;
       spill_prio_q       <= spill_prio_d;
       route_cnt_q        <= route_cnt_d;

@@ -16,7 +16,6 @@ module grm_conn_grant
     input ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                ovc_state,
     input logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio,
 
-    output ovc_set_t                                             conn_hand_s3,
     output logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] conn_grant_s4
 );
 
@@ -43,13 +42,7 @@ module grm_conn_grant
       // A reserved output VC grants only its reserving multicast
       assign masked = (rsv != '0) ? rsv : req;
 
-      grm_rr_arb #(
-          .N(NUM_PORTS)
-      ) u_arb (
-          .req (masked),
-          .prio(ovc_prio[q][w]),
-          .gnt (rr_gnt)
-      );
+      assign rr_gnt = port_pick(masked, ovc_prio[q][w]);
 
       // An owned output VC passes to its owner's next packet only when no
       // other input port asks for it
@@ -58,9 +51,8 @@ module grm_conn_grant
                           ovc_state[q][w].fresh && req == owner_port &&
                           (rsv == '0 || rsv == owner_port);
 
-      assign conn_hand_s3[q][w] = hand_over;
-      assign grant_d[q][w]      = !ovc_state[q][w].valid ? rr_gnt :
-                                  hand_over ? owner_port : '0;
+      assign grant_d[q][w] = !ovc_state[q][w].valid ? rr_gnt :
+                             hand_over ? owner_port : '0;
     end
   end
 

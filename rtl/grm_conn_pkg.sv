@@ -69,27 +69,70 @@ package grm_conn_pkg;
     return set;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Prefix terms of the arbiters
+  // --------------------------------------------------------------------------
+  // Bit i is set when a bit of the set below i is. For a one-hot pick this is
+  // the round-robin mask of the requesters after it, built as a prefix OR so
+  // that no borrow chain sits at the end of an arbitration.
+  function automatic logic [NUM_PORTS-1:0] port_above(logic [NUM_PORTS-1:0] set);
+    logic [NUM_PORTS-1:0] above;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      above[q] = (set & ((NUM_PORTS'(1) << q) - NUM_PORTS'(1))) != '0;
+    end
+    return above;
+  endfunction
+
+  function automatic logic [NUM_VCS-1:0] vc_above(logic [NUM_VCS-1:0] set);
+    logic [NUM_VCS-1:0] above;
+    for (int w = 0; w < NUM_VCS; w++) begin
+      above[w] = (set & ((NUM_VCS'(1) << w) - NUM_VCS'(1))) != '0;
+    end
+    return above;
+  endfunction
+
+  function automatic logic [PORT_W-1:0] port_encode(logic [NUM_PORTS-1:0] onehot);
+    logic [PORT_W-1:0] code;
+    for (int b = 0; b < PORT_W; b++) begin
+      logic [NUM_PORTS-1:0] with_bit;
+      for (int q = 0; q < NUM_PORTS; q++) with_bit[q] = onehot[q] && ((q >> b) & 1) != 0;
+      code[b] = with_bit != '0;
+    end
+    return code;
+  endfunction
+
+  function automatic logic [VC_W-1:0] vc_encode(logic [NUM_VCS-1:0] onehot);
+    logic [VC_W-1:0] code;
+    for (int b = 0; b < VC_W; b++) begin
+      logic [NUM_VCS-1:0] with_bit;
+      for (int w = 0; w < NUM_VCS; w++) with_bit[w] = onehot[w] && ((w >> b) & 1) != 0;
+      code[b] = with_bit != '0;
+    end
+    return code;
+  endfunction
+
   // Ports a request asks for and whether it can no longer be routed: a
   // single branch to a down port is spilled, a multicast drops its down
   // branches and group adaptive routing skips down ports
   function automatic logic [NUM_PORTS-1:0] route_want(route_mode_e          mode,
                                                       logic [NUM_PORTS-1:0] ports,
                                                       logic [NUM_PORTS-1:0] port_up);
-    unique case (mode)
-      MODE_SINGLE:          return ports;
-      MODE_MCAST, MODE_GAR: return ports & port_up;
-      default:              return '0;
-    endcase
+    logic single;
+    logic multi;
+    single = mode == MODE_SINGLE;
+    multi  = mode == MODE_MCAST || mode == MODE_GAR;
+    return ({NUM_PORTS{single}} & ports) | ({NUM_PORTS{multi}} & ports & port_up);
   endfunction
 
   function automatic logic route_dead(route_mode_e          mode,
                                       logic [NUM_PORTS-1:0] ports,
                                       logic [NUM_PORTS-1:0] port_up);
-    unique case (mode)
-      MODE_SINGLE:          return ports == '0 || (ports & ~port_up) != '0;
-      MODE_MCAST, MODE_GAR: return (ports & port_up) == '0;
-      default:              return 1'b1;
-    endcase
+    logic single;
+    logic multi;
+    single = mode == MODE_SINGLE;
+    multi  = mode == MODE_MCAST || mode == MODE_GAR;
+    return (single && (ports == '0 || (ports & ~port_up) != '0)) ||
+           (multi && (ports & port_up) == '0) || (!single && !multi);
   endfunction
 
 endpackage

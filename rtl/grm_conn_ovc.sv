@@ -1,0 +1,125 @@
+// ============================================================================
+// grm_conn_ovc.sv : output VC ownership of the allocator
+// ============================================================================
+
+module grm_conn_ovc
+  import grm_pkg::*;
+  import grm_sched_pkg::*;
+  import grm_conn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic commit_event,
+
+    input logic          [  NUM_PORTS-1:0]              port_up,
+    input ovc_set_t      [NUM_LOOKUPS-1:0]              pass_set,
+    input ovc_set_t      [  NUM_PORTS-1:0]              acc_set,
+    input conn_t         [  NUM_PORTS-1:0][NUM_VCS-1:0] cur_q,
+    input release_t      [  NUM_PORTS-1:0]              xsch_conn_release_s5,
+    input close_branch_t [  NUM_PORTS-1:0]              tmo_conn_close,
+    input src_abort_t    [  NUM_PORTS-1:0]              tmo_conn_abort,
+
+    output ovc_set_t                                             release_set,
+    output ovc_set_t                                             close_set,
+    output ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]              owner_q,
+    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio_q
+);
+
+  // ==========================================================================
+  // Ends and takes per input port
+  // ==========================================================================
+  ovc_set_t   [NUM_PORTS-1:0]                             abort_by_port;
+  ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                owner_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio_d;
+
+  always_comb begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      release_set[q] = xsch_conn_release_s5[q].valid ? vc_onehot(xsch_conn_release_s5[q].out_vc) :
+                       '0;
+      close_set[q]   = tmo_conn_close[q].valid ? vc_onehot(tmo_conn_close[q].out_vc) : '0;
+    end
+
+    // An aborted input VC ends every branch of its current packet
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic                           aborted;
+      logic [NUM_PORTS-1:0]           aborted_branches;
+      logic [NUM_PORTS-1:0][VC_W-1:0] aborted_out_vc;
+      aborted          = tmo_conn_abort[p].valid && cur_q[p][tmo_conn_abort[p].vc].valid;
+      aborted_branches = cur_q[p][tmo_conn_abort[p].vc].branches;
+      aborted_out_vc   = cur_q[p][tmo_conn_abort[p].vc].out_vc;
+      abort_by_port[p] = aborted ? ovc_decode(aborted_branches, aborted_out_vc) : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Next owner of every output VC
+  // ==========================================================================
+  // A tail release, a sink-stall close or a source abort ends the current
+  // use of an output VC, and a port going down ends every use.
+  //
+  // A hand-over at the lookup result takes an output VC that its port
+  // already owns, so its owner port and pointer come from the registers and
+  // the late pass term only selects them.
+  for (genvar q = 0; q < NUM_PORTS; q++) begin : g_port
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      logic [NUM_PORTS-1:0]   acc_taker;
+      logic [NUM_LOOKUPS-1:0] pass_by_res;
+      logic [NUM_PORTS-1:0]   aborter;
+      logic                   passed;
+      logic                   taken;
+      logic                   ended;
+      logic [PORT_W-1:0]      taker_port;
+      logic [NUM_PORTS-1:0]   taker_prio;
+
+      for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
+        assign acc_taker[p] = acc_set[p][q][w];
+        assign aborter[p]   = abort_by_port[p][q][w];
+      end
+      for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_res
+        assign pass_by_res[k] = pass_set[k][q][w];
+      end
+
+      assign passed     = pass_by_res != '0;
+      assign taken      = acc_taker != '0 || passed;
+      assign ended      = release_set[q][w] || close_set[q][w] || aborter != '0;
+      assign taker_port = port_encode(acc_taker) | (passed ? owner_q[q][w].port : '0);
+      assign taker_prio = port_above(acc_taker) |
+                          (passed ? port_above(port_onehot(owner_q[q][w].port)) : '0);
+
+      always_comb begin
+        owner_d[q][w]    = owner_q[q][w];
+        ovc_prio_d[q][w] = ovc_prio_q[q][w];
+        if (commit_event) owner_d[q][w].fresh = 1'b0;
+        if (taken) begin
+          owner_d[q][w].valid  = 1'b1;
+          owner_d[q][w].shared = owner_q[q][w].valid && !ended;
+          owner_d[q][w].fresh  = 1'b1;
+          owner_d[q][w].port   = taker_port;
+          ovc_prio_d[q][w]     = taker_prio;
+        end else if (!port_up[q]) begin
+          owner_d[q][w] = '0;
+        end else if (ended) begin
+          if (owner_q[q][w].shared) begin
+            owner_d[q][w].shared = 1'b0;
+          end else begin
+            owner_d[q][w] = '0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q    <= '0;
+      ovc_prio_q <= '0;
+    end else begin
+      owner_q    <= owner_d;
+      ovc_prio_q <= ovc_prio_d;
+    end
+  end
+
+endmodule
