@@ -321,6 +321,61 @@ allocator is still four times the aim of 40,000 cells. The connection and
 request registers of the 80 input VCs with their update multiplexers, the
 request gather and the 144 output VC and VN arbiters make up most of it.
 
+The allocator was then split by function into the lookup results and
+request gather (``grm_conn_req``), the grant stage (``grm_conn_grant``), the
+hand-over and acceptance stage (``grm_conn_accept``), the reservations
+(``grm_conn_rsv``) and the output VC state (``grm_conn_ovc``), and its long
+paths were shortened with no change of behaviour in any cycle and no added
+stage. The commit is applied after the request gather and at the end of the
+acceptance instead of at the head of both. The hand-over test at the lookup
+result starts from terms of the registers, and each input VC picks its
+group adaptive port in parallel with the choice of one VC per port. The
+arbiters and pointers use prefix ORs instead of adders, and the request and
+connection registers select the late acceptance and hand-over terms last. A
+waiting single-mode request names exactly one port, because the lookup
+fails every other single route, so the ports a request asks for follow from
+its port set and ``port_up`` without the test of the whole set. The bound
+checker asserts that rule.
+
+The allocator was synthesized alone and flat with Yosys up to the generic
+gates, with no mapping. Its figures before and after the split are given in
+the following table. Coarse cells are counted before the fine gate mapping.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before the split
+     - After the split
+   * - Coarse cells
+     - 57,507
+     - 64,891
+   * - Generic gates
+     - 277,056
+     - 273,675
+   * - Longest path in generic gates
+     - 62
+     - 41
+   * - Flip-flops
+     - 15,476
+     - 15,476
+
+Before the split the longest path ran from ``port_up`` through the dead
+test of every waiting request, the acceptance, the group adaptive pick of
+the accepted VC and the output VC take into ``ovc_prio_q``. After it the
+longest path runs from ``cfg_conn_mcast_wait`` through the multicast wait
+comparison, the per-VN arbiter of ``grm_conn_rsv`` and the award into
+``held_q``. A path of the same depth runs from the lookup result through
+the busy test of its input VC, the hand-over test and the request update
+into ``req_q``. Both are still longer than about 35 generic levels, the
+most a path between flops can take at 96 MHz, so the allocator is not expected to meet
+timing yet. The generic gates hardly fall, because the group adaptive pick
+now sits in every input VC, and the connection and request registers with
+their update logic, the request gather and the arbiters still make up most
+of the unit. The mapped cells and the slack of the split allocator were not
+measured, because a flat mapping run of the allocator takes over an hour.
+
 The lookup unit (``grm_hdr``) was synthesized alone with Yosys and ABC onto
 the slow-corner SG13G2 library and timed with OpenSTA at 10.417 ns, with
 3.1 ns of input and output delay on every port but ``clk``. The figures
