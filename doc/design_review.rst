@@ -140,9 +140,8 @@ The findings of the review are listed in the following table.
      - Top-level test of a source stall on a multicast with one branch
        starved of credit and a long or disabled sink timeout, checking
        release within the timeout plus 16 cycles
-     - source_stall and release pass (release 3 cycles past the limit).
-       source_held_words fails, because the timer also runs while words
-       wait that no branch has received (see the known-issues list)
+     - source_stall, release and source_held_words pass (release 3 cycles
+       past the limit)
    * - DR-11
      - Allocation after the tail's grant leaves two idle slots per packet,
        so one VC of 16 to 83-byte packets misses line rate.

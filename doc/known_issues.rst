@@ -34,11 +34,6 @@ The gaps below remain in the units as they stand.
        because the input buffer discards none of its words. The allocator
        marks the cut, but the counter takes spills from the input buffer
        alone.
-   * - Multicast source stall with words held
-     - The source-stall timer of a multicast also runs while words wait
-       that no branch has received. A branch out of credit holds the other
-       branch to a word ahead of it, so the timer cuts both branches of a
-       source that has not stalled (see ``source_held_words``).
    * - Routing errors for a port that is down
      - A packet spilled at its lookup because its destination port is down
        is counted as spilled and not as a routing error (see
@@ -101,10 +96,6 @@ list stays current. A name without a seed covers every seed of the test.
        seed 1). The test stops there, so its cases of live entries with bad
        parity have not run since the live routing table was indexed by the
        whole address byte.
-   * - ``known-fail:source_held_words``
-     - With one credit on the deleting branch, the other branch is closed
-       with EEP after 3 of 8 words (reported in cycle 790 of seed 1) while
-       five words wait that no branch has received.
 
 Missed Targets
 ==============

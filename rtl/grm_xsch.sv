@@ -457,9 +457,10 @@ module grm_xsch
           open_d[i][v]    = 1'b0;
         end
 
-        // A grant restarts the source timer
+        // A grant restarts the source timer, and so does a word that no
+        // branch has, at the window head or behind it
         src_run_d[i][v] = open_q[i][v] && conn_now[i][v].valid && !granted &&
-                          !(win0[i][v].valid && served_q[i][v] == '0);
+                          !(win0[i][v].valid && served_q[i][v] == '0) && !win1[i][v].valid;
       end
     end
   end

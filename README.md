@@ -43,7 +43,7 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 | Output-VC ownership in a two-stage allocator, per-VN round robin | built, unit and top-level tests |
 | Request, grant and accept matcher with two iterations and fan-out splitting | built, unit and top-level tests, random tests on three seeds |
 | Multicast all-or-none, one reservation per VN, group adaptive routing | built, unit and top-level tests |
-| Source-stall and sink-stall timeouts, owed EEPs, spilling | built, unit and top-level tests, `source_held_words` fails |
+| Source-stall and sink-stall timeouts, owed EEPs, spilling | built, unit and top-level tests |
 | Port down, disable and integrity flush | built, unit and top-level tests, `mixed_traffic` fails on seeds 1 and 3 |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
 | In-band configuration on port 0 | built, unit and top-level tests |
