@@ -303,6 +303,12 @@ The top-level tests are listed in the following table.
      - Sink timeout followed at once by a new packet from another input on
        the same output VC, credits then returned one at a time, with and
        without deletion on either packet (DR-6)
+   * - ``sink_tail_race``
+     - A unicast tail held for its last credit, which returns one cycle
+       later in each of 25 rounds around a sink limit of 64 cycles, with the
+       next packet of the input VC queued behind it. Every packet arrives
+       whole or cut with one EEP, no EEP follows a whole packet, the next
+       packet is never cut, and the rounds end both ways.
    * - ``release``
      - The release figure of source and sink stalls on unicast and
        multicast, against the bound of the timeout plus 16 cycles

@@ -545,6 +545,10 @@ module grm_xsch
       if (grant_d[j].valid) begin
         sink_run_d[j][grant_d[j].out_vc] = 1'b0;
       end
+      // A credit arriving now can send the tail in the next cycle, ahead of
+      // the close that this run would bring two cycles later. The run stops
+      // here, so that no EEP is owed behind a packet that has ended.
+      sink_run_d[j] = sink_run_d[j] & ~codec_xsch_credit[j] & ~txp_xsch_credit_return[j];
       if (!port_up[j]) begin
         sink_run_d[j] = '0;
       end

@@ -508,6 +508,82 @@ task automatic test_owed_eep();
 endtask
 
 // ============================================================================
+// sink_tail_race
+// ============================================================================
+// The tail of a unicast waits on port 6 for its last credit, which arrives
+// one cycle later in each round, from well before the sink limit to well
+// after it. Around the expiry the tail and the close meet, and either may
+// win. A packet that left whole owes no EEP, and the next packet of the input
+// VC, which takes the same output VC, is never cut.
+task automatic test_sink_tail_race();
+  localparam int SRC   = 1;
+  localparam int VC    = 5;
+  localparam int HELD  = 6;
+  localparam int LIMIT = 64;
+  localparam int FIRST = -16;
+  localparam int LAST  = 8;
+  grm_port_ctl held_ctl;
+  int out_vc, whole, cut;
+
+  held_ctl = port_ctl(HELD);
+  cfg_route(46, 1 << HELD, MODE_SINGLE, 0);
+  tmo_set(HELD, 0, LIMIT);
+  cfg_commit();
+  out_vc = model_out_vc(SRC, VC, HELD);
+  whole = 0;
+  cut = 0;
+
+  for (int offset = FIRST; offset <= LAST; offset++) begin
+    grm_packet pkt;
+    int cuts, eeps, held;
+    longint words, stall_start;
+    string what;
+
+    what = $sformatf("sink_tail_race, credit %0d cycles past the limit", offset);
+    pkt = new_packet(46, 40);
+    held = pkt.words.size() - 1;
+    tmo_clog(HELD, held);
+    cuts = model_cut_count();
+    eeps = tmo_eeps[HELD][out_vc];
+    words = port_ctl(HELD).words_on_vc[out_vc];
+
+    // stall from the last word that had a credit
+    send(SRC, VC, pkt);
+    send(SRC, VC, new_packet(46, 24));
+    for (int c = 0; c < 2000 && port_ctl(HELD).words_on_vc[out_vc] - words < held; c++)
+      @(posedge clk);
+    stall_start = longint'(tb_cycle);
+    while (longint'(tb_cycle) < stall_start + LIMIT + offset) @(posedge clk);
+    held_ctl.depth[out_vc] = held_ctl.depth[out_vc] + 1;
+
+    // credit comes back before the next packet could stall to its limit
+    repeat (24) @(posedge clk);
+    tmo_unclog(HELD);
+    expect_quiet(what);
+
+    // a cut branch ends with its one EEP, and a whole packet owes none
+    cuts = model_cut_count() - cuts;
+    eeps = tmo_eeps[HELD][out_vc] - eeps;
+    if (cuts > 1) sb.error($sformatf("%s: %0d packets cut, expected at most one", what, cuts));
+    if (eeps != cuts)
+      sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> for %0d cut packets", what, eeps, HELD,
+                         out_vc, cuts));
+    if (cuts == 0) whole++;
+    else cut++;
+  end
+
+  // the rounds must reach both sides of the expiry
+  if (whole == 0 || cut == 0)
+    sb.error($sformatf("sink_tail_race: %0d rounds whole and %0d cut, expected both", whole,
+                       cut));
+  $display("SINK TAIL RACE: %0d rounds whole, %0d cut", whole, cut);
+  codec_restart(HELD, 32);
+  tmo_set(HELD, 0, 0);
+  cfg_commit();
+  tmo_check_spills("sink_tail_race");
+endtask
+
+// ============================================================================
 // release
 // ============================================================================
 task automatic test_release();
@@ -805,6 +881,7 @@ task automatic run_tmo_test(input string name, output bit handled);
     "source_stall":    test_source_stall();
     "sink_stall":      test_sink_stall();
     "owed_eep":        test_owed_eep();
+    "sink_tail_race":  test_sink_tail_race();
     "release":         test_release();
     "route_errors":    test_route_errors();
     "link_state":      test_link_state();

@@ -86,6 +86,7 @@ module grm_xsch_chk
   logic                        err_veto;
   logic                        err_release;
   logic                        err_done;
+  logic                        err_close_late;
 
   logic                        fresh              [NUM_PORTS] [  NUM_VCS];
 
@@ -153,6 +154,7 @@ module grm_xsch_chk
     err_veto           = 1'b0;
     err_release        = 1'b0;
     err_done           = 1'b0;
+    err_close_late     = 1'b0;
 
     // Output slots
     for (int q = 0; q < NUM_PORTS; q++) begin
@@ -164,6 +166,13 @@ module grm_xsch_chk
       if (g.valid && g.kind == SLOT_EEP && second_owed[q][g.out_vc]) err_eep_early = 1'b1;
       if (g.valid && g.kind == SLOT_WORD && second_owed[q][g.out_vc]) err_second_order = 1'b1;
       if (g.valid && g.kind == SLOT_WORD && eep_owed[q][g.out_vc] != 0) err_eep_order = 1'b1;
+
+      // A sink close never follows the last word of its packet, which left
+      // in the slot of the cycle before
+      if (tmo_xsch_close[q].valid && g.valid && g.out_vc == tmo_xsch_close[q].out_vc &&
+          (g.kind == SLOT_SECOND || (g.kind == SLOT_WORD && g.tail))) begin
+        err_close_late = 1'b1;
+      end
 
       i = int'(g.in_port);
       if (g.valid && g.kind == SLOT_WORD) begin
@@ -440,5 +449,8 @@ module grm_xsch_chk
   a_done :
   assert property (@(posedge clk) disable iff (!rst_n) !err_done)
   else $error("packet done without its tail freed");
+  a_close_late :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_close_late)
+  else $error("sink close of an output VC whose packet ended in the cycle before");
 
 endmodule
