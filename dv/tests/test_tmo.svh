@@ -543,6 +543,8 @@ task automatic test_sink_tail_race();
     pkt = new_packet(46, 40);
     held = pkt.words.size() - 1;
     tmo_clog(HELD, held);
+    held_ctl.rx_log.delete();
+    held_ctl.log_rx = 1'b1;
     cuts = model_cut_count();
     eeps = tmo_eeps[HELD][out_vc];
     words = port_ctl(HELD).words_on_vc[out_vc];
@@ -568,6 +570,21 @@ task automatic test_sink_tail_race();
     if (eeps != cuts)
       sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> for %0d cut packets", what, eeps, HELD,
                          out_vc, cuts));
+
+    // The model takes an EEP alone as the next packet cut before its first
+    // word, so the order of the two deliveries is checked here.
+    begin
+      grm_packet delivered[$];
+      foreach (held_ctl.rx_log[k])
+        if (held_ctl.rx_log[k].vc == out_vc) delivered.push_back(held_ctl.rx_log[k]);
+      if (delivered.size() != 2)
+        sb.error($sformatf("%s: %0d deliveries on <%0d,%0d>, expected 2", what,
+                           delivered.size(), HELD, out_vc));
+      else if (delivered[1].end_marker != CTRL_EOP)
+        sb.error($sformatf("%s: next packet on <%0d,%0d> cut after %0d bytes", what, HELD,
+                           out_vc, delivered[1].bytes.size()));
+    end
+    held_ctl.log_rx = 1'b0;
     if (cuts == 0) whole++;
     else cut++;
   end

@@ -16,5 +16,6 @@ bind grm_xsch grm_xsch_chk u_xsch_chk (
     .xsch_ibuf_rd_s5       (xsch_ibuf_rd_s5),
     .xsch_conn_release_s5  (xsch_conn_release_s5),
     .xsch_conn_done_s5     (xsch_conn_done_s5),
-    .xsch_xbar_grant_s5    (xsch_xbar_grant_s5)
+    .xsch_xbar_grant_s5    (xsch_xbar_grant_s5),
+    .xsch_tmo_sink_run     (xsch_tmo_sink_run)
 );

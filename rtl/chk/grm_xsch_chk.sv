@@ -19,7 +19,8 @@ module grm_xsch_chk
     input rd_grant_t     [NUM_PORTS-1:0]                xsch_ibuf_rd_s5,
     input release_t      [NUM_PORTS-1:0]                xsch_conn_release_s5,
     input conn_done_t    [NUM_PORTS-1:0]                xsch_conn_done_s5,
-    input out_grant_t    [NUM_PORTS-1:0]                xsch_xbar_grant_s5
+    input out_grant_t    [NUM_PORTS-1:0]                xsch_xbar_grant_s5,
+    input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0] xsch_tmo_sink_run
 );
 
   // Credits a slot takes when it is granted. A deleted tail past byte 0 takes
@@ -86,7 +87,7 @@ module grm_xsch_chk
   logic                        err_veto;
   logic                        err_release;
   logic                        err_done;
-  logic                        err_close_late;
+  logic                        err_run_tail;
 
   logic                        fresh              [NUM_PORTS] [  NUM_VCS];
 
@@ -154,7 +155,7 @@ module grm_xsch_chk
     err_veto           = 1'b0;
     err_release        = 1'b0;
     err_done           = 1'b0;
-    err_close_late     = 1'b0;
+    err_run_tail       = 1'b0;
 
     // Output slots
     for (int q = 0; q < NUM_PORTS; q++) begin
@@ -167,11 +168,12 @@ module grm_xsch_chk
       if (g.valid && g.kind == SLOT_WORD && second_owed[q][g.out_vc]) err_second_order = 1'b1;
       if (g.valid && g.kind == SLOT_WORD && eep_owed[q][g.out_vc] != 0) err_eep_order = 1'b1;
 
-      // A sink close never follows the last word of its packet, which left
-      // in the slot of the cycle before
-      if (tmo_xsch_close[q].valid && g.valid && g.out_vc == tmo_xsch_close[q].out_vc &&
+      // The slot shown now was granted while the sink run register held
+      // sink_run_prev, and a close of that run would arrive now. The slot
+      // must not have ended the packet on that output VC.
+      if (g.valid && sink_run_prev[q][g.out_vc] &&
           (g.kind == SLOT_SECOND || (g.kind == SLOT_WORD && g.tail))) begin
-        err_close_late = 1'b1;
+        err_run_tail = 1'b1;
       end
 
       i = int'(g.in_port);
@@ -270,6 +272,16 @@ module grm_xsch_chk
   // ==========================================================================
   // Reference state update
   // ==========================================================================
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_run_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sink_run_prev <= '0;
+    end else begin
+      sink_run_prev <= xsch_tmo_sink_run;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < NUM_PORTS; q++) begin
@@ -449,8 +461,8 @@ module grm_xsch_chk
   a_done :
   assert property (@(posedge clk) disable iff (!rst_n) !err_done)
   else $error("packet done without its tail freed");
-  a_close_late :
-  assert property (@(posedge clk) disable iff (!rst_n) !err_close_late)
-  else $error("sink close of an output VC whose packet ended in the cycle before");
+  a_run_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_run_tail)
+  else $error("packet ended on an output VC whose sink timer was running");
 
 endmodule
