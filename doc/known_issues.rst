@@ -36,11 +36,6 @@ The gaps below remain in the units as they stand.
        while the second word waited for its sink timer, the later packet is
        marked in its place, so the older one may go uncounted and the later
        one counted although it arrived whole.
-   * - Multicast source stall with words held
-     - The source-stall timer of a multicast also runs while words wait
-       that no branch has received. A branch out of credit holds the other
-       branch to a word ahead of it, so the timer cuts both branches of a
-       source that has not stalled (see ``source_held_words``).
    * - Owed EEPs per output VC
      - Each output VC counts up to seven owed EEPs. Closes of further new
        owners before a credit returns would lose EEPs, and the matcher's
@@ -87,10 +82,6 @@ list stays current. A name without a seed covers every seed of the test.
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
        and 0.801 words per cycle on seed 1), where the hand-over between
        packets must cost no slot. See the missed targets.
-   * - ``known-fail:source_held_words``
-     - With one credit on the deleting branch, the other branch is closed
-       with EEP after 3 of 8 words (reported in cycle 790 of seed 1) while
-       five words wait that no branch has received.
 
 Missed Targets
 ==============
