@@ -26,7 +26,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --output-split 20000 --output-split-cfuncs 1000 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
-.PHONY: all lint test elab unit top latency rate throughput isolation min_packet release mutants formal clean
+.PHONY: all lint test elab unit top coverage latency rate throughput isolation min_packet release mutants formal clean
 
 all: lint test elab
 
@@ -82,6 +82,29 @@ top: $(BUILD)/top/Vtb
 
 test: unit top
 	scripts/run_tests.sh $(BUILD) $(SEED) "$(UNITS)" "$(TOP_TESTS)"
+
+# ============================================================================
+# Coverage: the tests of make test on builds with line and cover coverage
+# ============================================================================
+COV_BUILD := $(BUILD)/cov
+COV_FLAGS := --coverage-line --coverage-user
+
+$(COV_BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/* dv/formal/*.sv)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(CHK_F) \
+	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp) \
+	  $(if $(wildcard dv/unit/$*/extra.f),-f dv/unit/$*/extra.f) \
+	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+$(COV_BUILD)/top/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/tb/* dv/tests/* dv/model/*)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) $(wildcard dv/model/*.c) \
+	  --top-module grm_tb_top -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+coverage: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb) $(COV_BUILD)/top/Vtb
+	scripts/coverage.py $(COV_BUILD) $(SEED) "$(UNITS)" "$(TOP_TESTS)"
 
 # Units whose own tests pass take part in the mutant run
 MUTANT_UNITS ?= bcst cfg conn hdr ibuf rxp secded stat tmo txp xsch

@@ -10,12 +10,14 @@ known=$(sed -n 's/^.*``known-fail:\([a-z0-9_:]*\)``.*$/\1/p' doc/known_issues.rs
 
 # Each test is one simulator run; a run passes only on exit 0 with TEST PASSED.
 # A top-level entry NAME:N runs on seed N, a bare NAME on the make seed.
+# With TEST_COVERAGE_DIR set, each run writes its coverage data there as NAME.dat.
 jobs=()
-for u in $units; do jobs+=("unit_$u|$build/unit/$u/Vtb +seed=$seed"); done
+coverage_file() { [ -n "${TEST_COVERAGE_DIR:-}" ] && echo " +verilator+coverage+file+$TEST_COVERAGE_DIR/$1.dat"; }
+for u in $units; do jobs+=("unit_$u|$build/unit/$u/Vtb +seed=$seed$(coverage_file "unit_$u")"); done
 for t in $tops; do
   name=${t%%:*} run_seed=$seed
   [ "$name" != "$t" ] && run_seed=${t#*:}
-  jobs+=("$t|$build/top/Vtb +test=$name +seed=$run_seed")
+  jobs+=("$t|$build/top/Vtb +test=$name +seed=$run_seed$(coverage_file "$t")")
 done
 
 run_one() {
