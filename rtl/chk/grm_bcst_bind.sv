@@ -5,6 +5,11 @@
 bind grm_bcst grm_bcst_chk u_bcst_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .in_msg_s1       (in_msg_s1),
+    .entry_s1        (entry_s1),
+    .src_onehot_s1   (src_onehot_s1),
+    .admit_s1        (admit_s1),
+    .repeat_s1       (repeat_s1),
     .codec_bcst_valid(codec_bcst_valid),
     .codec_bcst_msg  (codec_bcst_msg),
     .bcst_codec_ready(bcst_codec_ready),

@@ -7,6 +7,11 @@ module grm_bcst_chk
 (
     input logic clk,
     input logic rst_n,
+    input bc_fields_t              in_msg_s1,
+    input bcast_entry_t            entry_s1,
+    input logic    [NUM_PORTS-1:0] src_onehot_s1,
+    input logic                    admit_s1,
+    input logic                    repeat_s1,
 
     // Pins
     input logic    [NUM_PORTS-1:1] codec_bcst_valid,
@@ -180,5 +185,32 @@ module grm_bcst_chk
   end
 
   /* verilator lint_on SYNCASYNCNET */
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // Each rule step that drops a message, the earlier steps passed
+  logic step_chan_ok;
+  logic step_enabled;
+  logic step_in_mask;
+
+  assign step_chan_ok = in_valid_s1 && in_msg_s1.chan[7:BC_CHAN_W] == '0;
+  assign step_enabled = step_chan_ok && entry_s1.enable;
+  assign step_in_mask = step_enabled && (entry_s1.port_mask & src_onehot_s1) != '0;
+
+  c_drop_channel_range :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid_s1 && !step_chan_ok);
+  c_drop_channel_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) step_chan_ok && !step_enabled);
+  c_drop_source_mask :
+  cover property (@(posedge clk) disable iff (!rst_n) step_enabled && !step_in_mask);
+  c_drop_source_babbling :
+  cover property (@(posedge clk) disable iff (!rst_n) step_in_mask && !admit_s1);
+  c_drop_repeat :
+  cover property (@(posedge clk) disable iff (!rst_n) admit_s1 && repeat_s1);
+  c_drop_rate :
+  cover property (@(posedge clk) disable iff (!rst_n) babble_s1);
+  c_drop_output_full :
+  cover property (@(posedge clk) disable iff (!rst_n) full_drop_s2 != '0);
 
 endmodule

@@ -9,6 +9,8 @@ bind grm_conn grm_conn_chk #(
 ) u_conn_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .res_doom          (res_doom),
+    .res_fail          (res_fail),
     .cur_q             (cur_q),
     .req_q             (req_q),
     .owner_q           (owner_q),

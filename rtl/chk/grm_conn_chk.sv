@@ -13,6 +13,8 @@ module grm_conn_chk
 ) (
     input logic                                                       clk,
     input logic                                                       rst_n,
+    input logic       [NUM_LOOKUPS-1:0]                               res_doom,
+    input logic       [NUM_LOOKUPS-1:0]                               res_fail,
     input conn_t      [NUM_PORTS-1:0][  NUM_VCS-1:0]                  cur_q,
     input conn_pend_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  req_q,
     input ovc_state_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  owner_q,
@@ -199,5 +201,33 @@ module grm_conn_chk
   a_count_room :
   assert property (@(posedge clk) disable iff (!rst_n) !err_count_full)
   else $error("statistics event count full");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic cover_gar_tie;
+  logic cover_mcast_down_branch;
+
+  always_comb begin
+    cover_gar_tie           = 1'b0;
+    cover_mcast_down_branch = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (accept[p][v] && req_q[p][v].mode == MODE_GAR && $countones(got[p][v]) > 1) begin
+          cover_gar_tie = 1'b1;
+        end
+        if (accept[p][v] && req_q[p][v].mode == MODE_MCAST && want[p][v] != req_q[p][v].ports) begin
+          cover_mcast_down_branch = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_gar_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_gar_tie);
+  c_mcast_down_branch :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_mcast_down_branch);
+  c_lookup_port_down :
+  cover property (@(posedge clk) disable iff (!rst_n) (res_doom & ~res_fail) != '0);
 
 endmodule

@@ -102,4 +102,27 @@ module grm_hdr_chk
     end
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic [LKERR_PORT_DOWN:LKERR_NONE] cover_lookup_err;
+
+  always_comb begin
+    cover_lookup_err = '0;
+    for (int unsigned k = 0; k < NUM_LOOKUPS; k++) begin
+      if (hdr_conn_result[k].valid) cover_lookup_err[hdr_conn_result[k].err] = 1'b1;
+    end
+  end
+
+  c_lookup_bad_path :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_lookup_err[LKERR_BAD_PATH]);
+  c_lookup_bad_route :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_lookup_err[LKERR_BAD_ROUTE]);
+  c_lookup_no_vc :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_lookup_err[LKERR_NO_VC]);
+  c_lookup_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_lookup_err[LKERR_PARITY]);
+  c_lookup_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_lookup_err[LKERR_UNMAPPED]);
+
 endmodule

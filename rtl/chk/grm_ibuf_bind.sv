@@ -5,6 +5,9 @@
 bind grm_ibuf grm_ibuf_chk u_ibuf_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .spill_issue   (u_lists.spill_issue),
+    .spill_vc      (u_lists.spill_vc),
+    .spilling      (ibuf_conn_spilling),
     .flush         (flush_q),
     .incoming_valid(incoming_valid),
     .fifo_count    (fifo_count_q),

@@ -9,6 +9,9 @@ module grm_ibuf_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic               spill_issue,
+    input logic [   VC_W-1:0] spill_vc,
+    input logic [NUM_VCS-1:0] spilling,
     input logic flush,
 
     // Write FIFO and banks
@@ -170,5 +173,39 @@ module grm_ibuf_chk
   else $error("free words plus occupancy is %0d", occupied_sum);
 
   /* verilator lint_on SYNCASYNCNET */
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // A spill that keeps pace with its input: one word discarded, a cycle with
+  // no word to discard, then the next word
+  logic [NUM_VCS-1:0] spill_pop;
+  logic [NUM_VCS-1:0] spill_pop_q;
+  logic [NUM_VCS-1:0] spill_pop_qq;
+  logic [NUM_VCS-1:0] spill_idle_q;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      spill_pop[v] = spill_issue && spill_vc == VC_W'(v);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_pop_q  <= '0;
+      spill_pop_qq <= '0;
+      spill_idle_q <= '0;
+    end else begin
+      spill_pop_q  <= spill_pop;
+      spill_pop_qq <= spill_pop_q;
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        spill_idle_q[v] <= spilling[v] && !win0[v].valid;
+      end
+    end
+  end
+
+  c_spill_every_other_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+    (spill_pop & ~spill_pop_q & spill_pop_qq & spill_idle_q) != '0);
 
 endmodule

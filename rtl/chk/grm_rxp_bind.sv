@@ -8,6 +8,7 @@ bind grm_rxp grm_rxp_chk #(
 ) u_rxp_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .ibuf_rxp_flush      (ibuf_rxp_flush),
     .rxp_codec_credit    (rxp_codec_credit),
     .rxp_codec_port_ready(rxp_codec_port_ready),
     .rxp_port_up         (rxp_port_up),

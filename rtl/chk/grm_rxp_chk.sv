@@ -10,6 +10,7 @@ module grm_rxp_chk
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic                                  ibuf_rxp_flush,
     input logic      [NUM_VCS-1:0]               rxp_codec_credit,
     input logic                                  rxp_codec_port_ready,
     input logic                                  rxp_port_up,
@@ -153,5 +154,21 @@ module grm_rxp_chk
       !rxp_port_up |-> outstanding_q[vc] == '0 && pending_q[vc] == '0)
     else $error("port %0d: VC %0d holds credits while the port is down", PORT, vc);
   end
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= ibuf_rxp_flush;
+    end
+  end
+
+  c_flush_packet_open :
+  cover property (@(posedge clk) disable iff (!rst_n) ibuf_rxp_flush && !flush_q && open_q != '0);
 
 endmodule

@@ -5,6 +5,10 @@
 bind grm_xsch grm_xsch_chk u_xsch_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .grant_d               (grant_d),
+    .usable                (usable),
+    .final_outs            (final_outs),
+    .final_dead            (final_dead),
     .conn_xsch_conn        (conn_xsch_conn),
     .ibuf_xsch_win0        (ibuf_xsch_win0),
     .ibuf_xsch_bank_veto   (ibuf_xsch_bank_veto),

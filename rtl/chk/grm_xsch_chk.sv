@@ -8,6 +8,10 @@ module grm_xsch_chk
 (
     input logic                                         clk,
     input logic                                         rst_n,
+    input out_grant_t                                   grant_d    [NUM_PORTS],
+    input logic          [NUM_PORTS-1:0]                usable     [NUM_PORTS],
+    input logic          [NUM_PORTS-1:0]                final_outs [NUM_PORTS],
+    input logic          [NUM_PORTS-1:0]                final_dead [NUM_PORTS],
     input conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0] conn_xsch_conn,
     input win_entry_t    [NUM_PORTS-1:0][  NUM_VCS-1:0] ibuf_xsch_win0,
     input logic          [NUM_PORTS-1:0][NUM_BANKS-1:0] ibuf_xsch_bank_veto,
@@ -440,5 +444,99 @@ module grm_xsch_chk
   a_done :
   assert property (@(posedge clk) disable iff (!rst_n) !err_done)
   else $error("packet done without its tail freed");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] cover_second_iteration;
+  logic [NUM_PORTS-1:0]              cover_close_with_tail;
+  logic [NUM_PORTS-1:0]              cover_close_after_tail;
+  logic [NUM_PORTS-1:0]              cover_eep_granted;
+  logic [NUM_PORTS-1:0]              cover_branch_dead;
+
+  // A word grant comes from iteration 2 when iteration 1 left its output
+  // unmatched. A close races a tail granted in its cycle or the cycle before.
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      logic word;
+      word = grant_d[j].valid && grant_d[j].kind == SLOT_WORD;
+      for (int w = 0; w < NUM_VCS; w++) begin
+        cover_second_iteration[j][w] = word && grant_d[j].out_vc == VC_W'(w) &&
+                                       !usable[grant_d[j].in_port][j];
+      end
+      cover_close_with_tail[j] = tmo_xsch_close[j].valid && word && grant_d[j].tail &&
+                                 grant_d[j].out_vc == tmo_xsch_close[j].out_vc;
+      cover_close_after_tail[j] = tmo_xsch_close[j].valid && xsch_xbar_grant_s5[j].valid &&
+                                  xsch_xbar_grant_s5[j].kind == SLOT_WORD &&
+                                  xsch_xbar_grant_s5[j].tail &&
+                                  xsch_xbar_grant_s5[j].out_vc == tmo_xsch_close[j].out_vc;
+      cover_eep_granted[j] = grant_d[j].valid && grant_d[j].kind == SLOT_EEP;
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      cover_branch_dead[i] = (final_outs[i] & final_dead[i]) != '0 &&
+                             (final_outs[i] & ~final_dead[i]) != '0;
+    end
+  end
+
+  // Verilator merges the cover points of a generate loop, so every port and
+  // every VC index of the full build has a cover point of its own
+  logic [NUM_PORTS-1:0] cover_second_port;
+  logic [  NUM_VCS-1:0] cover_second_vc;
+
+  always_comb begin
+    cover_second_vc = '0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      cover_second_port[j] = cover_second_iteration[j] != '0;
+      cover_second_vc      = cover_second_vc | cover_second_iteration[j];
+    end
+  end
+
+  if (NUM_PORTS == 10 && NUM_VCS == 8) begin : g_cover_full
+    c_second_iteration_port0 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[0]);
+    c_second_iteration_port1 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[1]);
+    c_second_iteration_port2 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[2]);
+    c_second_iteration_port3 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[3]);
+    c_second_iteration_port4 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[4]);
+    c_second_iteration_port5 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[5]);
+    c_second_iteration_port6 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[6]);
+    c_second_iteration_port7 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[7]);
+    c_second_iteration_port8 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[8]);
+    c_second_iteration_port9 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_port[9]);
+    c_second_iteration_vc0 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_vc[0]);
+    c_second_iteration_vc1 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_vc[1]);
+    c_second_iteration_vc2 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_vc[2]);
+    c_second_iteration_vc3 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_vc[3]);
+    c_second_iteration_vc4 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_vc[4]);
+    c_second_iteration_vc5 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_vc[5]);
+    c_second_iteration_vc6 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_vc[6]);
+    c_second_iteration_vc7 :
+    cover property (@(posedge clk) disable iff (!rst_n) cover_second_vc[7]);
+  end
+
+  c_close_with_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_close_with_tail != '0);
+  c_close_after_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_close_after_tail != '0);
+  c_eep_granted :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_eep_granted != '0);
+  c_branch_dead_in_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_branch_dead != '0);
 
 endmodule
