@@ -478,8 +478,8 @@ module grm_xsch_chk
     end
   end
 
-  // Verilator merges the cover points of a generate loop, so every port and
-  // every VC index of the full build has a cover point of its own
+  // The cover points of a generate loop are merged into one by the simulator,
+  // so every port and every VC index of the full build has a point of its own
   logic [NUM_PORTS-1:0] cover_second_port;
   logic [  NUM_VCS-1:0] cover_second_vc;
 
