@@ -120,7 +120,7 @@ def main():
     for fields, count in read_points(merged):
         path = fields.get("f", "")
         if fields.get("t") == "user" and path.startswith("rtl/chk/"):
-            name = fields["h"].split(".")[-1]
+            name = fields["h"].split(".")[-1].split("__DOT__")[-1]
             covers[(name, path, int(fields["l"]))] += count
         elif fields.get("page", "").startswith(("v_line/", "v_branch/")) \
                 and re.fullmatch(r"rtl/[^/]+\.sv", path):
