@@ -106,6 +106,27 @@ list stays current. A name without a seed covers every seed of the test.
        with EEP after 3 of 8 words (reported in cycle 790 of seed 1) while
        five words wait that no branch has received.
 
+Cover Points Never Hit
+======================
+
+The cover point below is in its bound checker and is never hit by the tests
+of ``make coverage``, which counts it as known. A listed point that is hit
+fails the run, so the list stays current.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``known-uncovered:c_close_with_tail``
+     - A sink-stall close in the cycle the matcher grants the tail of the
+       same output VC. The sink timer runs only while the output VC has no
+       credit, so the race needs a credit to return between the expiry and
+       the close, and neither ``sink_stall`` nor ``unit_xsch`` times a
+       credit that way. The close in the cycle after the tail grant
+       (``c_close_after_tail``) is hit 3 times.
+
 Missed Targets
 ==============
 

@@ -55,11 +55,12 @@ def read_exclusions():
             if not line.strip() or line.startswith("#"):
                 continue
             cells = line.rstrip("\n").split("\t")
-            if len(cells) != 3 or not cells[2].strip():
-                raise ValueError(f"{EXCLUSIONS}:{number}: needs file, lines and a reason")
+            if len(cells) != 4 or not cells[3].strip():
+                raise ValueError(f"{EXCLUSIONS}:{number}: needs file, lines, arm and a reason")
             first, _, last = cells[1].partition("-")
             rows.append({"file": cells[0], "first": int(first), "last": int(last or first),
-                         "reason": cells[2], "row": number, "points": 0, "hit": 0})
+                         "arm": cells[2], "reason": cells[3], "row": number, "points": 0,
+                         "hit": 0})
     return rows
 
 
@@ -135,7 +136,8 @@ def main():
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
     for (path, line, _, _, comment), count in sorted(code.items()):
         row = next((r for r in exclusions
-                    if r["file"] == path and r["first"] <= line <= r["last"]), None)
+                    if r["file"] == path and r["first"] <= line <= r["last"]
+                    and r["arm"] in ("*", comment)), None)
         if row:
             row["points"] += 1
             row["hit"] += int(count > 0)
