@@ -430,7 +430,10 @@ all of them. Three rows have not yet been drawn to bring it back to 30.
 Checks Not Yet in CI
 ====================
 
-Coverage and ``make pnr`` are not run yet. The performance figures and
+``make coverage`` and ``make pnr`` are not run in CI. A coverage run
+builds every testbench a second time, which took 92 minutes on a loaded
+machine (see the coverage results of the verification plan). The
+performance figures and
 ``make formal`` run outside ``make test`` because each takes minutes
 (``make formal`` takes 18 min 25 s in one solver thread). The Verilator lint
 of the build with the bound checkers is not part of ``make lint``, because it

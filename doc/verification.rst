@@ -381,6 +381,190 @@ stimulus must produce. In the flush test the packets of the flushed port that
 were in flight may also be cut or lost, and packets to it may be spilled,
 so the model forgets what is still owed once the flush is over.
 
+Coverage
+========
+
+Measurement
+-----------
+
+``make coverage`` builds the unit and top-level testbenches again with
+Verilator line coverage and the cover properties of the bound checkers
+(``--coverage-line --coverage-user``). It runs the tests of ``make test`` on
+these builds, with the same list and seeds, through the same runner, and
+each run writes a data file of its own. The data of every passing run is
+merged with ``verilator_coverage``. A failing run stops in ``$fatal`` and
+writes no data, so a known failure adds nothing to the figures.
+
+Verilator counts one point per straight-line block of a procedural block
+(a line) and one per arm of every ``if``, ``case`` and conditional operator
+(a branch). Continuous assignments carry no point. A point counts as hit
+when any run hits it in any instance of its module. The figures are taken
+over the shipped RTL (``rtl/*.sv``) only, not over ``rtl/chk`` or ``dv``.
+Arms that hold only ``$fatal`` or ``$error`` are left out by Verilator.
+Other code that cannot or need not be reached is listed in
+``dv/coverage/exclusions.tsv`` with the file, the line or line range, the
+arm (``else``, ``case`` or ``*`` for every point) and the reason, and
+``scripts/coverage.py`` applies that table. The annotated sources are written
+to the build folder for the search of unhit code.
+
+``make coverage`` fails when the total of lines and branches is under 90 %,
+when a passing run left no data file, when a test fails that is not a listed
+known failure, when an exclusion matches no point, or when a cover point is
+never hit. A cover point that no test hits stays in and is listed in the
+known-issues list as ``known-uncovered:NAME``. Such a point counts as known,
+and a listed point that is hit fails the run, so the list stays current.
+
+Cover Points
+------------
+
+The cover points that the test plan relies on are given in the following
+table. Each is a cover property in the bound checker named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Cover point
+     - Checker
+     - Event
+   * - ``c_second_iteration_port0`` to ``c_second_iteration_port9``
+     - ``grm_xsch_chk``
+     - A word granted to an output port by the second matcher iteration,
+       one point per output port
+   * - ``c_second_iteration_vc0`` to ``c_second_iteration_vc7``
+     - ``grm_xsch_chk``
+     - The same for an output VC index on any port, one point per VC
+   * - ``c_close_with_tail``
+     - ``grm_xsch_chk``
+     - A sink-stall close of an output VC in the cycle the matcher grants
+       that VC its tail word
+   * - ``c_close_after_tail``
+     - ``grm_xsch_chk``
+     - A sink-stall close of an output VC in the cycle after its tail grant
+   * - ``c_eep_granted``
+     - ``grm_xsch_chk``
+     - An owed EEP granted an output slot
+   * - ``c_branch_dead_in_packet``
+     - ``grm_xsch_chk``
+     - A multicast word granted to its live branches while another branch
+       is at a port that went down
+   * - ``c_mcast_down_branch``
+     - ``grm_conn_chk``
+     - A multicast accepted with a branch dropped at a down port
+   * - ``c_gar_tie``
+     - ``grm_conn_chk``
+     - A group-adaptive request accepted with two or more of its ports
+       granted in one cycle
+   * - ``c_lookup_bad_path``
+     - ``grm_hdr_chk``
+     - A lookup of an invalid path address (10 to 31)
+   * - ``c_lookup_bad_route``
+     - ``grm_hdr_chk``
+     - A lookup of a route entry with an empty port set or an illegal mode
+   * - ``c_lookup_no_vc``
+     - ``grm_hdr_chk``
+     - A lookup with no output VC in the packet's VN
+   * - ``c_lookup_parity``
+     - ``grm_hdr_chk``
+     - A lookup of a VN_MAP or ROUTE entry with bad parity
+   * - ``c_lookup_unmapped``
+     - ``grm_hdr_chk``
+     - A lookup from an unmapped input VC
+   * - ``c_lookup_port_down``
+     - ``grm_conn_chk``
+     - A lookup result spilled because its destination is down or disabled
+   * - ``c_spill_every_other_cycle``
+     - ``grm_ibuf_chk``
+     - A spill that keeps pace with its input: a word discarded, a cycle
+       with no word to discard, then the next word
+   * - ``c_flush_packet_open``
+     - ``grm_rxp_chk``
+     - An integrity flush that starts while a packet is open on the port
+   * - ``c_drop_channel_range``
+     - ``grm_bcst_chk``
+     - A broadcast dropped for a channel above 31
+   * - ``c_drop_channel_disabled``
+     - ``grm_bcst_chk``
+     - A broadcast dropped for a disabled channel
+   * - ``c_drop_source_mask``
+     - ``grm_bcst_chk``
+     - A broadcast dropped for a source outside the channel's port mask
+   * - ``c_drop_source_babbling``
+     - ``grm_bcst_chk``
+     - A broadcast dropped because its source is marked babbling
+   * - ``c_drop_repeat``
+     - ``grm_bcst_chk``
+     - A broadcast dropped as a repeat of a known sequence
+   * - ``c_drop_rate``
+     - ``grm_bcst_chk``
+     - A broadcast inside the rate window, which marks its source babbling
+   * - ``c_drop_output_full``
+     - ``grm_bcst_chk``
+     - A broadcast copy dropped at a full output buffer
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` on seed 1, with the
+random top-level tests on their listed seeds. The 66 passing runs are
+counted, and the six known failures are not. The 28 excluded points sit in
+the 10 rows of the exclusion table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Scope
+     - Lines
+     - Branches
+     - Total
+   * - Shipped RTL, 31 files with points
+     - 430 of 430, 100 %
+     - 1,037 of 1,046, 99.1 %
+     - 99.4 %
+
+Every file reaches 100 % except the five in the following table, which
+also names the arms no test reaches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - File
+     - Total
+     - Arms never reached
+   * - ``grm_cfg_scrub.sv``
+     - 97.3 %
+     - A commit with no check in flight (line 186) and the saturated repair
+       count (line 259)
+   * - ``grm_ibuf_lists.sv``
+     - 97.5 %
+     - The bypass of a link entry read in the cycle it is written (line
+       185) and the deferred free of a retired word (line 452)
+   * - ``grm_ibuf_free.sv``
+     - 97.9 %
+     - Two free ports naming one address in one cycle, an error check that
+       no test provokes (line 174)
+   * - ``grm_cfg_inband.sv``
+     - 98.3 %
+     - A reply aborted by port 0 going down while it is read, taken or
+       formed (lines 567 to 569). Only the abort during sending is reached.
+   * - ``grm_cfg_tables.sv``
+     - 99.4 %
+     - A scrub that clears a live source timeout limit (line 652)
+
+Every cover point of the table above is hit except ``c_close_with_tail``,
+which is listed in the known-issues list. The least hit are
+``c_branch_dead_in_packet`` and ``c_close_after_tail`` (3 hits each) and
+``c_flush_packet_open`` (24 hits).
+
+On the shared eight-core machine of these runs, at a load of 15 to 23, the
+coverage build of the top-level testbench took 41 min 27 s and the twelve
+unit builds 50 min 40 s one after another, with part of the objects taken
+from ccache. The 72 test runs took 16 min 3 s. ``make coverage`` is not run
+in CI.
+
+
 Formal Proofs
 =============
 
