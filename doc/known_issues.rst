@@ -431,8 +431,9 @@ Checks Not Yet in CI
 ====================
 
 ``make coverage`` and ``make pnr`` are not run in CI. A coverage run
-builds every testbench a second time, which took 92 minutes on a loaded
-machine (see the coverage results of the verification plan). The
+builds every testbench a second time, which took about 44 minutes on a
+loaded machine, and then runs the tests of ``make test`` for another 16
+minutes (see the coverage results of the verification plan). The
 performance figures and
 ``make formal`` run outside ``make test`` because each takes minutes
 (``make formal`` takes 18 min 25 s in one solver thread). The Verilator lint
