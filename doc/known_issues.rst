@@ -431,7 +431,7 @@ Checks Not Yet in CI
 ====================
 
 ``make coverage`` and ``make pnr`` are not run in CI. A coverage run
-builds every testbench a second time, which took about 44 minutes on a
+builds every testbench a second time, which took about 42 minutes on a
 loaded machine, and then runs the tests of ``make test`` for another 16
 minutes (see the coverage results of the verification plan). The
 performance figures and
