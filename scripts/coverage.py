@@ -73,6 +73,13 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def print_row(name, counts):
+    lines, lines_hit, branches, branches_hit = counts
+    print(f"{name:<28} {lines_hit:>5}/{lines:<5} {percent(lines_hit, lines):5.1f}%"
+          f" {branches_hit:>5}/{branches:<5} {percent(branches_hit, branches):5.1f}%"
+          f" {percent(lines_hit + branches_hit, lines + branches):7.1f}%")
+
+
 def main():
     if len(sys.argv) != 5:
         print(__doc__)
@@ -159,15 +166,10 @@ def main():
     overall = [0, 0, 0, 0]
     for path in sorted(totals, key=lambda p: percent(totals[p][1] + totals[p][3],
                                                       totals[p][0] + totals[p][2])):
-        lines, lines_hit, branches, branches_hit = totals[path]
         overall = [a + b for a, b in zip(overall, totals[path])]
-        print(f"{os.path.basename(path):<28} {lines_hit:>5}/{lines:<5} {percent(lines_hit, lines):5.1f}%"
-              f" {branches_hit:>5}/{branches:<5} {percent(branches_hit, branches):5.1f}%"
-              f" {percent(lines_hit + branches_hit, lines + branches):7.1f}%")
+        print_row(os.path.basename(path), totals[path])
+    print_row("total", overall)
     total = percent(overall[1] + overall[3], overall[0] + overall[2])
-    print(f"{'total':<28} {overall[1]:>5}/{overall[0]:<5} {percent(overall[1], overall[0]):5.1f}%"
-          f" {overall[3]:>5}/{overall[2]:<5} {percent(overall[3], overall[2]):5.1f}%"
-          f" {total:7.1f}%")
     with open("rtl/grm.f", encoding="utf-8") as file_list:
         shipped = [line.strip() for line in file_list if line.strip().startswith("rtl/")]
     print("no coverage points: " +
