@@ -397,7 +397,8 @@ writes no data, so a known failure adds nothing to the figures.
 
 Verilator counts one point per straight-line block of a procedural block
 (a line) and one per arm of every ``if``, ``case`` and conditional operator
-(a branch). Continuous assignments carry no point. A point counts as hit
+(a branch). A continuous assignment carries points only for its
+conditional operators. A point counts as hit
 when any run hits it in any instance of its module. The figures are taken
 over the shipped RTL (``rtl/*.sv``) only, not over ``rtl/chk`` or ``dv``.
 Arms that hold only ``$fatal`` or ``$error`` are left out by Verilator.
