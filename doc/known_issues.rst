@@ -83,6 +83,27 @@ list stays current. A name without a seed covers every seed of the test.
        and 0.801 words per cycle on seed 1), where the hand-over between
        packets must cost no slot. See the missed targets.
 
+Cover Points Never Hit
+======================
+
+The cover point below is in its bound checker and is never hit by the tests
+of ``make coverage``, which counts it as known. A listed point that is hit
+fails the run, so the list stays current.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``known-uncovered:c_close_with_tail``
+     - A sink-stall close in the cycle the matcher grants the tail of the
+       same output VC. The sink run stops in the cycle a credit arrives, so
+       a close can no longer meet a tail grant, and the checker asserts this
+       (``a_run_tail``). The point stays to show that the race is gone. The
+       close in the cycle after the tail grant (``c_close_after_tail``) was
+       hit 3 times before that change.
+
 Missed Targets
 ==============
 
@@ -441,8 +462,8 @@ all of them. Three rows have not yet been drawn to bring it back to 30.
 Checks Not Yet in CI
 ====================
 
-Coverage and ``make pnr`` are not run yet. The performance figures run
-outside ``make test`` because each takes minutes. The Verilator lint
+``make pnr`` is not run yet. The performance figures run outside
+``make test`` because each takes minutes. The Verilator lint
 of the build with the bound checkers is not part of ``make lint``, because it
 takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.
