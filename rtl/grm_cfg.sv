@@ -70,72 +70,215 @@ module grm_cfg
 );
 
   localparam logic [MCAST_WAIT_W-1:0] MCAST_WAIT_RESET = 16'd64;
+  localparam int unsigned MAX_SHARE = 112;
+
+  // ==========================================================================
+  // Access decode
+  // ==========================================================================
+  // Each requester's address is decoded a cycle ahead of its access. APB
+  // holds PADDR, PWRITE and PSTRB from the setup phase on, and the in-band
+  // engine holds its command until it is answered, so the decode registered
+  // in the cycle before is that of the access itself.
+  typedef struct packed {
+    logic forward;
+    logic table_window;
+    logic reject_addr;
+    logic reject_strobe;
+    logic sel_port_ctrl;
+    logic sel_timeout;
+    logic sel_bcast;
+    logic sel_vn_map;
+    logic sel_route;
+    logic sel_vn_inv;
+    logic reject_value;
+    logic commit;
+  } access_decode_t;
+
+  function automatic access_decode_t decode_access(logic [APB_ADDR_W-1:0] addr, logic write,
+                                                   logic [3:0] strb, logic [31:0] data);
+    access_decode_t decode;
+    route_entry_t   route;
+    logic           route_illegal;
+    logic           share_illegal;
+    logic           mapped;
+    logic           read_only;
+    logic           in_port_ctrl;
+    logic           in_timeout;
+    logic           in_bcast;
+    logic           in_vn_map;
+    logic           in_route;
+    logic           in_vn_inv;
+    logic           in_counters;
+    logic           port_ctrl_mapped;
+    logic           timeout_mapped;
+    logic           bcast_mapped;
+    logic           vn_map_mapped;
+    logic           route_path_addr;
+    logic           vn_inv_mapped;
+
+    // Windows
+    in_port_ctrl     = addr[15:7] == WIN_PORT_CTRL[15:7];
+    in_timeout       = addr[15:8] == WIN_TIMEOUT[15:8];
+    in_bcast         = addr[15:9] == WIN_BCAST[15:9];
+    in_vn_map        = addr[15:10] == WIN_VN_MAP[15:10];
+    in_route         = addr[15:10] == WIN_ROUTE[15:10];
+    in_vn_inv        = addr[15:12] == WIN_VN_INV[15:12];
+    in_counters      = addr[15:12] == WIN_COUNTERS[15:12];
+
+    // Entry range of each window
+    port_ctrl_mapped = 32'(addr[6:2]) < NUM_PORTS;
+    timeout_mapped   = 32'(addr[7:3]) < NUM_PORTS;
+    bcast_mapped     = 32'(addr[8:2]) < NUM_BC_CHANS;
+    vn_map_mapped    = 32'(addr[9:5]) < NUM_PORTS && 32'(addr[4:2]) < NUM_VCS;
+    route_path_addr  = 32'(addr[9:2]) < FIRST_LOG_ADDR;
+    vn_inv_mapped    = 32'(addr[11:8]) < NUM_PORTS && 32'(addr[7:2]) < NUM_VNS;
+
+    decode           = '0;
+    mapped           = 1'b1;
+    read_only        = 1'b0;
+
+    if (in_counters) begin
+      decode.forward = 1'b1;
+    end else if (in_port_ctrl) begin
+      decode.table_window  = 1'b1;
+      decode.sel_port_ctrl = port_ctrl_mapped;
+      mapped               = port_ctrl_mapped;
+    end else if (in_timeout) begin
+      decode.table_window = 1'b1;
+      decode.sel_timeout  = timeout_mapped;
+      mapped              = timeout_mapped;
+    end else if (in_bcast) begin
+      decode.table_window = 1'b1;
+      decode.sel_bcast    = bcast_mapped;
+      mapped              = bcast_mapped;
+    end else if (in_vn_map) begin
+      decode.table_window = 1'b1;
+      decode.sel_vn_map   = vn_map_mapped;
+      mapped              = vn_map_mapped;
+    end else if (in_route) begin
+      decode.table_window = 1'b1;
+      decode.sel_route    = 1'b1;
+      mapped              = !(write && route_path_addr);
+    end else if (in_vn_inv) begin
+      decode.sel_vn_inv = vn_inv_mapped;
+      read_only         = 1'b1;
+      mapped            = vn_inv_mapped;
+    end else begin
+      unique case ({addr[15:2], 2'b00})
+        REG_ID, REG_COMMIT_CNT, REG_STATUS, REG_ERROR_ADDR, REG_TIME_LO, REG_TIME_HI,
+        REG_SCRUB_INFO, REG_BC_RX0, REG_BC_RX1, REG_BC_RX2:
+        read_only = 1'b1;
+        REG_COMMIT, REG_ERROR, REG_MCAST_WAIT, REG_TIME_CHAN, REG_BABBLE, REG_BC_QUIET,
+        REG_BC_TX0, REG_BC_TX1, REG_BC_TX2:
+        ;
+        REG_IRQ_STATUS, REG_IRQ_MASK: decode.forward = 1'b1;
+        default: mapped = 1'b0;
+      endcase
+    end
+
+    // Only whole-word addresses are mapped
+    if (addr[1:0] != 2'b00) begin
+      mapped         = 1'b0;
+      decode.forward = 1'b0;
+    end
+
+    // ROUTE and PORT_CTRL values that the datapath cannot take
+    route          = '0;
+    route.ports    = data[NUM_PORTS-1:0];
+    route.mode     = route_mode_e'(data[13:12]);
+    route.del_mask = data[16+:NUM_PORTS];
+    route_illegal  = route.mode == MODE_RSVD ||
+                     (route.mode == MODE_SINGLE && |(route.ports & (route.ports - 1'b1))) ||
+                     |(route.del_mask & ~route.ports);
+    share_illegal  = 32'(data[8+:SHARE_W]) > MAX_SHARE;
+
+    decode.reject_addr   = !mapped || (write && read_only);
+    decode.reject_strobe = !decode.reject_addr && write && decode.table_window && strb != 4'hF;
+    decode.reject_value  = !decode.reject_addr && !decode.reject_strobe && write &&
+                           ((decode.sel_route && route_illegal) ||
+                            (decode.sel_port_ctrl && share_illegal));
+    decode.commit        = {addr[15:2], 2'b00} == REG_COMMIT && addr[1:0] == 2'b00 && write &&
+                           strb[0] && data[0];
+    return decode;
+  endfunction
 
   // ==========================================================================
   // Register port
   // ==========================================================================
-  // APB and the in-band engine share one decode. An APB access phase takes
-  // it, so an in-band access meeting one waits for the next cycle.
+  // APB and the in-band engine share one access path. An APB access phase
+  // takes it, so an in-band access meeting one waits for the next cycle.
   logic                  inband_cfg_req;
   logic                  inband_cfg_write;
   logic [APB_ADDR_W-1:0] inband_cfg_addr;
   logic [          31:0] inband_cfg_wdata;
+  logic                  cfg_inband_ack;
   logic                  inband_stat_q;
+  logic                  inband_decoded_q;
   logic                  apb_access;
   logic                  inband_turn;
 
+  access_decode_t        apb_decode_q;
+  logic                  apb_write_q;
+  logic [APB_ADDR_W-1:0] apb_addr_q;
+  logic [          31:0] apb_wdata_q;
+  logic [           3:0] apb_strb_q;
+  access_decode_t        inband_decode_q;
+
+  access_decode_t        access_decode;
   logic [APB_ADDR_W-1:0] reg_addr;
   logic                  reg_write;
   logic [          31:0] reg_wdata;
   logic [           3:0] reg_strb;
 
-  assign apb_access = psel && penable;
-  assign inband_turn = inband_cfg_req && !apb_access && !inband_stat_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_decode_q <= '0;
+      apb_write_q  <= 1'b0;
+      apb_addr_q   <= '0;
+      apb_wdata_q  <= '0;
+      apb_strb_q   <= '0;
+    end else if (psel) begin
+      apb_decode_q <= decode_access(paddr, pwrite, pstrb, pwdata);
+      apb_write_q  <= pwrite;
+      apb_addr_q   <= paddr;
+      apb_wdata_q  <= pwdata;
+      apb_strb_q   <= pstrb;
+    end
+  end
 
-  assign reg_addr = inband_turn ? inband_cfg_addr : paddr;
-  assign reg_write = inband_turn ? inband_cfg_write : pwrite;
-  assign reg_wdata = inband_turn ? inband_cfg_wdata : pwdata;
-  assign reg_strb = inband_turn ? 4'hF : pstrb;
+  // An in-band command takes its turn from the cycle after it is raised
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inband_decoded_q <= 1'b0;
+    end else begin
+      inband_decoded_q <= inband_cfg_req && !cfg_inband_ack;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inband_decode_q <= '0;
+    end else if (inband_cfg_req) begin
+      inband_decode_q <= decode_access(inband_cfg_addr, inband_cfg_write, 4'hF, inband_cfg_wdata);
+    end
+  end
+
+  assign apb_access  = psel && penable;
+  assign inband_turn = inband_decoded_q && !apb_access && !inband_stat_q;
+
+  assign access_decode = inband_turn ? inband_decode_q : apb_decode_q;
+  assign reg_addr      = inband_turn ? inband_cfg_addr : apb_addr_q;
+  assign reg_write     = inband_turn ? inband_cfg_write : apb_write_q;
+  assign reg_wdata     = inband_turn ? inband_cfg_wdata : apb_wdata_q;
+  assign reg_strb      = inband_turn ? 4'hF : apb_strb_q;
 
   // ==========================================================================
-  // Address decode
+  // Control register read
   // ==========================================================================
   logic [APB_ADDR_W-1:0] word_addr;
 
   assign word_addr = {reg_addr[APB_ADDR_W-1:2], 2'b00};
 
-  logic sel_port_ctrl;
-  logic sel_timeout;
-  logic sel_bcast;
-  logic sel_vn_map;
-  logic sel_route;
-  logic sel_vn_inv;
-  logic sel_counters;
-
-  assign sel_port_ctrl = reg_addr[15:7] == WIN_PORT_CTRL[15:7];
-  assign sel_timeout   = reg_addr[15:8] == WIN_TIMEOUT[15:8];
-  assign sel_bcast     = reg_addr[15:9] == WIN_BCAST[15:9];
-  assign sel_vn_map    = reg_addr[15:10] == WIN_VN_MAP[15:10];
-  assign sel_route     = reg_addr[15:10] == WIN_ROUTE[15:10];
-  assign sel_vn_inv    = reg_addr[15:12] == WIN_VN_INV[15:12];
-  assign sel_counters  = reg_addr[15:12] == WIN_COUNTERS[15:12];
-
-  // Entry range of each window
-  logic port_ctrl_mapped;
-  logic timeout_mapped;
-  logic bcast_mapped;
-  logic vn_map_mapped;
-  logic route_path_addr;
-  logic vn_inv_mapped;
-
-  assign port_ctrl_mapped = 32'(reg_addr[6:2]) < NUM_PORTS;
-  assign timeout_mapped   = 32'(reg_addr[7:3]) < NUM_PORTS;
-  assign bcast_mapped     = 32'(reg_addr[8:2]) < NUM_BC_CHANS;
-  assign vn_map_mapped    = 32'(reg_addr[9:5]) < NUM_PORTS && 32'(reg_addr[4:2]) < NUM_VCS;
-  assign route_path_addr  = 32'(reg_addr[9:2]) < FIRST_LOG_ADDR;
-  assign vn_inv_mapped    = 32'(reg_addr[11:8]) < NUM_PORTS && 32'(reg_addr[7:2]) < NUM_VNS;
-
-  // Control registers
   logic [COMMIT_CNT_W-1:0] commit_cnt;
   logic [MCAST_WAIT_W-1:0] mcast_wait;
   logic [             4:0] time_chan;
@@ -151,111 +294,46 @@ module grm_cfg
   logic                    scrub_error;
   logic                    inband_refused;
 
-  logic                    mapped;
-  logic                    read_only;
-  logic                    table_window;
   logic                    forward;
   logic [            31:0] ctrl_rdata;
 
+  assign forward = access_decode.forward;
+
   always_comb begin
-    mapped       = 1'b1;
-    read_only    = 1'b0;
-    table_window = 1'b0;
-    forward      = 1'b0;
-    ctrl_rdata   = '0;
-
-    if (sel_counters) begin
-      forward = 1'b1;
-    end else if (sel_port_ctrl) begin
-      table_window = 1'b1;
-      mapped       = port_ctrl_mapped;
-    end else if (sel_timeout) begin
-      table_window = 1'b1;
-      mapped       = timeout_mapped;
-    end else if (sel_bcast) begin
-      table_window = 1'b1;
-      mapped       = bcast_mapped;
-    end else if (sel_vn_map) begin
-      table_window = 1'b1;
-      mapped       = vn_map_mapped;
-    end else if (sel_route) begin
-      table_window = 1'b1;
-      mapped       = !(reg_write && route_path_addr);
-    end else if (sel_vn_inv) begin
-      read_only = 1'b1;
-      mapped    = vn_inv_mapped;
-    end else begin
-      case (word_addr)
-        REG_ID: begin
-          read_only  = 1'b1;
-          ctrl_rdata = GRM_ID_VALUE;
-        end
-        REG_COMMIT:                   ;
-        REG_COMMIT_CNT: begin
-          read_only  = 1'b1;
-          ctrl_rdata = 32'(commit_cnt);
-        end
-        REG_STATUS: begin
-          read_only                 = 1'b1;
-          ctrl_rdata[NUM_PORTS-1:0] = port_up;
-          ctrl_rdata[16]            = dirty_any;
-        end
-        REG_ERROR:                    ctrl_rdata = 32'(error);
-        REG_ERROR_ADDR: begin
-          read_only  = 1'b1;
-          ctrl_rdata = 32'(error_addr);
-        end
-        REG_IRQ_STATUS, REG_IRQ_MASK: forward = 1'b1;
-        REG_MCAST_WAIT:               ctrl_rdata = 32'(mcast_wait);
-        REG_TIME_CHAN: begin
-          ctrl_rdata[4:0] = time_chan;
-          ctrl_rdata[8]   = time_enable;
-        end
-        REG_TIME_LO: begin
-          read_only  = 1'b1;
-          ctrl_rdata = bcst_cfg_time[31:0];
-        end
-        REG_TIME_HI: begin
-          read_only  = 1'b1;
-          ctrl_rdata = bcst_cfg_time[63:32];
-        end
-        REG_SCRUB_INFO: begin
-          read_only  = 1'b1;
-          ctrl_rdata = scrub_info;
-        end
-        REG_BC_RX0: begin
-          read_only  = 1'b1;
-          ctrl_rdata = bcst_cfg_rx_msg[31:0];
-        end
-        REG_BC_RX1: begin
-          read_only  = 1'b1;
-          ctrl_rdata = bcst_cfg_rx_msg[63:32];
-        end
-        REG_BC_RX2: begin
-          read_only  = 1'b1;
-          ctrl_rdata = 32'(bcst_cfg_rx_msg[79:64]);
-        end
-        REG_BABBLE:                   ctrl_rdata = 32'(bcst_cfg_babble);
-        REG_BC_QUIET:                 ctrl_rdata = 32'(bc_quiet);
-        REG_BC_TX0:                   ctrl_rdata = bc_tx0;
-        REG_BC_TX1:                   ctrl_rdata = bc_tx1;
-        REG_BC_TX2:                   ctrl_rdata = 32'(bc_tx2);
-        default:                      mapped = 1'b0;
-      endcase
-    end
-
-    // Only whole-word addresses are mapped
-    if (reg_addr[1:0] != 2'b00) begin
-      mapped  = 1'b0;
-      forward = 1'b0;
-    end
+    ctrl_rdata = '0;
+    unique case (word_addr)
+      REG_ID:         ctrl_rdata = GRM_ID_VALUE;
+      REG_COMMIT_CNT: ctrl_rdata = 32'(commit_cnt);
+      REG_STATUS: begin
+        ctrl_rdata[NUM_PORTS-1:0] = port_up;
+        ctrl_rdata[16]            = dirty_any;
+      end
+      REG_ERROR:      ctrl_rdata = 32'(error);
+      REG_ERROR_ADDR: ctrl_rdata = 32'(error_addr);
+      REG_MCAST_WAIT: ctrl_rdata = 32'(mcast_wait);
+      REG_TIME_CHAN: begin
+        ctrl_rdata[4:0] = time_chan;
+        ctrl_rdata[8]   = time_enable;
+      end
+      REG_TIME_LO:    ctrl_rdata = bcst_cfg_time[31:0];
+      REG_TIME_HI:    ctrl_rdata = bcst_cfg_time[63:32];
+      REG_SCRUB_INFO: ctrl_rdata = scrub_info;
+      REG_BC_RX0:     ctrl_rdata = bcst_cfg_rx_msg[31:0];
+      REG_BC_RX1:     ctrl_rdata = bcst_cfg_rx_msg[63:32];
+      REG_BC_RX2:     ctrl_rdata = 32'(bcst_cfg_rx_msg[79:64]);
+      REG_BABBLE:     ctrl_rdata = 32'(bcst_cfg_babble);
+      REG_BC_QUIET:   ctrl_rdata = 32'(bc_quiet);
+      REG_BC_TX0:     ctrl_rdata = bc_tx0;
+      REG_BC_TX1:     ctrl_rdata = bc_tx1;
+      REG_BC_TX2:     ctrl_rdata = 32'(bc_tx2);
+      default:        ;
+    endcase
   end
 
   // ==========================================================================
   // Access outcome
   // ==========================================================================
   logic        vn_map_conflict;
-  logic        value_illegal;
   logic [31:0] table_rdata;
 
   logic        reject_addr;
@@ -264,56 +342,82 @@ module grm_cfg
   logic        reject_value;
   logic        reject;
 
-  assign reject_addr   = !mapped || (reg_write && read_only);
-  assign reject_strobe = !reject_addr && reg_write && table_window && reg_strb != 4'hF;
+  assign reject_addr   = access_decode.reject_addr;
+  assign reject_strobe = access_decode.reject_strobe;
   assign reject_vn_map = !reject_addr && !reject_strobe && reg_write && vn_map_conflict;
-  assign reject_value  = !reject_addr && !reject_strobe && reg_write && value_illegal;
+  assign reject_value  = access_decode.reject_value;
   assign reject        = reject_addr || reject_strobe || reject_vn_map || reject_value;
 
-  // The synchronized reset gates PREADY directly, so an access phase held
-  // through reset completes in the first cycle after release.
+  // PREADY rises in the first cycle after reset release, from a flop rather
+  // than from rst_n, so that reset stays off the data paths.
+  logic        apb_ready_q;
   logic        apb_done;
-  logic        apb_stat_turn;
+  logic        apb_stat_start;
+  logic        apb_stat_done;
   logic        inband_stat_start;
-  logic        inband_stat_busy;
   logic        inband_stat_done;
+  logic        stat_busy_q;
+  logic        stat_start;
   logic        local_done;
   logic        local_write;
   logic        stat_reject;
   logic        inband_stat_reject;
   logic [31:0] local_rdata;
 
-  // The counter unit serves one requester at a time. An in-band request
-  // keeps it until answered, and an APB access to it waits meanwhile.
-  assign inband_stat_start = inband_turn && forward;
-  assign inband_stat_busy = inband_stat_start || inband_stat_q;
-  assign inband_stat_done = inband_stat_q && stat_cfg_ready;
-  assign apb_stat_turn = apb_access && forward && !inband_stat_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_ready_q <= 1'b0;
+    end else begin
+      apb_ready_q <= 1'b1;
+    end
+  end
 
-  assign pready = rst_n && !(apb_access && forward && !(apb_stat_turn && stat_cfg_ready));
+  // The counter unit serves one requester at a time, from a registered
+  // request that is held until its answer. An in-band request keeps it until
+  // answered, and an APB access to it waits meanwhile.
+  assign apb_stat_start    = apb_access && forward && !stat_busy_q;
+  assign inband_stat_start = inband_turn && forward && !stat_busy_q;
+  assign stat_start        = apb_stat_start || inband_stat_start;
+  assign apb_stat_done     = stat_busy_q && !inband_stat_q && stat_cfg_ready;
+  assign inband_stat_done  = stat_busy_q && inband_stat_q && stat_cfg_ready;
+
+  assign pready = apb_ready_q && !(apb_access && forward && !apb_stat_done);
   assign apb_done = apb_access && pready;
   assign local_done = (apb_done && !forward) || (inband_turn && !forward);
   assign local_write = local_done && reg_write && !reject;
   assign stat_reject = apb_done && forward && stat_cfg_error;
   assign inband_stat_reject = inband_stat_done && stat_cfg_error;
-  assign local_rdata = (table_window || sel_vn_inv) ? table_rdata : ctrl_rdata;
+  assign local_rdata = (access_decode.table_window || access_decode.sel_vn_inv) ?
+                       table_rdata : ctrl_rdata;
 
   assign pslverr = apb_done && (forward ? stat_cfg_error : reject);
   assign prdata = forward ? stat_cfg_rdata : local_rdata;
 
-  assign cfg_stat_req = rst_n && (inband_stat_busy || apb_stat_turn);
-  assign cfg_stat_write = inband_stat_busy ? inband_cfg_write : pwrite;
-  assign cfg_stat_addr = inband_stat_busy ? inband_cfg_addr : paddr;
-  assign cfg_stat_wdata = inband_stat_busy ? inband_cfg_wdata : pwdata;
-  assign cfg_stat_strb = inband_stat_busy ? 4'hF : pstrb;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_busy_q   <= 1'b0;
+      inband_stat_q <= 1'b0;
+    end else if (stat_start || stat_cfg_ready) begin
+      stat_busy_q   <= stat_start;
+      inband_stat_q <= inband_stat_start;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inband_stat_q <= 1'b0;
-    end else begin
-      inband_stat_q <= inband_stat_start || (inband_stat_q && !stat_cfg_ready);
+      cfg_stat_write <= 1'b0;
+      cfg_stat_addr  <= '0;
+      cfg_stat_wdata <= '0;
+      cfg_stat_strb  <= '0;
+    end else if (stat_start) begin
+      cfg_stat_write <= reg_write;
+      cfg_stat_addr  <= reg_addr;
+      cfg_stat_wdata <= reg_wdata;
+      cfg_stat_strb  <= reg_strb;
     end
   end
+
+  assign cfg_stat_req = stat_busy_q;
 
   // ==========================================================================
   // Control registers
@@ -324,7 +428,7 @@ module grm_cfg
 
   assign lane_mask  = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
   assign ctrl_wdata = (ctrl_rdata & ~lane_mask) | (reg_wdata & lane_mask);
-  assign commit     = local_write && word_addr == REG_COMMIT && reg_strb[0] && reg_wdata[0];
+  assign commit     = local_done && access_decode.commit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,11 +477,22 @@ module grm_cfg
   end
 
   // A write to BC_TX2 sends the message, which the broadcast unit reads from
-  // these registers in the next cycle. BABBLE bits clear by writing 1.
-  assign cfg_bcst_send         = local_write && word_addr == REG_BC_TX2;
-  assign cfg_bcst_send_msg     = {bc_tx2, bc_tx1, bc_tx0};
-  assign cfg_bcst_babble_clear = (local_write && word_addr == REG_BABBLE) ?
-                                 reg_wdata[NUM_PORTS-1:0] & lane_mask[NUM_PORTS-1:0] : '0;
+  // these registers in the next cycle
+  assign cfg_bcst_send     = local_write && word_addr == REG_BC_TX2;
+  assign cfg_bcst_send_msg = {bc_tx2, bc_tx1, bc_tx0};
+
+  // BABBLE bits clear by writing 1. The clear reaches the broadcast unit a
+  // cycle after the write to keep the access decode off its flops, which is
+  // before any later access can read BABBLE.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_bcst_babble_clear <= '0;
+    end else if (local_write && word_addr == REG_BABBLE) begin
+      cfg_bcst_babble_clear <= reg_wdata[NUM_PORTS-1:0] & lane_mask[NUM_PORTS-1:0];
+    end else begin
+      cfg_bcst_babble_clear <= '0;
+    end
+  end
 
   // ==========================================================================
   // Error status
@@ -438,19 +553,18 @@ module grm_cfg
   grm_cfg_tables u_tables (
       .clk            (clk),
       .rst_n          (rst_n),
-      .sel_port_ctrl  (sel_port_ctrl && port_ctrl_mapped),
-      .sel_timeout    (sel_timeout && timeout_mapped),
-      .sel_bcast      (sel_bcast && bcast_mapped),
-      .sel_vn_map     (sel_vn_map && vn_map_mapped),
-      .sel_route      (sel_route),
-      .sel_vn_inv     (sel_vn_inv && vn_inv_mapped),
+      .sel_port_ctrl  (access_decode.sel_port_ctrl),
+      .sel_timeout    (access_decode.sel_timeout),
+      .sel_bcast      (access_decode.sel_bcast),
+      .sel_vn_map     (access_decode.sel_vn_map),
+      .sel_route      (access_decode.sel_route),
+      .sel_vn_inv     (access_decode.sel_vn_inv),
       .word_addr      (reg_addr[11:2]),
       .write_data     (reg_wdata),
       .write_en       (local_write),
       .commit         (commit),
       .read_data      (table_rdata),
       .vn_map_conflict(vn_map_conflict),
-      .value_illegal  (value_illegal),
       .dirty_any      (dirty_any),
       .scrub_error    (scrub_error),
       .scrub_info     (scrub_info),
@@ -465,7 +579,6 @@ module grm_cfg
   // ==========================================================================
   // In-band engine
   // ==========================================================================
-  logic        cfg_inband_ack;
   logic        cfg_inband_error;
   logic [31:0] cfg_inband_rdata;
 

@@ -21,7 +21,6 @@ module grm_cfg_tables
     input  logic        commit,
     output logic [31:0] read_data,
     output logic        vn_map_conflict,
-    output logic        value_illegal,
     output logic        dirty_any,
 
     // Scrubber result
@@ -280,22 +279,12 @@ module grm_cfg_tables
 
   assign vn_map_conflict = sel_vn_map && |vn_clash;
 
-  // ROUTE and PORT_CTRL legality
+  // New entries, checked for legality by the register port
   route_entry_t route_new;
   port_ctrl_t   port_ctrl_new;
-  logic         route_many_ports;
-  logic         route_illegal;
-  logic         share_illegal;
 
-  assign route_new = route_from_word(write_data);
+  assign route_new     = route_from_word(write_data);
   assign port_ctrl_new = port_ctrl_from_word(write_data);
-
-  assign route_many_ports = |(route_new.ports & (route_new.ports - 1'b1));
-  assign route_illegal = (route_new.mode == MODE_RSVD) ||
-                         (route_new.mode == MODE_SINGLE && route_many_ports) ||
-                         |(route_new.del_mask & ~route_new.ports);
-  assign share_illegal = 32'(port_ctrl_new.share_limit) > MAX_SHARE;
-  assign value_illegal = (sel_route && route_illegal) || (sel_port_ctrl && share_illegal);
 
   // VN table and its inverse
   always_ff @(posedge clk or negedge rst_n) begin

@@ -60,10 +60,10 @@ module grm_stat
   localparam int unsigned WINDOW_INDEX_W = 10;
 
   // Every cycle flushes one accumulator into the RAM, and a counter read takes
-  // at most one slot in five, so a counter waits at most 480 + 120 = 600
+  // at most one slot in four, so a counter waits at most 480 + 160 = 640
   // cycles between flushes and holds at most that many events. 10 bits hold
   // 1023, and a 9-bit accumulator would overflow under back-to-back reads.
-  localparam int unsigned MAX_FLUSH_GAP = NUM_COUNTERS + (NUM_COUNTERS + 3) / 4;
+  localparam int unsigned MAX_FLUSH_GAP = NUM_COUNTERS + (NUM_COUNTERS + 2) / 3;
   localparam int unsigned ACC_W = $clog2(MAX_FLUSH_GAP + 1);
 
   if (NUM_COUNTERS > RAM_WORDS) begin : g_size_check
@@ -206,7 +206,14 @@ module grm_stat
   logic [31:0] update_sum;
   logic        update_access_s2;
 
-  assign access_read     = access_state_q == ACCESS_READ && !clearing_q;
+  // The request arrives registered, so a counter read takes its RAM slot in
+  // the cycle it is seen, unless the clearing sweep still holds the RAM.
+  logic access_start;
+  logic counter_start;
+
+  assign access_start    = access_state_q == ACCESS_IDLE && cfg_stat_req;
+  assign counter_start   = access_start && request_target == TARGET_COUNTER && !request_error;
+  assign access_read     = (access_state_q == ACCESS_READ || counter_start) && !clearing_q;
   assign access_complete = access_state_q == ACCESS_DONE && cfg_stat_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,12 +222,10 @@ module grm_stat
     end else begin
       unique case (access_state_q)
         ACCESS_IDLE: begin
-          if (cfg_stat_req) begin
-            if (request_target == TARGET_COUNTER && !request_error) begin
-              access_state_q <= ACCESS_READ;
-            end else begin
-              access_state_q <= ACCESS_DONE;
-            end
+          if (counter_start) begin
+            access_state_q <= clearing_q ? ACCESS_READ : ACCESS_PIPE;
+          end else if (access_start) begin
+            access_state_q <= ACCESS_DONE;
           end
         end
         ACCESS_READ: begin
@@ -250,7 +255,7 @@ module grm_stat
       access_wdata_q  <= '0;
       access_lane0_q  <= 1'b0;
       access_index_q  <= '0;
-    end else if (access_state_q == ACCESS_IDLE && cfg_stat_req) begin
+    end else if (access_start) begin
       access_target_q <= request_target;
       access_write_q  <= cfg_stat_write;
       access_wdata_q  <= cfg_stat_wdata[NUM_IRQ_BITS-1:0];
@@ -264,7 +269,7 @@ module grm_stat
     if (!rst_n) begin
       response_error_q <= 1'b0;
       response_data_q  <= '0;
-    end else if (access_state_q == ACCESS_IDLE && cfg_stat_req) begin
+    end else if (access_start) begin
       response_error_q <= request_error;
       response_data_q  <= '0;
       if (!cfg_stat_write && request_target == TARGET_IRQ_STATUS) begin
@@ -280,8 +285,8 @@ module grm_stat
     end
   end
 
-  // A counter read returns every event up to the cycle in which the request
-  // was taken, which is four cycles before ready once the RAM is cleared.
+  // A counter read returns every event up to the cycle before the request
+  // is seen, which is three cycles before ready once the RAM is cleared.
   assign stat_cfg_ready = access_state_q == ACCESS_DONE;
   assign stat_cfg_error = response_error_q;
   assign stat_cfg_rdata = response_data_q;
@@ -299,7 +304,8 @@ module grm_stat
   // A counter read takes the slot of the round robin, which waits a cycle.
   assign sweep_read   = !access_read;
   assign update_read  = sweep_read || access_read;
-  assign update_index = access_read ? access_index_q : sweep_index_q;
+  assign update_index = !access_read ? sweep_index_q :
+                        counter_start ? COUNTER_W'(request_window_index) : access_index_q;
 
   always_comb begin
     acc_take = '0;

@@ -39,6 +39,7 @@ bind grm_cfg grm_cfg_chk u_cfg_chk (
     .inband_cfg_wdata   (inband_cfg_wdata),
     .cfg_inband_ack     (cfg_inband_ack),
     .inband_stat_q      (inband_stat_q),
+    .inband_decoded     (inband_decoded_q),
     .cfg_stat_req       (cfg_stat_req),
     .cfg_stat_addr      (cfg_stat_addr)
 );

@@ -49,6 +49,7 @@ module grm_cfg_chk
     input logic       [          31:0]      inband_cfg_wdata,
     input logic                             cfg_inband_ack,
     input logic                             inband_stat_q,
+    input logic                             inband_decoded,
     input logic                             cfg_stat_req,
     input logic       [APB_ADDR_W-1:0]      cfg_stat_addr
 );
@@ -116,9 +117,23 @@ module grm_cfg_chk
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> apb_done)
   else $error("PSLVERR outside the last cycle of an access");
 
+  // A local access completes without a wait state once the cycle before it
+  // has been decoded, which an access phase held through reset waits for
+  logic psel_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) psel_seen_q <= 1'b0;
+    else psel_seen_q <= psel;
+  end
+
   a_no_wait_local :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !forward |-> pready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   psel && penable && psel_seen_q && !forward |-> pready)
   else $error("wait state on a local register");
+
+  a_inband_decoded_held :
+  assert property (@(posedge clk) disable iff (!rst_n) inband_decoded |-> inband_cfg_req)
+  else $error("in-band request withdrawn before its answer");
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) psel |-> !$isunknown(

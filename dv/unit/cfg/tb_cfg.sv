@@ -633,16 +633,19 @@ module tb_cfg;
   bit                 last_err;
   bit          [31:0] last_rdata;
 
-  // Send and flag-clear pulses of the broadcast registers, expected only in
-  // the last cycle of a write to BC_TX2 or BABBLE that completes without error.
-  // In-band commands use the register port only outside APB access phases, so
-  // pulses there are not checked here.
+  // Send and flag-clear pulses of the broadcast registers. The send pulse is
+  // expected only in the last cycle of a write to BC_TX2 that completes
+  // without error, and the clear pulse in the cycle after such a write to
+  // BABBLE. In-band commands use the register port only outside APB access
+  // phases, so pulses there are not checked here.
   bit          [15:0] cur_addr;
   bit                 cur_write;
   bit          [31:0] cur_wdata;
   bit          [ 3:0] cur_strb;
   int unsigned        sends_seen = 0;
   int unsigned        clears_seen = 0;
+  bit                 access_before = 1'b0;
+  bit [NUM_PORTS-1:0] exp_clear_before = '0;
 
   always @(negedge clk) begin
     bit                 done;
@@ -657,10 +660,12 @@ module tb_cfg;
       $fatal(1, "BC_TX send pulse %b, expected %b (address %h)", cfg_bcst_send, exp_send,
              cur_addr);
     end
-    if (psel && penable && cfg_bcst_babble_clear !== exp_clear) begin
-      $fatal(1, "BABBLE clear %b, expected %b (address %h)", cfg_bcst_babble_clear, exp_clear,
-             cur_addr);
+    if (rst_n && access_before && cfg_bcst_babble_clear !== exp_clear_before) begin
+      $fatal(1, "BABBLE clear %b, expected %b (address %h)", cfg_bcst_babble_clear,
+             exp_clear_before, cur_addr);
     end
+    access_before    = rst_n && psel && penable;
+    exp_clear_before = exp_clear;
     if (exp_send) sends_seen++;
     if (exp_clear != '0) clears_seen++;
   end
@@ -759,8 +764,9 @@ module tb_cfg;
     model_access(write, addr, wdata, strb, stat_error_of(addr, write), exp_rdata, exp_err);
 
     if (!fwd && waited != 0) $fatal(1, "access to %h took %0d wait states", addr, waited);
-    if (fwd && quiet_throughout && waited != stat_delay + 2) begin
-      $fatal(1, "access to %h took %0d wait states, expected %0d", addr, waited, stat_delay + 2);
+    // The request reaches the counter unit a cycle into the access phase
+    if (fwd && quiet_throughout && waited != stat_delay + 3) begin
+      $fatal(1, "access to %h took %0d wait states, expected %0d", addr, waited, stat_delay + 3);
     end
     if (!apb_check) return;
     if (last_err !== exp_err) begin
@@ -1345,7 +1351,8 @@ module tb_cfg;
   endtask
 
   // Reset lands in the access phase of a write, which is held and then
-  // completes in the first cycle after release
+  // completes after one wait state in the first cycle after release, in
+  // which the access is decoded again
   task automatic test_reset_in_access();
     apb_write(route_addr(77), 32'h0000_0010, 1'b0);
     commit();
@@ -1371,8 +1378,10 @@ module tb_cfg;
     @(posedge clk);
     #1 rst_n = 1'b1;
     @(posedge clk);
+    if (pready !== 1'b0) $fatal(1, "held write completed before its decode after reset");
+    @(posedge clk);
     if (pready !== 1'b1 || pslverr !== 1'b0) begin
-      $fatal(1, "held write did not complete in the first cycle after reset");
+      $fatal(1, "held write did not complete in the second cycle after reset");
     end
     psel    <= 1'b0;
     penable <= 1'b0;
@@ -1393,9 +1402,11 @@ module tb_cfg;
     penable <= 1'b1;
     #1 rst_n = 1'b1;
     @(posedge clk);
+    if (pready !== 1'b0) $fatal(1, "read completed before its decode after reset");
+    @(posedge clk);
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'd64) begin
-      $fatal(1, "read in the first cycle after reset: ready %b error %b data %h", pready, pslverr,
-             prdata);
+      $fatal(1, "read in the second cycle after reset: ready %b error %b data %h", pready,
+             pslverr, prdata);
     end
     psel    <= 1'b0;
     penable <= 1'b0;

@@ -13,6 +13,7 @@ module tb_stat;
   localparam int unsigned WINDOW_WORDS = 1024;
   localparam int unsigned HISTORY = 8;
   localparam int unsigned READ_LATENCY = 4;
+  localparam int unsigned READ_WAIT = 3;
   localparam int unsigned IRQ_LATENCY = 2;
   localparam int unsigned MAX_CYCLES = 400_000;
   localparam int unsigned MAX_WAIT = NUM_COUNTERS + 16;
@@ -398,7 +399,7 @@ module tb_stat;
         $fatal(1, "cycle %0d: counter %0d read %0d, expected %0d", cycle, index, rdata,
                count_history[past(READ_LATENCY)][index]);
       end
-      if (cycle - release_cycle > NUM_COUNTERS + 8 && wait_cycles != READ_LATENCY) begin
+      if (cycle - release_cycle > NUM_COUNTERS + 8 && wait_cycles != READ_WAIT) begin
         $fatal(1, "cycle %0d: counter read took %0d cycles", cycle, wait_cycles + 1);
       end
       counter_reads++;
