@@ -683,6 +683,15 @@ without an accepted message on it, so a restarted source is accepted.
 and no last accepted message, so the first message of every channel passes
 the rate check.
 
+A message is handled with the ``BCAST`` entry, ``BC_QUIET`` and
+``TIME_CHAN`` in force in its arrival cycle. A commit or register write that
+completes in cycle t is in force from cycle t+1, so it applies to the
+messages that arrive in cycle t+1 and later, and a message that arrived
+earlier keeps the settings of its arrival cycle through every step and to
+its output buffers. Whether a channel has forgotten its last sequence is
+therefore decided when a message arrives, with the ``BC_QUIET`` value of
+that cycle.
+
 Each of ports 1 to 9 has an output buffer of two messages and sends its
 messages in the order in which they arrived. A message is dropped for a port
 whose buffer still holds two messages after that cycle's transfer to the

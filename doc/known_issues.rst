@@ -47,12 +47,6 @@ The gaps below remain in the units as they stand.
      - Each output VC counts up to seven owed EEPs. Closes of further new
        owners before a credit returns would lose EEPs, and the matcher's
        checker flags the overflow.
-   * - Broadcast settings in flight
-     - A commit of a BCAST entry or a ``BC_QUIET`` write applies at once,
-       also to a message already taken, and the specification does not
-       give the cycle from which it applies. A version that takes the
-       settings in force when the message is taken fails the broadcast unit
-       test, whose model was not updated with it, and is not in this release.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word

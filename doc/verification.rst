@@ -151,7 +151,8 @@ The unit testbenches are listed in the following table.
        stalled codec, babbling flags cleared at random and in the cycle of a
        new detection, every message copy delivered to two ports in quick
        succession with late echoes (DR-9, SR-6), time and port 0 delivery,
-       reset in mid-traffic
+       channel entries, ``BC_QUIET`` and ``TIME_CHAN`` changed while
+       messages are in flight, reset in mid-traffic
 
 Top-Level Tests
 ===============
@@ -252,6 +253,10 @@ The top-level tests are listed in the following table.
        time messages from a link port and from port 0 with ``time_value``,
        ``time_strobe``, ``TIME_LO``, ``TIME_HI`` and the time interrupt,
        a repeat, distribution off and a moved time channel
+   * - ``bcst_commit``
+     - A ``BCAST`` commit and a ``BC_QUIET`` write completing while every
+       link port offers back to back, with a message taken in the cycle of
+       the access and in the cycle after it
    * - ``stat_counters``
      - Every counter against the model after one-word packets on every port
        cycling through every VC (DR-12) and after mixed lengths, EEP ends and

@@ -107,11 +107,22 @@ module grm_bcst
   // ==========================================================================
   // Stage 1 register
   // ==========================================================================
-  logic                    in_valid_s1;
-  logic       [PORT_W-1:0] in_port_s1;
-  bc_fields_t              in_msg_s1;
-  logic       [PORT_W-1:0] take_port;
-  bc_msg_t                 take_msg;
+  // A message keeps the channel entry, BC_QUIET and TIME_CHAN in force in
+  // its arrival cycle, so a commit or register write completing in that
+  // cycle applies from the next message taken.
+  logic                          in_valid_s1;
+  logic         [    PORT_W-1:0] in_port_s1;
+  bc_fields_t                    in_msg_s1;
+  bcast_entry_t                  entry_s1;
+  logic         [BC_QUIET_W-1:0] quiet_s1;
+  logic                          time_s1;
+  logic         [    PORT_W-1:0] take_port;
+  bc_msg_t                       take_msg;
+  bc_fields_t                    take_fields;
+  logic         [ BC_CHAN_W-1:0] take_chan;
+
+  assign take_fields = bc_fields_t'(take_msg);
+  assign take_chan   = take_fields.chan[BC_CHAN_W-1:0];
 
   always_comb begin
     take_port = '0;
@@ -136,42 +147,44 @@ module grm_bcst
     if (!rst_n) begin
       in_port_s1 <= '0;
       in_msg_s1  <= '0;
+      entry_s1   <= '0;
+      quiet_s1   <= '0;
+      time_s1    <= 1'b0;
     end else if (|take) begin
       in_port_s1 <= take_port;
-      in_msg_s1  <= bc_fields_t'(take_msg);
+      in_msg_s1  <= take_fields;
+      entry_s1   <= cfg_bcst_table[take_chan];
+      quiet_s1   <= cfg_bcst_quiet;
+      time_s1    <= cfg_bcst_time_enable && (take_chan == cfg_bcst_time_chan);
     end
   end
 
   // ==========================================================================
   // Stage 1 forwarding rule
   // ==========================================================================
-  logic         [NUM_BC_CHANS-1:0]                seq_known_q;
-  logic         [NUM_BC_CHANS-1:0][          7:0] seq_last_q;
-  logic         [NUM_BC_CHANS-1:0][ELAPSED_W-1:0] elapsed_q;
-  logic         [NUM_BC_CHANS-1:0]                quiet_over;
-  logic         [   NUM_PORTS-1:0]                babble_q;
+  logic [NUM_BC_CHANS-1:0]                seq_known_q;
+  logic [NUM_BC_CHANS-1:0][          7:0] seq_last_q;
+  logic [NUM_BC_CHANS-1:0][ELAPSED_W-1:0] elapsed_q;
+  logic [   NUM_PORTS-1:0]                babble_q;
 
-  logic         [   BC_CHAN_W-1:0]                chan_s1;
-  bcast_entry_t                                   entry_s1;
-  logic         [   NUM_PORTS-1:0]                src_onehot_s1;
-  logic         [     UNITS_W-1:0]                units_s1;
-  logic                                           seq_behind_s1;
-  logic                                           admit_s1;
-  logic                                           repeat_s1;
-  logic                                           too_soon_s1;
-  logic                                           babble_s1;
-  logic                                           accept_s1;
-  logic                                           time_s1;
+  logic [   BC_CHAN_W-1:0]                chan_s1;
+  logic [   NUM_PORTS-1:0]                src_onehot_s1;
+  logic [     UNITS_W-1:0]                units_s1;
+  logic                                   quiet_over_s1;
+  logic                                   seq_behind_s1;
+  logic                                   admit_s1;
+  logic                                   repeat_s1;
+  logic                                   too_soon_s1;
+  logic                                   babble_s1;
+  logic                                   accept_s1;
 
-  for (genvar c = 0; c < NUM_BC_CHANS; c++) begin : g_quiet
-    assign quiet_over[c] = (cfg_bcst_quiet != '0) &&
-                           (elapsed_q[c][ELAPSED_W-1:UNIT_W] >= cfg_bcst_quiet);
-  end
-
-  assign chan_s1       = in_msg_s1.chan[BC_CHAN_W-1:0];
-  assign entry_s1      = cfg_bcst_table[chan_s1];
+  assign chan_s1 = in_msg_s1.chan[BC_CHAN_W-1:0];
   assign src_onehot_s1 = NUM_PORTS'(1) << in_port_s1;
-  assign units_s1      = elapsed_q[chan_s1][ELAPSED_W-1:UNIT_W];
+  assign units_s1 = elapsed_q[chan_s1][ELAPSED_W-1:UNIT_W];
+
+  // The last sequence is forgotten once BC_QUIET x 64 cycles have passed
+  // without an accept. A saturated count is past every BC_QUIET value.
+  assign quiet_over_s1 = (quiet_s1 != '0) && (units_s1 >= quiet_s1);
 
   // Channel range, enable, mask and babbling source
   assign admit_s1 = in_valid_s1 && (in_msg_s1.chan[7:BC_CHAN_W] == '0) && entry_s1.enable &&
@@ -179,14 +192,13 @@ module grm_bcst
 
   // Equal or up to 127 behind the last sequence is an echo
   assign seq_behind_s1 = 8'(seq_last_q[chan_s1] - in_msg_s1.seq) >= 8'd128;
-  assign repeat_s1     = seq_known_q[chan_s1] && !quiet_over[chan_s1] && !seq_behind_s1;
+  assign repeat_s1 = seq_known_q[chan_s1] && !quiet_over_s1 && !seq_behind_s1;
 
   // Fewer than RATE x 64 cycles since the last accepted message
   assign too_soon_s1 = units_s1 < UNITS_W'(entry_s1.rate);
 
   assign babble_s1 = admit_s1 && !repeat_s1 && too_soon_s1;
   assign accept_s1 = admit_s1 && !repeat_s1 && !too_soon_s1;
-  assign time_s1   = cfg_bcst_time_enable && (chan_s1 == cfg_bcst_time_chan);
 
   // ==========================================================================
   // Channel state
@@ -199,8 +211,8 @@ module grm_bcst
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         seq_known_q[c] <= 1'b0;
-      end else if (chan_accept || quiet_over[c]) begin
-        seq_known_q[c] <= chan_accept;
+      end else if (chan_accept) begin
+        seq_known_q[c] <= 1'b1;
       end
     end
 

@@ -55,6 +55,14 @@ static int has_last[BC_CHANS];
 static int last_seq[BC_CHANS];
 static long long last_cycle[BC_CHANS];
 
+/* Changes that take effect from the arrival cycle after a given cycle */
+static bcast_t pending_live[BC_CHANS];
+static int commit_pending;
+static long long commit_cycle;
+static int quiet_pending;
+static int pending_quiet;
+static long long quiet_cycle;
+
 static int babble;
 static int quiet;
 static int time_enable;
@@ -110,6 +118,8 @@ void bc_model_reset(void) {
   memset(has_last, 0, sizeof has_last);
   memset(last_seq, 0, sizeof last_seq);
   memset(last_cycle, 0, sizeof last_cycle);
+  commit_pending = 0;
+  quiet_pending = 0;
   babble = 0;
   quiet = 0;
   time_enable = 0;
@@ -140,7 +150,34 @@ void bc_model_commit(void) {
   memset(dirty, 0, sizeof dirty);
 }
 
+/* A commit or BC_QUIET write that completes in cycle t applies to the
+ * messages that arrive in cycle t+1 and later. */
+void bc_model_commit_at(long long cycle) {
+  int c;
+  for (c = 0; c < BC_CHANS; c++) pending_live[c] = dirty[c] ? shadow[c] : live[c];
+  memset(dirty, 0, sizeof dirty);
+  commit_pending = 1;
+  commit_cycle = cycle;
+}
+
 void bc_model_set_quiet(int value) { quiet = value & 0xffff; }
+
+void bc_model_set_quiet_at(int value, long long cycle) {
+  pending_quiet = value & 0xffff;
+  quiet_pending = 1;
+  quiet_cycle = cycle;
+}
+
+static void apply_pending(long long cycle) {
+  if (commit_pending && cycle > commit_cycle) {
+    memcpy(live, pending_live, sizeof live);
+    commit_pending = 0;
+  }
+  if (quiet_pending && cycle > quiet_cycle) {
+    quiet = pending_quiet;
+    quiet_pending = 0;
+  }
+}
 
 void bc_model_set_time_chan(int value) {
   time_chan = value & 0x1f;
@@ -173,6 +210,7 @@ int bc_model_arrive(int port, uint64_t low, int high, long long cycle) {
   const bcast_t *b;
   int c, q, behind;
 
+  apply_pending(cycle);
   m.low = low;
   m.high = high & 0xffff;
   c = chan_of(m);

@@ -13,6 +13,8 @@ package grm_bc_pkg;
   import "DPI-C" function void bc_model_set_bcast(int chan, int value);
   import "DPI-C" function void bc_model_commit();
   import "DPI-C" function void bc_model_set_quiet(int quiet);
+  import "DPI-C" function void bc_model_commit_at(longint cycle);
+  import "DPI-C" function void bc_model_set_quiet_at(int quiet, longint cycle);
   import "DPI-C" function void bc_model_set_time_chan(int value);
   import "DPI-C" function void bc_model_set_up(int port, int up);
   import "DPI-C" function void bc_model_set_stalled(int port, int stalled);

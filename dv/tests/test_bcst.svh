@@ -498,6 +498,95 @@ task automatic test_bcst_port0_time();
 endtask
 
 // ============================================================================
+// bcst_commit
+// ============================================================================
+// Every link port offers back to back, so one message is taken in every
+// cycle, also in the cycle in which a COMMIT or a BC_QUIET write completes.
+// The completing access is seen on the APB pins and handed to the model,
+// which applies it from the next arrival cycle on.
+bit     bc_exact_changes = 1'b0;
+longint bc_commit_done = -1;
+longint bc_quiet_done = -1;
+
+always @(posedge clk) begin
+  if (rst_n && bc_exact_changes && apb.psel && apb.penable && apb.pready === 1'b1 && apb.pwrite)
+  begin
+    if (apb.paddr == REG_COMMIT && apb.pwdata[0]) begin
+      bc_commit_done = longint'(tb_cycle);
+      bc_model_commit_at(bc_commit_done);
+    end
+    if (apb.paddr == REG_BC_QUIET) begin
+      bc_quiet_done = longint'(tb_cycle);
+      bc_model_set_quiet_at(int'(apb.pwdata[15:0]), bc_quiet_done);
+    end
+  end
+end
+
+// Messages taken in a given cycle, over all link ports
+function automatic int bc_taken_in(longint cycle);
+  int n;
+  n = 0;
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    grm_bc_ctl ctl;
+    ctl = bc_ctl(p);
+    foreach (ctl.taken[i]) if (ctl.taken[i].cycle == cycle) n++;
+  end
+  return n;
+endfunction
+
+task automatic bc_check_boundary(input string what, input longint done);
+  if (done < 0) begin
+    sb.error($sformatf("%s: the access was not seen on the APB pins", what));
+  end else if (bc_taken_in(done) == 0 || bc_taken_in(done + 1) == 0) begin
+    sb.error($sformatf("%s: no message taken in cycle %0d or %0d, around the access", what, done,
+                       done + 1));
+  end
+endtask
+
+task automatic test_bcst_commit();
+  localparam int FIRST_CHAN = 12;
+  localparam int QUIET_CHAN = 25;
+  localparam int PER_PORT = 8;
+  bc_msg_t msg;
+
+  bc_withhold(0);
+  for (int p = 1; p < NUM_PORTS; p++) bc_set_chan(FIRST_CHAN + p, 1'b1, 0, BC_ALL_PORTS);
+  bc_set_chan(QUIET_CHAN, 1'b1, 0, BC_ALL_PORTS);
+  bc_commit();
+  // The pin monitor starts after the untracked commit has left the bus
+  @(negedge clk);
+  bc_exact_changes = 1'b1;
+
+  // Channel FIRST_CHAN + p carries port p. The written entries leave port 9
+  // out of every channel and disable the channel of port 1.
+  for (int p = 1; p < NUM_PORTS; p++)
+    bc_set_chan(FIRST_CHAN + p, p != 1, 0, BC_ALL_PORTS & ~(1 << 9));
+  for (int k = 0; k < PER_PORT; k++)
+    for (int p = 1; p < NUM_PORTS; p++)
+      bc_ctl(p).send(bc_make(FIRST_CHAN + p, k + 1, bc_payload()), longint'(tb_cycle) + 4);
+  repeat (30) @(posedge clk);
+  cfg_commit();
+  bc_settle("commit among arrivals");
+  bc_check_boundary("COMMIT", bc_commit_done);
+
+  // Copies of one message on every port are repeats while the sequence is
+  // remembered, and the first copy after BC_QUIET drops to 4 is forwarded.
+  msg = bc_make(QUIET_CHAN, 50, bc_payload());
+  bc_send(1, msg);
+  bc_settle("quiet channel seeded");
+  repeat (300) @(posedge clk);
+  for (int k = 0; k < PER_PORT; k++)
+    for (int p = 1; p < NUM_PORTS; p++) bc_ctl(p).send(msg, longint'(tb_cycle) + 4);
+  repeat (30) @(posedge clk);
+  apb_write(REG_BC_QUIET, 4);
+  bc_settle("BC_QUIET among arrivals");
+  bc_check_boundary("BC_QUIET", bc_quiet_done);
+
+  bc_exact_changes = 1'b0;
+  bc_finish("bcst_commit");
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_bcst_test(input string name, output bit handled);
@@ -508,6 +597,7 @@ task automatic run_bcst_test(input string name, output bit handled);
     "bcst_babble":     test_bcst_babble();
     "bcst_buffer":     test_bcst_buffer();
     "bcst_port0_time": test_bcst_port0_time();
+    "bcst_commit":     test_bcst_commit();
     default:           handled = 1'b0;
   endcase
 endtask

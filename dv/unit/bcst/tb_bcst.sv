@@ -177,11 +177,15 @@ module tb_bcst;
   // Behavioural model
   // ==========================================================================
   // A message taken in cycle t is checked in cycle t+1, written to the
-  // output buffers in cycle t+2 and seen on every output from cycle t+3.
+  // output buffers in cycle t+2 and seen on every output from cycle t+3. It
+  // keeps the channel entry, BC_QUIET and TIME_CHAN in force in cycle t.
   typedef struct {
-    bit      valid;
-    int      port;
-    bc_msg_t msg;
+    bit                      valid;
+    int                      port;
+    bc_msg_t                 msg;
+    bcast_entry_t            entry;
+    bit [BC_QUIET_W-1:0]     quiet;
+    bit                      time_msg;
   } arrival_t;
 
   typedef struct {
@@ -219,6 +223,7 @@ module tb_bcst;
   int unsigned          n_sent;
   int unsigned          n_port0;
   int unsigned          n_forget;
+  int unsigned          n_changed;
 
   function automatic void model_reset();
     for (int c = 0; c < NC; c++) begin
@@ -230,7 +235,7 @@ module tb_bcst;
     for (int p = 0; p < NP; p++) m_obuf[p].delete();
     m_rx           = '0;
     m_time         = '0;
-    m_arrival      = '{valid: 1'b0, port: 0, msg: '0};
+    m_arrival      = '{valid: 1'b0, port: 0, msg: '0, entry: '0, quiet: '0, time_msg: 1'b0};
     m_delivery     = '{valid: 1'b0, msg: '0, dest: '0, time_msg: 1'b0};
     m_send_prev    = 1'b0;
     e_babble_event = 1'b0;
@@ -334,14 +339,19 @@ module tb_bcst;
       src     = m_arrival.port;
       chan    = int'(fields.chan);
       arrived = longint'(cycle) - 1;
-      entry   = chan < NC ? table_cfg[chan] : '0;
+      entry   = m_arrival.entry;
+      if (chan < NC && (table_cfg[chan] != entry || quiet != m_arrival.quiet)) n_changed++;
 
       if (chan >= NC || !entry.enable || !entry.port_mask[src] || m_babble[src]) begin
         e_drop[src] = 1'b1;
         n_rule_drop++;
       end else begin
+        // The sequence is forgotten once BC_QUIET units have passed without
+        // an accept, judged with the BC_QUIET value of the arrival cycle
         since  = m_accept_at[chan] < 0 ? longint'(1) << 40 : arrived - m_accept_at[chan];
-        known  = m_known[chan] && !(quiet != 0 && since >= longint'(quiet) * UNIT);
+        known  = m_known[chan] &&
+                 !(m_arrival.quiet != 0 && since >= longint'(m_arrival.quiet) * UNIT);
+        if (m_known[chan] && !known) n_forget++;
         behind = m_seq[chan] - fields.seq;
         if (known && behind < 8'd128) begin
           n_repeat++;
@@ -357,35 +367,37 @@ module tb_bcst;
           delivery.valid    = 1'b1;
           delivery.msg      = m_arrival.msg;
           delivery.dest     = entry.port_mask & ~(NP'(1) << src);
-          delivery.time_msg = time_enable && chan == int'(time_chan);
+          delivery.time_msg = m_arrival.time_msg;
           n_accepted++;
         end
       end
     end
     m_babble = (m_babble & ~babble_clear) | babble_set;
 
-    // Sequence memory runs out after BC_QUIET units without an accept
-    for (int c = 0; c < NC; c++) begin
-      if (m_known[c] && quiet != 0 &&
-          longint'(cycle) - 1 - m_accept_at[c] >= longint'(quiet) * UNIT) begin
-        m_known[c] = 1'b0;
-        n_forget++;
-      end
-    end
-
     // Messages taken in this cycle, at most one
-    arrival = '{valid: 1'b0, port: 0, msg: '0};
+    arrival = '{valid: 1'b0, port: 0, msg: '0, entry: '0, quiet: '0, time_msg: 1'b0};
     takes   = 0;
     if (m_send_prev) begin
-      arrival = '{valid: 1'b1, port: 0, msg: send_msg};
+      arrival.valid = 1'b1;
+      arrival.port  = 0;
+      arrival.msg   = send_msg;
       takes++;
       n_port0++;
     end
     for (int p = 1; p < NP; p++) begin
       if (rx_valid[p] && rx_ready[p]) begin
-        arrival = '{valid: 1'b1, port: p, msg: rx_msg[p]};
+        arrival.valid = 1'b1;
+        arrival.port  = p;
+        arrival.msg   = rx_msg[p];
         takes++;
       end
+    end
+    if (arrival.valid) begin
+      bc_fields_t fields;
+      fields           = bc_fields_t'(arrival.msg);
+      arrival.entry    = int'(fields.chan) < NC ? table_cfg[fields.chan] : '0;
+      arrival.quiet    = quiet;
+      arrival.time_msg = time_enable && int'(fields.chan) == int'(time_chan);
     end
     if (takes > 1) fail($sformatf("%0d messages taken in one cycle", takes));
     n_taken += takes;
@@ -581,6 +593,14 @@ module tb_bcst;
     down_pct  = 0;
     ready_pct = 80;
 
+    // Configuration changes while messages are in flight
+    settle();
+    configure(2, 1, 3);
+    for (int k = 0; k < 40; k++) begin
+      run($urandom_range(20, 200));
+      configure(2, 1, 3);
+    end
+
     two_links();
     babbler();
     stalled_codec();
@@ -611,8 +631,10 @@ module tb_bcst;
     $display("tb_bcst: %0d dropped by rule, %0d for a full buffer, %0d sent, %0d to port 0",
              n_rule_drop, n_full_drop, n_sent, n_rx);
     $display("tb_bcst: %0d time messages, %0d sequences forgotten", n_time, n_forget);
+    $display("tb_bcst: %0d messages checked after their settings changed", n_changed);
     if (n_accepted == 0 || n_repeat == 0 || n_babble == 0 || n_rule_drop == 0 ||
-        n_full_drop == 0 || n_time == 0 || n_rx == 0 || n_port0 == 0 || n_forget == 0) begin
+        n_full_drop == 0 || n_time == 0 || n_rx == 0 || n_port0 == 0 || n_forget == 0 ||
+        n_changed == 0) begin
       fail("a checked case never occurred");
     end
     $display("TEST PASSED");
