@@ -1345,7 +1345,8 @@ the free lists and tables hold their initial values after release,
 ``port_ready`` is low and no ``rx_credit`` pulse, ``tx_valid``,
 ``bc_rx_ready``, ``bc_tx_valid`` or ``pready`` is driven. No APB transfer is
 accepted while ``pready`` is low, and the first access after reset ends
-completes normally. A reset with ``link_up`` high is seen by the codec through
+completes normally. An access phase held through reset completes in the
+second cycle after release. A reset with ``link_up`` high is seen by the codec through
 ``port_ready`` falling and is handled as in section `Link state`_. Reset is
 the only way to return the configuration to its reset values. Link down,
 disable and flush act on the datapath of one port and leave the configuration

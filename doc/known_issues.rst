@@ -244,13 +244,14 @@ inserted on the way.
      - 19 and 1
      - ``assign cfg_bcst_babble_clear`` in ``grm_cfg.sv`` decodes
        ``local_write`` of the APB access phase, whose decode drives a net
-       of 389 loads before ABC's buffering.
+       of 389 loads before ABC's buffering. The clear is registered since.
    * - ``grm_stat``
      - ``penable`` to ``u_stat/access_index_q[3]``
      - -8.394
      - 15 and 5
      - ``assign cfg_stat_req`` in ``grm_cfg.sv`` is combinational from the
-       APB access phase and sets ``access_index_q`` in ``grm_stat.sv``.
+       APB access phase and sets ``access_index_q`` in ``grm_stat.sv``. The
+       request is registered since.
 
 Every hold violation is at an input of an SRAM macro (address, data and
 enables), -0.349 ns at the fast corner and -0.789 ns at the slow corner. A
@@ -270,7 +271,9 @@ checked again after placement.
 
 Since that run, the shadow read and the scrubber's parity check of
 ``grm_cfg`` select entries by direct index instead of the loops named in the
-table, the allocator was rebuilt and the lookup arbiter moved a cycle ahead.
+table, the allocator was rebuilt, the lookup arbiter moved a cycle ahead,
+and the register port of ``grm_cfg`` decodes each access a cycle ahead and
+hands registered requests to ``grm_bcst`` and ``grm_stat``.
 The units synthesized alone after those changes are described below.
 
 The allocator was synthesized alone and flat with Yosys and ABC onto the
@@ -357,8 +360,61 @@ The configuration unit (``grm_cfg``) was synthesized the same way. Its
 area. With the table entries selected by direct index and each repair
 loaded from its own shadow entry, the unit maps to 110,472 cells and
 1.90 mm2, against 110,186 cells and 1.93 mm2 with the per-entry address
-comparisons, and its generic cells fall from 30,197 to 10,665. Its timing
-was not analysed.
+comparisons, and its generic cells fall from 30,197 to 10,665.
+
+The register port of ``grm_cfg`` now decodes an access in the cycle before
+it. APB holds ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` from the setup
+phase on, and the in-band engine holds its command until it is answered, so
+the registered decode, value checks and commit test belong to the access
+itself. A local access still completes without a wait state, except an
+access phase held through reset, which waits one cycle for its decode. The
+counter request to ``grm_stat`` and the ``BABBLE`` clear to ``grm_bcst``
+leave ``grm_cfg`` from flip-flops, and ``grm_stat`` reads a counter in the
+cycle it sees the request, so a counter read keeps its four wait states.
+In ``grm_hdr`` the parity and legality of every route entry are found
+ahead of the address select.
+
+The longest paths in Yosys generic gates, measured on each unit alone
+before and after these changes, are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Unit
+     - Before
+     - After
+     - Longest path after
+   * - ``grm_cfg``
+     - 55
+     - 33
+     - ``psel`` through the access select, the ``VN_MAP`` conflict check
+       and ``local_write`` into ``ERROR``
+   * - ``grm_bcst``
+     - 33
+     - 33
+     - The last sequence of the channel through the echo test into
+       ``babble_q``
+   * - ``grm_stat``
+     - 23
+     - 27
+     - ``cfg_stat_addr`` through the request decode and the counter select
+       into the update pipeline
+   * - ``grm_hdr``
+     - 52
+     - 42
+     - The held pick through the VN entry, the inverse entry and its
+       parity check, the VC test and the error class into the lookup result
+
+``make synth SYN_TOP=grm_stat`` meets setup at both corners, with 3.387 ns
+at the slow corner and 5.495 ns at the fast corner, and fails hold only at
+the SRAM inputs described above. ``make synth SYN_TOP=grm_cfg`` maps the
+unit to 289,627 cells, 155,321 of them buffers, in 3.25 mm2. Its worst
+setup slack at the slow corner is -113.8 ns over 21 logic levels, from
+``psel`` into the shadow inverse VN table, and nearly all of it sits on two
+nets of 1,412 and 1,787 loads (the access select and a shadow write
+enable) that ABC leaves without buffers, so the figure is to be taken
+again after buffering.
 
 The matcher (``grm_xsch``) alone was synthesized flat with Yosys and mapped
 onto the slow-corner SG13G2 library with ABC at a 10,417 ps target. The

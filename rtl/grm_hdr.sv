@@ -150,6 +150,24 @@ module grm_hdr
   end
 
   // ==========================================================================
+  // Route entry checks
+  // ==========================================================================
+  // Parity and legality of every live route entry are found ahead of the
+  // address select, so that a lookup selects one bit of each instead of
+  // checking the selected entry after it.
+  logic [NUM_LOG_ADDRS-1:0] route_entry_good;
+  logic [NUM_LOG_ADDRS-1:0] route_entry_valid;
+
+  for (genvar a = 0; a < NUM_LOG_ADDRS; a++) begin : g_route_check
+    route_entry_t entry;
+
+    assign entry = cfg_hdr_route[a];
+    assign route_entry_good[a] = !(^entry);
+    assign route_entry_valid[a] = (entry.ports != '0) && (entry.mode != MODE_RSVD) &&
+        ((entry.mode != MODE_SINGLE) || ((entry.ports & (entry.ports - 1'b1)) == '0));
+  end
+
+  // ==========================================================================
   // Lookups
   // ==========================================================================
   for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_lookup
@@ -255,9 +273,8 @@ module grm_hdr
     assign vn_good = !(^vn_entry);
     assign is_path = addr_byte < 8'(NUM_PORTS);
     assign is_bad_path = !is_path && (addr_byte < 8'(FIRST_LOG_ADDR));
-    assign route_good = !(^route);
-    assign route_valid = (route.ports != '0) && (route.mode != MODE_RSVD) &&
-        ((route.mode != MODE_SINGLE) || ((route.ports & (route.ports - 1'b1)) == '0));
+    assign route_good = |(route_entry_good & route_sel);
+    assign route_valid = |(route_entry_valid & route_sel);
 
     always_comb begin
       candidates = is_path ? NUM_PORTS'(1) << addr_byte : route.ports;
