@@ -683,6 +683,15 @@ without an accepted message on it, so a restarted source is accepted.
 and no last accepted message, so the first message of every channel passes
 the rate check.
 
+A message is handled with the ``BCAST`` entry, ``BC_QUIET`` and
+``TIME_CHAN`` in force in its arrival cycle. A commit or register write that
+completes in cycle t is in force from cycle t+1, so it applies to the
+messages that arrive in cycle t+1 and later, and a message that arrived
+earlier keeps the settings of its arrival cycle through every step and to
+its output buffers. Whether a channel has forgotten its last sequence is
+therefore decided when a message arrives, with the ``BC_QUIET`` value of
+that cycle.
+
 Each of ports 1 to 9 has an output buffer of two messages and sends its
 messages in the order in which they arrived. A message is dropped for a port
 whose buffer still holds two messages after that cycle's transfer to the
@@ -1337,7 +1346,8 @@ the free lists and tables hold their initial values after release,
 ``port_ready`` is low and no ``rx_credit`` pulse, ``tx_valid``,
 ``bc_rx_ready``, ``bc_tx_valid`` or ``pready`` is driven. No APB transfer is
 accepted while ``pready`` is low, and the first access after reset ends
-completes normally. A reset with ``link_up`` high is seen by the codec through
+completes normally. An access phase held through reset completes in the
+second cycle after release. A reset with ``link_up`` high is seen by the codec through
 ``port_ready`` falling and is handled as in section `Link state`_. Reset is
 the only way to return the configuration to its reset values. Link down,
 disable and flush act on the datapath of one port and leave the configuration
