@@ -50,25 +50,72 @@ module grm_ibuf_space
   // A VC holds its outstanding credits and its words. The EEP word that
   // closes an open packet uses the VC's reserve word, takes no credit and
   // adds to what the VC holds, so the pool may run over by at most one
-  // reserve word per VC.
+  // reserve word per VC. held_q is kept beside the two counters so that the
+  // credit decision starts from a flop.
   count_t [NUM_VCS-1:0] credits_q;
   count_t [NUM_VCS-1:0] words_q;
   count_t [NUM_VCS-1:0] occupied_q;
-  held_t  [NUM_VCS-1:0] held;
-  pool_t                pool_used;
-  held_t                share;
+  held_t  [NUM_VCS-1:0] held_q;
+  held_t                share_limit_q;
+
+  // Share limit of the current setting, clamped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_limit_q <= held_t'(QUOTA_WORDS);
+    end else begin
+      share_limit_q <= held_t'(QUOTA_WORDS)
+                     + ((share_limit > SHARE_W'(MAX_SHARE)) ? held_t'(MAX_SHARE) : held_t'(share_limit));
+    end
+  end
+
+  // ==========================================================================
+  // Pool use
+  // ==========================================================================
+  // The pool sum is two stages behind held_q. Pool words taken in those two
+  // cycles are added back through pool_taken_q, and the room flags are kept
+  // for each count, so the pool is never granted past its size. Words freed
+  // in those cycles come back to the pool two cycles later.
+  localparam int unsigned TAKEN_MAX = 4;
+
+  typedef logic [$clog2(TAKEN_MAX+1)-1:0] taken_t;
+
+  held_t  [     NUM_VCS-1:0] over_q;
+  pool_t                     pool_used;
+  logic   [     TAKEN_MAX:0] pool_room_q;
+  logic   [             1:0] pool_step;
+  logic   [             1:0] pool_step_q;
+  logic   [             1:0] pool_step_s2_q;
+  taken_t                    pool_taken;
+  logic                      pool_free;
 
   always_comb begin
     pool_used = '0;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      held[v] = held_t'(credits_q[v]) + held_t'(words_q[v]);
-      if (held[v] > held_t'(QUOTA_WORDS)) begin
-        pool_used = pool_used + pool_t'(held[v]) - pool_t'(QUOTA_WORDS);
-      end
+      pool_used = pool_used + pool_t'(over_q[v]);
     end
   end
 
-  assign share = (share_limit > SHARE_W'(MAX_SHARE)) ? held_t'(MAX_SHARE) : held_t'(share_limit);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_q         <= '0;
+      pool_room_q    <= '0;
+      pool_step_q    <= '0;
+      pool_step_s2_q <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        over_q[v] <= (held_q[v] > held_t'(QUOTA_WORDS)) ? held_q[v] - held_t'(QUOTA_WORDS) : '0;
+      end
+      for (int unsigned taken = 0; taken <= TAKEN_MAX; taken++) begin
+        pool_room_q[taken] <= pool_used < pool_t'(POOL_WORDS - taken);
+      end
+      pool_step_q    <= pool_step;
+      pool_step_s2_q <= pool_step_q;
+    end
+  end
+
+  assign pool_taken = taken_t'(pool_step_q[0]) + taken_t'(pool_step_q[1])
+                    + taken_t'(pool_step_s2_q[0]) + taken_t'(pool_step_s2_q[1]);
+  assign pool_free  = pool_room_q[pool_taken];
 
   // ==========================================================================
   // Credit issue
@@ -81,14 +128,11 @@ module grm_ibuf_space
   logic [NUM_VCS-1:0] pool_gnt;
   logic [NUM_VCS-1:0] pool_prio_q;
   logic [NUM_VCS-1:0] issue;
-  logic               pool_free;
-
-  assign pool_free = pool_used < pool_t'(POOL_WORDS);
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      quota_ok[v] = held[v] < held_t'(QUOTA_WORDS);
-      pool_ok[v]  = !quota_ok[v] && pool_free && (held[v] < held_t'(QUOTA_WORDS) + share);
+      quota_ok[v] = held_q[v] < held_t'(QUOTA_WORDS);
+      pool_ok[v]  = !quota_ok[v] && pool_free && (held_q[v] < share_limit_q);
     end
   end
 
@@ -115,10 +159,13 @@ module grm_ibuf_space
   // ==========================================================================
   // Counters
   // ==========================================================================
-  logic [NUM_VCS-1:0] arrive;
-  logic [NUM_VCS-1:0] credited;
-  logic [NUM_VCS-1:0] alloc;
-  logic [NUM_VCS-1:0][1:0] freed;
+  logic   [NUM_VCS-1:0]      arrive;
+  logic   [NUM_VCS-1:0]      credited;
+  logic   [NUM_VCS-1:0]      alloc;
+  logic   [NUM_VCS-1:0][1:0] freed;
+  count_t [NUM_VCS-1:0]      credits_kept;
+  count_t [NUM_VCS-1:0]      words_next;
+  held_t  [NUM_VCS-1:0]      held_kept;
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
@@ -132,24 +179,44 @@ module grm_ibuf_space
     end
   end
 
+  // The issue bit comes last and only picks the incremented value
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      credits_kept[v] = credits_q[v] - count_t'(credited[v]);
+      words_next[v]   = words_q[v] + count_t'(arrive[v]) - count_t'(freed[v]);
+      held_kept[v]    = held_q[v] + held_t'(arrive[v] && !credited[v]) - held_t'(freed[v]);
+    end
+  end
+
+  // Pool words taken this cycle, by a pool credit or by a word without one
+  assign pool_step[0] = |(issue & pool_gnt);
+  assign pool_step[1] = |(arrive & ~credited);
+
   // Outstanding credits are dropped while the port is down, the words stay
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_q  <= '0;
       words_q    <= '0;
       occupied_q <= '0;
+      held_q     <= '0;
     end else if (clear) begin
       credits_q  <= '0;
       words_q    <= '0;
       occupied_q <= '0;
+      held_q     <= '0;
     end else begin
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
         if (!port_up) begin
           credits_q[v] <= '0;
+          held_q[v]    <= held_t'(words_next[v]);
+        end else if (issue[v]) begin
+          credits_q[v] <= credits_kept[v] + count_t'(1);
+          held_q[v]    <= held_kept[v] + held_t'(1);
         end else begin
-          credits_q[v] <= credits_q[v] + count_t'(issue[v]) - count_t'(credited[v]);
+          credits_q[v] <= credits_kept[v];
+          held_q[v]    <= held_kept[v];
         end
-        words_q[v]    <= words_q[v] + count_t'(arrive[v]) - count_t'(freed[v]);
+        words_q[v]    <= words_next[v];
         occupied_q[v] <= occupied_q[v] + count_t'(alloc[v]) - count_t'(freed[v]);
       end
     end

@@ -25,6 +25,7 @@ bind grm_ibuf grm_ibuf_chk #(
     .credits_out   (u_space.credits_q),
     .words         (u_space.words_q),
     .occupied      (u_space.occupied_q),
+    .held          (u_space.held_q),
     .free_words    (free_words),
     .spill_wait    (spill_wait_q),
     .spill_new     (spill_new),

@@ -34,6 +34,7 @@ module grm_ibuf_chk
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] credits_out,
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] words,
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] occupied,
+    input logic [  NUM_VCS-1:0][  BUF_CNT_W:0] held,
     input logic [BUF_CNT_W-1:0]                free_words,
 
     // Spill counts
@@ -122,6 +123,11 @@ module grm_ibuf_chk
     assert property (@(posedge clk) disable iff (!rst_n || flush)
       32'(credits_out[v]) + 32'(words[v]) <= MAX_HELD)
     else $error("VC %0d holds %0d credits and %0d words", v, credits_out[v], words[v]);
+
+    a_held_matches_counters :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      32'(held[v]) == 32'(credits_out[v]) + 32'(words[v]))
+    else $error("VC %0d: held %0d, counters say %0d", v, held[v], credits_out[v] + words[v]);
 
     a_words_cover_occupied :
     assert property (@(posedge clk) disable iff (!rst_n || flush) words[v] >= occupied[v])
