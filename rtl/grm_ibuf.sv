@@ -521,12 +521,7 @@ module grm_ibuf
       .gnt (spill_pick)
   );
 
-  always_comb begin
-    spill_pick_vc = '0;
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (spill_pick[v]) spill_pick_vc = VC_W'(v);
-    end
-  end
+  assign spill_pick_vc = vc_of_onehot(spill_pick);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -264,12 +264,7 @@ module grm_ibuf_lists
       .gnt (chase_gnt)
   );
 
-  always_comb begin
-    chase_vc = '0;
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (chase_gnt[v]) chase_vc = VC_W'(v);
-    end
-  end
+  assign chase_vc = vc_of_onehot(chase_gnt);
 
   // Chasing the VC whose descriptor arrives now continues from that
   // descriptor, a path from the link RAM output back to its address.
@@ -329,12 +324,7 @@ module grm_ibuf_lists
   assign spill_issue = (|spill_req) && !clear;
   assign pop         = clear ? '0 : (grant_pop | (spill_issue ? spill_gnt : '0));
 
-  always_comb begin
-    spill_vc = '0;
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (spill_gnt[v]) spill_vc = VC_W'(v);
-    end
-  end
+  assign spill_vc = vc_of_onehot(spill_gnt);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -43,6 +43,14 @@ package grm_pkg;
   // Port 0 is the configuration port and has no pins
   localparam int unsigned CFG_PORT = 0;
 
+  // Index of the set bit of a one-hot VC vector, 0 when none is set
+  function automatic logic [VC_W-1:0] vc_of_onehot(logic [NUM_VCS-1:0] onehot);
+    vc_of_onehot = '0;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (onehot[v]) vc_of_onehot = VC_W'(v);
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Word format
   // --------------------------------------------------------------------------
