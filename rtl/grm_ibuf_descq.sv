@@ -90,22 +90,30 @@ module grm_ibuf_descq
   logic [7:0] req_addr_byte_q;
   logic       head_popped;
   logic       lookup_free;
+  logic       kept_head_found;
+  logic [7:0] kept_head_byte;
   logic       head_found;
   logic [7:0] head_addr_byte;
 
   assign head_popped = pop && valid_q[0] && entry_q[0].head;
   assign lookup_free = !(req_valid_q || looked_up_q) || head_popped;
 
+  // The pushed descriptor lands above every kept entry, so it is the first
+  // head only when no kept entry is one. Taking it last keeps the link RAM
+  // check behind push out of the slot search.
   always_comb begin
-    head_found     = 1'b0;
-    head_addr_byte = '0;
+    kept_head_found = 1'b0;
+    kept_head_byte  = '0;
     for (int slot = DEPTH - 1; slot >= 0; slot--) begin
-      if (valid_d[slot] && entry_d[slot].head) begin
-        head_found     = 1'b1;
-        head_addr_byte = entry_d[slot].addr_byte;
+      if (shifted_valid[slot] && shifted_entry[slot].head) begin
+        kept_head_found = 1'b1;
+        kept_head_byte  = shifted_entry[slot].addr_byte;
       end
     end
   end
+
+  assign head_found     = kept_head_found || (push && push_desc.head && !(&shifted_valid));
+  assign head_addr_byte = kept_head_found ? kept_head_byte : push_desc.addr_byte;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

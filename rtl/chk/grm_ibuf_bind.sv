@@ -3,7 +3,8 @@
 // ============================================================================
 
 bind grm_ibuf grm_ibuf_chk #(
-    .SPILL_WAIT_W(SPILL_WAIT_W)
+    .SPILL_WAIT_W(SPILL_WAIT_W),
+    .QUEUE_DEPTH (QUEUE_DEPTH)
 ) u_ibuf_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -17,6 +18,7 @@ bind grm_ibuf grm_ibuf_chk #(
     .bank_veto     (ibuf_xsch_bank_veto),
     .win0          (ibuf_xsch_win0),
     .win1          (ibuf_xsch_win1),
+    .queue_valid   (u_lists.entry_valid),
     .grant         (xsch_ibuf_rd_s5),
     .req_valid     (ibuf_hdr_req_valid),
     .ack           (hdr_ibuf_ack),

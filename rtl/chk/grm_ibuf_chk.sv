@@ -6,7 +6,8 @@ module grm_ibuf_chk
   import grm_pkg::*;
 #(
     parameter int unsigned FIFO_DEPTH   = 4,
-    parameter int unsigned SPILL_WAIT_W = 3
+    parameter int unsigned SPILL_WAIT_W = 3,
+    parameter int unsigned QUEUE_DEPTH  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +25,7 @@ module grm_ibuf_chk
     // Windows and grants
     input win_entry_t [NUM_VCS-1:0] win0,
     input win_entry_t [NUM_VCS-1:0] win1,
+    input logic       [NUM_VCS-1:0][QUEUE_DEPTH-1:0] queue_valid,
     input rd_grant_t                grant,
     input logic       [NUM_VCS-1:0] req_valid,
     input logic       [NUM_VCS-1:0] ack,
@@ -128,6 +130,10 @@ module grm_ibuf_chk
     assert property (@(posedge clk) disable iff (!rst_n || flush)
       32'(held[v]) == 32'(credits_out[v]) + 32'(words[v]))
     else $error("VC %0d: held %0d, counters say %0d", v, held[v], credits_out[v] + words[v]);
+
+    a_queue_packed :
+    assert property (@(posedge clk) disable iff (!rst_n) (queue_valid[v] & (queue_valid[v] + 1)) == '0)
+    else $error("VC %0d: descriptor queue valid bits %b not packed from entry 0", v, queue_valid[v]);
 
     a_words_cover_occupied :
     assert property (@(posedge clk) disable iff (!rst_n || flush) words[v] >= occupied[v])
