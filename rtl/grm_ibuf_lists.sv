@@ -324,7 +324,7 @@ module grm_ibuf_lists
   assign spill_issue = (|spill_req) && !clear;
   assign pop         = clear ? '0 : (grant_pop | (spill_issue ? spill_gnt : '0));
 
-  assign spill_vc = vc_of_onehot(spill_gnt);
+  assign spill_vc    = vc_of_onehot(spill_gnt);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

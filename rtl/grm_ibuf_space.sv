@@ -79,14 +79,14 @@ module grm_ibuf_space
 
   typedef logic [$clog2(TAKEN_MAX+1)-1:0] taken_t;
 
-  held_t  [     NUM_VCS-1:0] over_q;
-  pool_t                     pool_used;
-  logic   [     TAKEN_MAX:0] pool_room_q;
-  logic   [             1:0] pool_step;
-  logic   [             1:0] pool_step_q;
-  logic   [             1:0] pool_step_s2_q;
-  taken_t                    pool_taken;
-  logic                      pool_free;
+  held_t  [NUM_VCS-1:0] over_q;
+  pool_t                pool_used;
+  logic   [TAKEN_MAX:0] pool_room_q;
+  logic   [        1:0] pool_step;
+  logic   [        1:0] pool_step_q;
+  logic   [        1:0] pool_step_s2_q;
+  taken_t               pool_taken;
+  logic                 pool_free;
 
   always_comb begin
     pool_used = '0;
@@ -115,7 +115,7 @@ module grm_ibuf_space
 
   assign pool_taken = taken_t'(pool_step_q[0]) + taken_t'(pool_step_q[1])
                     + taken_t'(pool_step_s2_q[0]) + taken_t'(pool_step_s2_q[1]);
-  assign pool_free  = pool_room_q[pool_taken];
+  assign pool_free = pool_room_q[pool_taken];
 
   // ==========================================================================
   // Credit issue

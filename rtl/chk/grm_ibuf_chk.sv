@@ -23,12 +23,12 @@ module grm_ibuf_chk
     input logic [       NUM_BANKS-1:0] bank_veto,
 
     // Windows and grants
-    input win_entry_t [NUM_VCS-1:0] win0,
-    input win_entry_t [NUM_VCS-1:0] win1,
+    input win_entry_t [NUM_VCS-1:0]                  win0,
+    input win_entry_t [NUM_VCS-1:0]                  win1,
     input logic       [NUM_VCS-1:0][QUEUE_DEPTH-1:0] queue_valid,
-    input rd_grant_t                grant,
-    input logic       [NUM_VCS-1:0] req_valid,
-    input logic       [NUM_VCS-1:0] ack,
+    input rd_grant_t                                 grant,
+    input logic       [NUM_VCS-1:0]                  req_valid,
+    input logic       [NUM_VCS-1:0]                  ack,
 
     // Space
     input logic                                port_up,
@@ -133,7 +133,8 @@ module grm_ibuf_chk
 
     a_queue_packed :
     assert property (@(posedge clk) disable iff (!rst_n) (queue_valid[v] & (queue_valid[v] + 1)) == '0)
-    else $error("VC %0d: descriptor queue valid bits %b not packed from entry 0", v, queue_valid[v]);
+    else
+      $error("VC %0d: descriptor queue valid bits %b not packed from entry 0", v, queue_valid[v]);
 
     a_words_cover_occupied :
     assert property (@(posedge clk) disable iff (!rst_n || flush) words[v] >= occupied[v])
