@@ -384,6 +384,45 @@ connection and window entries are selected by VC index for the aborts, the
 look-ahead state and the final stage. The 20 request blocks, two per input
 port, hold most of the rest.
 
+The input buffer (``grm_ibuf``) was synthesized alone with
+``make synth SYN_TOP=grm_ibuf`` and timed at the slow corner. Its figures
+before and after each change are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 38
+
+   * - RTL
+     - Mapped cells
+     - Worst setup slack, slow corner
+     - Worst path
+   * - Pool sum in the credit cycle
+     - 33,713
+     - -3.70 ns
+     - ``u_space.words_q`` through the held sum, the pool sum and the pool
+       arbiter to ``credits_q`` and ``pool_prio_q``, 72 to 80 levels
+   * - Pool sum two cycles ahead
+     - 34,308
+     - -0.890 ns
+     - Link RAM output through the link check and the head search of the
+       descriptor queue to ``req_addr_byte``, 25 levels
+   * - Head search without the pushed descriptor
+     - 34,251
+     - +0.007 ns
+     - The same start and end points, 15 levels
+
+The held count of each VC is now a flop of its own, the share limit is
+registered, and the pool sum is taken two cycles behind the held counts.
+The pool words granted or taken by uncredited words in those two cycles are
+added back before the pool is checked, so the pool never runs past 376
+words. Quota credits are issued in the same cycle as before. A pool credit
+for a freed word can follow two cycles later than before. The link RAM
+reaches its output 6.56 ns after the clock at the slow corner, so a path
+from it has about 3.4 ns left for logic after the clock uncertainty and
+setup time. The hold figures of
+-0.423 ns (slow) and -0.198 ns (fast) are at the SRAM inputs, as in the
+full run above.
+
 Deliberate Test Faults
 ======================
 
