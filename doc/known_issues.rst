@@ -415,13 +415,19 @@ The held count of each VC is now a flop of its own, the share limit is
 registered, and the pool sum is taken two cycles behind the held counts.
 The pool words granted or taken by uncredited words in those two cycles are
 added back before the pool is checked, so the pool never runs past 376
-words. Quota credits are issued in the same cycle as before. A pool credit
-for a freed word can follow two cycles later than before. The link RAM
-reaches its output 6.56 ns after the clock at the slow corner, so a path
-from it has about 3.4 ns left for logic after the clock uncertainty and
-setup time. The hold figures of
--0.423 ns (slow) and -0.198 ns (fast) are at the SRAM inputs, as in the
-full run above.
+words. Quota credits are issued in the same cycle as before, and a pool
+credit for a freed word can follow two cycles later than before. The link
+RAM reaches its output 6.56 ns after the clock at the slow corner, so a
+path from it has about 3.4 ns left for logic after the clock uncertainty
+and setup time. The hold figures of -0.423 ns (slow) and -0.198 ns (fast)
+are at the SRAM inputs, as in the full run above.
+
+The unloaded latency stays at 9 and 10 cycles (``make latency``), and
+``make rate`` gives the same figures as before. The worst output of
+``make throughput`` on seed 1 fell from 95.70 % to 94.86 % of the offered
+load, and every output lost between 0.3 and 0.9 points. The later return
+of freed pool words is the likely cause. Counting the pool words freed in
+the two cycles beside those taken is expected to remove most of the loss.
 
 Deliberate Test Faults
 ======================
