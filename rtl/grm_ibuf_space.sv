@@ -72,7 +72,7 @@ module grm_ibuf_space
   // Pool use
   // ==========================================================================
   // The pool sum is two stages behind held_q. Pool words taken in those two
-  // cycles are added back through pool_taken_q, and the room flags are kept
+  // cycles are added back through pool_taken, and the room flags are kept
   // for each count, so the pool is never granted past its size. Words freed
   // in those cycles come back to the pool two cycles later.
   localparam int unsigned TAKEN_MAX = 4;
