@@ -6,7 +6,8 @@ module grm_ibuf_chk
   import grm_pkg::*;
 #(
     parameter int unsigned FIFO_DEPTH   = 4,
-    parameter int unsigned SPILL_WAIT_W = 3
+    parameter int unsigned SPILL_WAIT_W = 3,
+    parameter int unsigned QUEUE_DEPTH  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,11 +26,12 @@ module grm_ibuf_chk
     input logic [       NUM_BANKS-1:0] bank_veto,
 
     // Windows and grants
-    input win_entry_t [NUM_VCS-1:0] win0,
-    input win_entry_t [NUM_VCS-1:0] win1,
-    input rd_grant_t                grant,
-    input logic       [NUM_VCS-1:0] req_valid,
-    input logic       [NUM_VCS-1:0] ack,
+    input win_entry_t [NUM_VCS-1:0]                  win0,
+    input win_entry_t [NUM_VCS-1:0]                  win1,
+    input logic       [NUM_VCS-1:0][QUEUE_DEPTH-1:0] queue_valid,
+    input rd_grant_t                                 grant,
+    input logic       [NUM_VCS-1:0]                  req_valid,
+    input logic       [NUM_VCS-1:0]                  ack,
 
     // Space
     input logic                                port_up,
@@ -37,6 +39,7 @@ module grm_ibuf_chk
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] credits_out,
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] words,
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] occupied,
+    input logic [  NUM_VCS-1:0][  BUF_CNT_W:0] held,
     input logic [BUF_CNT_W-1:0]                free_words,
 
     // Spill counts
@@ -125,6 +128,16 @@ module grm_ibuf_chk
     assert property (@(posedge clk) disable iff (!rst_n || flush)
       32'(credits_out[v]) + 32'(words[v]) <= MAX_HELD)
     else $error("VC %0d holds %0d credits and %0d words", v, credits_out[v], words[v]);
+
+    a_held_matches_counters :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      32'(held[v]) == 32'(credits_out[v]) + 32'(words[v]))
+    else $error("VC %0d: held %0d, counters say %0d", v, held[v], credits_out[v] + words[v]);
+
+    a_queue_packed :
+    assert property (@(posedge clk) disable iff (!rst_n) (queue_valid[v] & (queue_valid[v] + 1)) == '0)
+    else
+      $error("VC %0d: descriptor queue valid bits %b not packed from entry 0", v, queue_valid[v]);
 
     a_words_cover_occupied :
     assert property (@(posedge clk) disable iff (!rst_n || flush) words[v] >= occupied[v])
