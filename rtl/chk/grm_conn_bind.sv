@@ -9,7 +9,7 @@ bind grm_conn grm_conn_chk #(
     .clk               (clk),
     .rst_n             (rst_n),
     .res_doom          (res_doom),
-    .res_fail          (res_fail),
+    .hdr_conn_result   (hdr_conn_result),
     .cur_q             (cur_q),
     .req_q             (req_q),
     .owner_q           (owner_q),

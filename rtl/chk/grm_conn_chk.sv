@@ -13,7 +13,7 @@ module grm_conn_chk
     input logic                                                       clk,
     input logic                                                       rst_n,
     input logic       [NUM_LOOKUPS-1:0]                               res_doom,
-    input logic       [NUM_LOOKUPS-1:0]                               res_fail,
+    input lookup_res_t [NUM_LOOKUPS-1:0]                              hdr_conn_result,
     input conn_t      [NUM_PORTS-1:0][  NUM_VCS-1:0]                  cur_q,
     input conn_pend_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  req_q,
     input ovc_state_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  owner_q,
@@ -235,7 +235,13 @@ module grm_conn_chk
   cover property (@(posedge clk) disable iff (!rst_n) cover_gar_tie);
   c_mcast_down_branch :
   cover property (@(posedge clk) disable iff (!rst_n) cover_mcast_down_branch);
+  logic [NUM_LOOKUPS-1:0] cover_res_fail;
+
+  for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_res_fail
+    assign cover_res_fail[k] = hdr_conn_result[k].err != LKERR_NONE;
+  end
+
   c_lookup_port_down :
-  cover property (@(posedge clk) disable iff (!rst_n) (res_doom & ~res_fail) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) (res_doom & ~cover_res_fail) != '0);
 
 endmodule

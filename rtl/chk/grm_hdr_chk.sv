@@ -105,7 +105,7 @@ module grm_hdr_chk
   // ==========================================================================
   // Cover points
   // ==========================================================================
-  logic [LKERR_PORT_DOWN:LKERR_NONE] cover_lookup_err;
+  logic [LKERR_UNMAPPED:LKERR_NONE] cover_lookup_err;
 
   always_comb begin
     cover_lookup_err = '0;

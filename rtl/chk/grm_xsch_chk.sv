@@ -92,6 +92,7 @@ module grm_xsch_chk
   logic                        err_release;
   logic                        err_done;
   logic                        err_run_tail;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_run_prev;
 
   logic                        fresh              [NUM_PORTS] [  NUM_VCS];
 
@@ -276,7 +277,6 @@ module grm_xsch_chk
   // ==========================================================================
   // Reference state update
   // ==========================================================================
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_run_prev;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
