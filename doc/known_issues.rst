@@ -549,11 +549,13 @@ remove the delay.
 Deliberate Test Faults
 ======================
 
-Three rows left the mutant table because their lines are gone: M06 in the
-table decoders, and M23 and M28 (the waived row) in the allocator. Their
-lines were rewritten when the tables were read by direct index and when the
-allocator was rebuilt. The table holds 27 rows, and ``make mutants`` catches
-all of them. Three rows have not yet been drawn to bring it back to 30.
+Five rows left the mutant table because their lines are gone: M06 in the
+table decoders, M23 and M28 (the waived row) in the allocator, and M14 and
+M15 in the input buffer's descriptor queue and space accounting. Their lines
+were rewritten when the tables were read by direct index, when the allocator
+was rebuilt and when the space accounting was pipelined. Rows M31 to M35 were
+drawn with seed 14 over the files of the units in ``make mutants``, so the
+table holds 30 rows again.
 
 Checks Not Yet in CI
 ====================

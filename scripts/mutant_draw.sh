@@ -57,7 +57,9 @@ for class in control data; do
       fi
     done
     [ -n "$new" ] || continue
-    id=$(( $(grep -c '^M' "$table" || true) + 1 ))
+    # Rows that left the table keep their ids, so a new row takes the next one
+    last=$(sed -n 's/^M0*\([0-9][0-9]*\)\t.*/\1/p' "$table" | sort -n | tail -1)
+    id=$(( ${last:-0} + 1 ))
     unit=$(basename "$file" .sv | sed -E 's/^grm_([a-z0-9]+).*/\1/')
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\tunit_%s\n' "$id" "$file" "$line" "$class" "$old" "$new" "$unit" >> "$table"
   done < <(candidates "$class" | shuf -n "$n" --random-source=<(random_source))

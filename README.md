@@ -154,7 +154,7 @@ listed in `doc/known_issues.rst`.
 
 ## Use
 
-The test command is `make -j4 lint test elab mutants formal`, which CI runs through
+The test command is `make -j4 lint test elab mutants formal coverage`, which CI runs through
 `.ci/run`. A run in a clean clone with an empty HOME took 16 min 49 s on eight
 cores, past the aim of ten minutes.
 
@@ -167,6 +167,7 @@ cores, past the aim of ten minutes.
 | `make latency`, `make release` | measure the unloaded latency and the release of stalled wormholes |
 | `make rate`, `make throughput`, `make isolation`, `make min_packet` | measure the performance figures (outside CI, each fails when its target is missed) |
 | `make formal` | SymbiYosys proofs at three ports and two VCs, four tasks side by side, each with its result and depth |
+| `make coverage` | line and branch coverage of the shipped RTL over the tests of `make test`, exclusions in `dv/coverage/exclusions.tsv`, and the cover points of the bound checkers |
 | `make synth` | synthesis with the OpenROAD flow and timing at two corners, `SYN_TOP=grm_conn` for one unit (outside CI) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache where
