@@ -266,8 +266,13 @@ and the run that shows it.
        per VN on the live inverse VN table. The matcher keeps one grant and
        one accept arbiter per stage.
      - ``make synth`` at full size, with the cell count per unit
-     - Allocator: 163,440 mapped cells alone, worst slack -10.1 ns at the
-       slow corner. Open for the full block (see the known-issues list)
+     - Missed after two runs of the full block. In the second, the
+       allocator maps to 529,172 cells with -24.3 ns and the matcher to
+       303,156 cells with -20.4 ns at the slow corner, both on paths through
+       the matcher's combinational outputs. The allocator is split since,
+       with its longest generic path cut from 62 to 41 levels, and the
+       matcher's pipelining is not yet in. The failing paths are listed in
+       the known-issues list
    * - CR-2
      - The matcher picked one candidate VC per input before the output
        grant, so an input whose VCs held words for several free outputs

@@ -168,19 +168,18 @@ Synthesis and Timing
 ====================
 
 ``make synth`` maps and times the full block, and it fails because the
-slack is negative at both corners. It was run on the RTL of the previous
-release and not again on this one. The figures per unit are given in the
-README under "Synthesis and timing". On the RTL of the previous release the run
-took 1 h 42 min on eight cores shared with other jobs. ``grm_conn`` alone
-took 1 h 38 min, most of it in ABC's mapping of its 392,000 generic gates,
-and the other seven units run apart and the top-level run finished beside
-it. On older RTL, mapping the flattened block in one run had not finished in
-100 minutes, and on this RTL a run that kept every unit in one Yosys process
-was stopped after 98 minutes when the machine ran out of memory.
+slack is negative at both corners. It was run twice. The first run, on the
+RTL of the previous release, found loops over every table entry in the
+shadow read and the scrubber of ``grm_cfg`` (-65.1 ns) and the paths listed
+below. The second run, on the RTL at the start of this release (with the
+table loops replaced by direct indexes), took 2 h 15 min on eight shared
+cores, of which ABC's mapping of ``grm_conn`` took 2 h 8 min. Its figures
+per unit are given in the README under "Synthesis and timing". The full
+block has not been synthesized on the RTL of this release.
 
-The paths below fail setup at the slow corner. Each is the worst path of its
-group, and the levels count the logic cells and the buffers that ABC
-inserted on the way.
+The paths below fail setup at the slow corner in the second run. Each is the
+worst path of its unit, and the levels count the logic cells and the
+buffers that ABC inserted on the way.
 
 .. list-table::
    :header-rows: 1
@@ -190,66 +189,66 @@ inserted on the way.
      - Start and end point
      - Slack (ns)
      - Levels, logic and buffers
-     - RTL statement
+     - RTL statement and state in this release
    * - ``grm_cfg``
-     - ``penable`` to ``prdata[0]``
-     - -65.118
-     - 487 and 0
-     - The shadow read of ``grm_cfg_tables.sv`` (``always_comb`` of
-       ``read_data``) loops over every table entry with
-       ``if (sel_... && ... == entry) read_data = ...``, which forms a
-       priority chain, and ``prdata`` follows it in the APB access phase.
-   * - ``grm_cfg``
-     - ``u_tables.u_scrub.walk_q[8]`` to ``u_tables.u_scrub.check_bad_s2``
-     - -64.107
-     - 344 and 350
-     - The parity check of ``grm_cfg_scrub.sv`` (``always_comb`` of
-       ``bad_s1``) loops over the ROUTE and VN_INV entries with
-       ``if (walk_entry.route == a) bad_s1 = ^live_route[a]`` and the like,
-       again a priority chain.
-   * - ``grm_cfg``
-     - ``penable`` to ``u_inband.result_q[32]``
-     - -62.597
-     - 489 and 3
-     - The same shadow read, taken by the in-band engine through
-       ``cfg_inband_rdata``.
-   * - ``grm_ibuf``
-     - ``g_port[5].u_rxp/rxp_port_up`` to
-       ``g_port[5].u_ibuf/ibuf_xsch_bank_veto[1]``
-     - -22.749
-     - 91 and 121
-     - ``grm_xsch.sv`` drives ``xsch_ibuf_rd_s5`` and ``xsch_conn_done_s5``
-       in an ``always_comb`` from the second matcher iteration
-       (``final_outs``, ``final_dead`` with ``~port_up``), so the path runs
-       through 144 cells of the matcher before the read logic of the input
-       buffer.
-   * - ``grm_conn``
-     - ``g_port[5].u_rxp/rxp_port_up`` to ``u_conn/req_q[3083]``
-     - -20.673
-     - 63 and 111
-     - The same combinational outputs of ``grm_xsch``, taken by the
-       allocator.
-   * - ``grm_xsch``
-     - ``g_port[5].u_rxp/rxp_port_up`` to
-       ``u_xsch/g_credit[9].u_credit.credit_q[38]``
-     - -18.602
-     - 68 and 98
-     - The two matcher iterations and the ``final_outs`` logic of
-       ``grm_xsch.sv`` in one cycle, ending in the credit counters.
+     - ``penable`` to ``u_tables.cfg_bcast[324]``
+     - -137.087
+     - 22 and 1
+     - The APB access decode of ``grm_cfg.sv`` drives nets of 547, 1,460
+       and 4,820 loads that synthesis leaves unbuffered, and those three nets
+       carry 116 ns of the delay. The decode is registered in this release,
+       and ``make synth SYN_TOP=grm_cfg`` gives -113.8 ns over 21 levels, set
+       by the access select and a shadow write enable (1,412 and 1,787
+       loads).
+   * - Output ports
+     - ``penable`` to ``pslverr``
+     - -73.832
+     - 16 and 1
+     - The same access decode, on the way to the APB response.
    * - ``grm_bcst``
-     - ``penable`` to ``u_bcst/bcst_cfg_babble[9]``
-     - -11.634
-     - 19 and 1
-     - ``assign cfg_bcst_babble_clear`` in ``grm_cfg.sv`` decodes
-       ``local_write`` of the APB access phase, whose decode drives a net
-       of 389 loads before ABC's buffering. The clear is registered since.
+     - ``penable`` to ``u_bcst/arb_prio_q[9]``
+     - -72.590
+     - 24 and 2
+     - The same decode, through the combinational ``BABBLE`` clear, which
+       leaves ``grm_cfg`` from a flip-flop in this release.
    * - ``grm_stat``
      - ``penable`` to ``u_stat/access_index_q[3]``
-     - -8.394
-     - 15 and 5
-     - ``assign cfg_stat_req`` in ``grm_cfg.sv`` is combinational from the
-       APB access phase and sets ``access_index_q`` in ``grm_stat.sv``. The
-       request is registered since.
+     - -72.522
+     - 20 and 5
+     - The same decode, through the combinational counter request, which
+       leaves ``grm_cfg`` from a flip-flop in this release.
+       ``make synth SYN_TOP=grm_stat`` now meets setup (+3.387 ns).
+   * - ``grm_conn``
+     - ``g_port[5].u_rxp/rxp_port_up`` to ``u_conn/conn_xsch_conn[1039]``
+     - -24.305
+     - 74 and 97
+     - ``grm_xsch.sv`` drives ``xsch_conn_done_s5`` and
+       ``xsch_conn_release_s5`` in an ``always_comb`` from the second matcher
+       iteration, and the allocator's connection update follows them.
+       Unchanged in this release.
+   * - ``grm_ibuf``
+     - ``g_port[3].u_rxp/rxp_port_up`` to
+       ``g_port[3].u_ibuf/ibuf_xsch_bank_veto[1]``
+     - -23.946
+     - 95 and 104
+     - The same combinational outputs of ``grm_xsch``
+       (``xsch_ibuf_rd_s5``), taken by the read logic of the input buffer.
+       Unchanged in this release. The buffer alone meets setup
+       (``make synth SYN_TOP=grm_ibuf``, +0.007 ns).
+   * - ``grm_xsch``
+     - ``g_port[5].u_rxp/rxp_port_up`` to
+       ``u_xsch/g_credit[4].u_credit.credit_q[29]``
+     - -20.433
+     - 74 and 91
+     - The look-ahead requests, the two matcher iterations and the final
+       stage of ``grm_xsch.sv`` in one cycle, ending in the credit counters.
+       A version that registers the matcher's read, done, release and
+       credit charge and fills a third window entry brought the unit's
+       longest generic path from 170 to 135 levels, but it failed the input
+       buffer's unit test on its stream rate (808 to 817 grants per 1,000
+       cycles where 850 are required) and was not run at the top level, so
+       it is not in this release. One matcher iteration alone is about 40
+       generic levels, so each iteration needs a stage of its own.
 
 Every hold violation is at an input of an SRAM macro (address, data and
 enables), -0.349 ns at the fast corner and -0.789 ns at the slow corner. A
@@ -258,21 +257,17 @@ hold at the fast corner. The flow's hold repair after clock tree synthesis
 inserts the delay, so the RTL is not changed for them. No standard-cell
 endpoint fails hold.
 
-ABC inserted 772,376 buffers, 42 % of the cells, many of them as chains on
+ABC inserted 728,568 buffers, 42 % of the cells, many of them as chains on
 nets of high fanout such as ``rxp_port_up``. The flow removes these buffers
-at floorplan and buffers again after placement, so the slacks above include
-delay that will not stay. The logic levels alone exceed one period on the
-paths of ``grm_cfg``, ``grm_ibuf``, ``grm_conn`` and ``grm_xsch``. The paths
-into ``grm_bcst`` and ``grm_stat`` are slow mainly because of the APB decode
-net of 389 loads in ``grm_cfg``, which ABC left unbuffered, and are to be
-checked again after placement.
+at floorplan and buffers again after placement, and nets that ABC left
+unbuffered are buffered then too, so the slacks above include delay that
+will not stay. The logic levels alone exceed one period on the paths of
+``grm_ibuf``, ``grm_conn`` and ``grm_xsch``, which all pass through the
+matcher. The paths from the APB pins are short in logic and slow because of
+their unbuffered nets, and are to be checked again after placement.
 
-Since that run, the shadow read and the scrubber's parity check of
-``grm_cfg`` select entries by direct index instead of the loops named in the
-table, the allocator was rebuilt, the lookup arbiter moved a cycle ahead,
-and the register port of ``grm_cfg`` decodes each access a cycle ahead and
-hands registered requests to ``grm_bcst`` and ``grm_stat``.
-The units synthesized alone after those changes are described below.
+The units synthesized alone, before and after the changes of this release,
+are described below.
 
 The allocator was synthesized alone and flat with Yosys and ABC onto the
 slow-corner SG13G2 library (1.08 V, 125 C). Its figures before and after
@@ -555,7 +550,10 @@ M15 in the input buffer's descriptor queue and space accounting. Their lines
 were rewritten when the tables were read by direct index, when the allocator
 was rebuilt and when the space accounting was pipelined. Rows M31 to M35 were
 drawn with seed 14 over the files of the units in ``make mutants``, so the
-table holds 30 rows again.
+table holds 30 rows again. M35 survives and is waived, the only waiver: it
+starts the receive port's lowest-VC search two steps past its eight open
+flags, and bits that do not exist read as X, on which no branch is taken, so
+the search returns the same VC.
 
 Checks Not Yet in CI
 ====================
@@ -578,9 +576,8 @@ ports keep their widths.
 Area
 ====
 
-The stall timers (``grm_tmo``) were synthesized alone with Yosys and ABC
-onto the typical-corner SG13G2 library. The 160 timers and their port
-arbiters take 23,781 cells, of which 3,900 are flip-flops, and 0.37 mm2 of
-cell area, about 149 cells per timer. Each timer holds a 20-bit count of
-its run cycles and compares it with its port's live limit, so a limit
-committed during a stall applies at once.
+The stall timers (``grm_tmo``) map to 47,791 cells, 9,268 of them ABC
+buffers, and 0.62 mm2 of cell area in the second run of ``make synth``,
+about 240 cells per timer for the 160 timers with their port arbiters. Each
+timer holds a 20-bit count of its run cycles and compares it with its
+port's live limit, so a limit committed during a stall applies at once.

@@ -94,10 +94,14 @@ module grm_cfg
     logic commit;
   } access_decode_t;
 
+  // The value checks read only the fields they test, and a new ROUTE entry
+  // gets its parity when it is written
+  // verilator lint_off UNUSEDSIGNAL
   function automatic access_decode_t decode_access(logic [APB_ADDR_W-1:0] addr, logic write,
                                                    logic [3:0] strb, logic [31:0] data);
     access_decode_t decode;
     route_entry_t   route;
+    // verilator lint_on UNUSEDSIGNAL
     logic           route_illegal;
     logic           share_illegal;
     logic           mapped;

@@ -184,7 +184,10 @@ module grm_hdr
     logic         [NUM_LOG_ADDRS-1:0]                    route_sel;
     logic         [      ROUTE_W-1:0][NUM_LOG_ADDRS-1:0] route_column;
     logic         [      ROUTE_W-1:0]                    route_bits;
+    // The parity of the entry is checked ahead of the select
+    // verilator lint_off UNUSEDSIGNAL
     route_entry_t                                        route;
+    // verilator lint_on UNUSEDSIGNAL
     logic         [    NUM_PORTS-1:0][        INV_W-1:0] inv_bits;
     logic         [    NUM_PORTS-1:0]                    has_vc;
     logic         [    NUM_PORTS-1:0][         VC_W-1:0] inv_vc;

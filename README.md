@@ -110,23 +110,26 @@ leaves out the paths from the reset sources (`rst_n` and the last flop of
 the synchronizer) and the paths into asynchronous reset pins. These are to be
 timed on the placed design.
 
-The figures below were measured by `make synth` on the RTL of the previous
-release, before the allocator was rebuilt and the lookup arbiter moved a
-cycle ahead. They have not been measured again on this release.
+The figures below were measured by `make synth` on the RTL at the start of
+this release, before the register port was decoded a cycle ahead, the
+allocator was split and the input buffer's accounting was pipelined. The
+full block has not been synthesized again since those changes.
 The cell counts and areas include the buffers that ABC inserts on nets of
-high fanout, which the flow removes at floorplan, and the slacks include
-their delay.
+high fanout, which the flow removes at floorplan. The slacks include the
+delay of nets that synthesis leaves unbuffered, and on the worst paths of
+`grm_cfg`, `grm_bcst`, `grm_stat` and the output ports most of the delay sits
+on a few nets of 500 to 4,820 loads.
 
 | Figure | Measured |
 |---|---|
-| Cells | 1,821,393, of which 772,376 are buffers |
-| Cell area, macros included | 23.34 mm² |
+| Cells | 1,720,624, of which 728,568 are buffers |
+| Cell area, macros included | 22.73 mm² |
 | SRAM macros | 52, 4.13 mm² |
-| Worst setup slack, slow corner | -65.118 ns |
+| Worst setup slack, slow corner | -137.087 ns |
 | Worst hold slack, slow corner | -0.789 ns |
-| Worst setup slack, fast corner | -24.810 ns |
+| Worst setup slack, fast corner | -59.551 ns |
 | Worst hold slack, fast corner | -0.349 ns |
-| Run time on eight shared cores | 1 h 42 min, of which `grm_conn` took 1 h 38 min and the timing 2 min |
+| Run time on eight shared cores | 2 h 15 min, of which ABC's mapping of `grm_conn` took 2 h 8 min |
 
 The cells, area and worst slacks of each unit are given in the following
 table. A unit with ten instances shows the sum of their cells and area and
@@ -134,20 +137,30 @@ the worst slack among them.
 
 | Unit | Instances | Cells | Buffers | Area (mm²) | Setup slack, slow (ns) | Hold slack, fast (ns) |
 |---|---|---|---|---|---|---|
-| `grm_conn` | 1 | 691,206 | 355,678 | 6.08 | -20.673 | 0.086 |
-| `grm_ibuf` | 10 | 328,394 | 74,762 | 7.80 | -22.749 | -0.198 |
-| `grm_xsch` | 1 | 292,119 | 152,579 | 3.08 | -18.602 | 0.113 |
-| `grm_cfg` | 1 | 269,209 | 146,968 | 3.12 | -64.107 | -0.310 |
-| `grm_hdr` | 1 | 53,655 | 13,898 | 0.55 | 2.079 | 0.080 |
-| `grm_tmo` | 1 | 47,230 | 9,212 | 0.61 | 5.571 | 0.082 |
-| `grm_stat` | 1 | 41,005 | 10,033 | 0.72 | -8.394 | -0.349 |
-| `grm_txp` | 10 | 37,916 | 3,072 | 0.57 | 1.055 | 0.030 |
-| `grm_rxp` | 10 | 26,357 | 2,136 | 0.33 | 0.669 | 0.057 |
-| `grm_bcst` | 1 | 19,991 | 2,009 | 0.29 | -11.634 | 0.028 |
+| `grm_conn` | 1 | 529,172 | 276,308 | 4.82 | -24.305 | 0.076 |
+| `grm_ibuf` | 10 | 332,541 | 76,186 | 7.84 | -23.946 | -0.198 |
+| `grm_xsch` | 1 | 303,156 | 158,190 | 2.91 | -20.433 | 0.129 |
+| `grm_cfg` | 1 | 274,297 | 145,882 | 3.16 | -137.087 | -0.313 |
+| `grm_hdr` | 1 | 89,376 | 42,967 | 1.21 | 1.837 | 0.127 |
+| `grm_tmo` | 1 | 47,791 | 9,268 | 0.62 | 5.522 | 0.082 |
+| `grm_txp` | 10 | 41,218 | 3,427 | 0.63 | 1.200 | 0.029 |
+| `grm_stat` | 1 | 41,005 | 10,033 | 0.72 | -72.522 | -0.349 |
+| `grm_rxp` | 10 | 25,782 | 2,112 | 0.33 | 1.061 | 0.057 |
+| `grm_bcst` | 1 | 19,991 | 2,009 | 0.29 | -72.590 | 0.028 |
 | `grm_xbar` | 1 | 14,295 | 2,020 | 0.18 | 9.019 | 0.028 |
 | `grm_rst_sync` | 1 | 3 | 0 | 0.00 | 9.736 | 0.023 |
-| `grm_top` wiring | 1 | 13 | 9 | 0.00 | − | − |
-| Output ports | − | − | − | − | -65.118 | 0.030 |
+| `grm_top` wiring | 1 | 1,997 | 166 | 0.02 | − | − |
+| Output ports | − | − | − | − | -73.832 | 0.030 |
+
+Units synthesized alone on this release's RTL with `make synth SYN_TOP=unit`
+give the figures in the following table, with input and output delays of a
+third of the period on every port.
+
+| Unit | Cells | Setup slack, slow (ns) | Setup slack, fast (ns) |
+|---|---|---|---|
+| `grm_ibuf` | 34,251 | +0.007 | 0 or more |
+| `grm_stat` | not recorded | +3.387 | +5.495 |
+| `grm_cfg` | not recorded | -113.8 | not recorded |
 
 `make synth` therefore fails. The failing paths and their RTL statements are
 listed in `doc/known_issues.rst`.
