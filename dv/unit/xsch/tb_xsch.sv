@@ -816,7 +816,7 @@ module tb_xsch;
       int w;
       q = rnd(P);
       w = rnd(V);
-      if (!u_conn.owner_q[q][w].valid && !u_conn.owner_d[q][w].valid && ov_open[q][w] < 0 &&
+      if (!u_conn.owner_q[q][w].valid && !u_conn.u_ovc.owner_d[q][w].valid && ov_open[q][w] < 0 &&
           eep_owed[q][w].size() == 0 && !second_owed[q][w]) begin
         c[q].valid = 1'b1;
         c[q].out_vc = VC_W'(w);
@@ -887,7 +887,7 @@ module tb_xsch;
         end
         if (owner == -1) continue;
         if (owner == -2 && (!second_owed[q][w] || u_conn.owner_q[q][w].valid ||
-                            u_conn.owner_d[q][w].valid)) begin
+                            u_conn.u_ovc.owner_d[q][w].valid)) begin
           continue;
         end
 
