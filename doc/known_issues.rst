@@ -558,8 +558,12 @@ the search returns the same VC.
 Checks Not Yet in CI
 ====================
 
-``make pnr`` is not run yet. The performance figures run outside
-``make test`` because each takes minutes. The Verilator lint
+``make coverage`` is not yet part of the test command. It builds every
+testbench a second time with coverage and runs the tests of ``make test``
+again, which about doubles the run, so the tests are to run once, on the
+coverage builds, before it joins. ``make pnr`` is not run yet. The
+performance figures run outside ``make test`` because each takes minutes.
+The Verilator lint
 of the build with the bound checkers is not part of ``make lint``, because it
 takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.

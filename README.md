@@ -167,7 +167,7 @@ listed in `doc/known_issues.rst`.
 
 ## Use
 
-The test command is `make -j4 lint test elab mutants formal coverage`, which CI runs through
+The test command is `make -j4 lint test elab mutants formal`, which CI runs through
 `.ci/run`. A run in a clean clone with an empty HOME took 16 min 49 s on eight
 cores, past the aim of ten minutes.
 
