@@ -59,18 +59,6 @@ list stays current. A name without a seed covers every seed of the test.
 
    * - Test
      - Reason
-   * - ``known-fail:fault_mix``
-     - The spill counter of a multicast's input VC stays 0 after one branch
-       of the multicast is closed by its sink timer. In round 0 of seed 1,
-       <1,2> sends 200 bytes to ``ROUTE[252]`` (multicast to ports 7 and
-       3, deletion on 3) while the codec of port 7 holds two words per VC
-       and ``TIMEOUT_SINK[7]`` is 347. The branch to port 7 ends with EEP
-       after 16 bytes and port 3 receives all 199 bytes, so the model
-       expects counter 330 at 1 (2 if a packet of the VC routed to port 6
-       during its link loss was spilled). It reads 0 in cycle 7458. Seeds 2
-       and 3 fail in the same way. This is the open gap on the spill count of a
-       multicast that keeps branches. Every other counter, cut and
-       delivery of the test agrees with the model on all three seeds.
    * - ``known-fail:rate_one_vc``
      - Back-to-back packets on one VC of one, two, three, four and eight
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
@@ -114,15 +102,17 @@ printed by the make target named, which fails while the target is missed.
      - Make target
    * - Throughput, eight link ports at line rate, uniform destinations
      - 99 % of offered load on every output
-     - 95.70 % on the worst output with the rebuilt allocator, 95.35 %
-       before it, and 96.0 % with the matcher before the request, grant and
-       accept rework
+     - 94.86 % on the worst output on this release's RTL, 95.70 % with the
+       rebuilt allocator, 95.35 % before it, and 96.0 % with the matcher
+       before the request, grant and accept rework
      - ``make throughput``
    * - Isolation, one VN stalled at one sink
      - every other VN changes by less than 1 %
-     - 1.50 % with the rebuilt allocator, 1.51 % before it (VN 4 gains
-       words while VN 0 is stalled), and 0.84 % before the matcher and
-       allocator rework
+     - 2.78 % on this release's RTL, 1.50 % with the rebuilt allocator,
+       1.51 % before it (VN 4 gains words while VN 0 is stalled in each),
+       and 0.84 % before the matcher and allocator rework. The change from
+       1.50 % to 2.78 % came with the timing changes of this release and has
+       not been traced to one of them
      - ``make isolation``
    * - One VC of back-to-back 16-byte packets
      - line rate, 0.977 words per cycle
@@ -569,7 +559,9 @@ takes several minutes more. The checkers are
 compiled with every simulation and checked there by slang.
 
 ``make -j4 lint test elab mutants`` took 16 min 49 s on eight cores in a
-clean clone with an empty HOME, past the aim of ten minutes. The Verilator lint alone takes
+clean clone with an empty HOME, past the aim of ten minutes, before
+``make formal`` joined the test command. The proof of task ``data`` takes
+about nine minutes beside the other jobs. The Verilator lint alone takes
 about four minutes in one thread, and the top-level build about seven.
 
 ``make elab`` checks the RAM wrappers as black boxes, because their

@@ -44,7 +44,7 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 | Request, grant and accept matcher with two iterations and fan-out splitting | built, unit and top-level tests, random tests on three seeds |
 | Multicast all-or-none, one reservation per VN, group adaptive routing | built, unit and top-level tests |
 | Source-stall and sink-stall timeouts, owed EEPs, spilling | built, unit and top-level tests |
-| Port down, disable and integrity flush | built, unit and top-level tests, `mixed_traffic` fails on seeds 1 and 3 |
+| Port down, disable and integrity flush | built, unit and top-level tests, random fault tests on three seeds |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
 | In-band configuration on port 0 | built, unit and top-level tests |
 | Table scrubbing with repair from the shadow tables | built, unit and top-level tests |
@@ -62,8 +62,8 @@ target named, on seed 1.
 | Latency, unicast with deletion | within 10 cycles | 10 cycles | `make latency` |
 | Release of a source stall, unicast and multicast | within the timeout plus 16 cycles | 3 cycles past the timeout | `make release` |
 | Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 7 cycles past the timeout | `make release` |
-| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 95.70 % on the worst output, missed | `make throughput` |
-| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 1.50 %, missed | `make isolation` |
+| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 94.86 % on the worst output, missed | `make throughput` |
+| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 2.78 %, missed | `make isolation` |
 | Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.753, missed | `make rate` |
 | Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | 0.668, missed | `make rate` |
 | Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | 0.251, missed | `make rate` |
@@ -168,8 +168,9 @@ listed in `doc/known_issues.rst`.
 ## Use
 
 The test command is `make -j4 lint test elab mutants formal`, which CI runs through
-`.ci/run`. A run in a clean clone with an empty HOME took 16 min 49 s on eight
-cores, past the aim of ten minutes.
+`.ci/run`. Before `make formal` joined it, a run in a clean clone with an
+empty HOME took 16 min 49 s on eight cores, past the aim of ten minutes. The
+longest of the four proofs takes about nine minutes beside the other jobs.
 
 | Target | Function |
 |---|---|
