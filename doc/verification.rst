@@ -553,8 +553,10 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` on seed 1, with the
-random top-level tests on their listed seeds. The 66 passing runs are
-counted, and the six known failures are not. The 28 excluded points sit in
+random top-level tests on their listed seeds, on the RTL before the timing
+changes of this release and before the spill, timeout and routing-error
+fixes. They have not been taken again since. The 66 passing runs are
+counted, and the six known failures of that RTL are not. The 28 excluded points sit in
 the 10 rows of the exclusion table.
 
 .. list-table::

@@ -101,16 +101,6 @@ package grm_conn_pkg;
     return code;
   endfunction
 
-  function automatic logic [VC_W-1:0] vc_encode(logic [NUM_VCS-1:0] onehot);
-    logic [VC_W-1:0] code;
-    for (int b = 0; b < VC_W; b++) begin
-      logic [NUM_VCS-1:0] with_bit;
-      for (int w = 0; w < NUM_VCS; w++) with_bit[w] = onehot[w] && ((w >> b) & 1) != 0;
-      code[b] = with_bit != '0;
-    end
-    return code;
-  endfunction
-
   // Ports a request asks for and whether it can no longer be routed: a
   // single branch to a down port is spilled, a multicast drops its down
   // branches and group adaptive routing skips down ports
