@@ -207,7 +207,11 @@ package grm_pkg;
     logic            tail_past0;
   } rx_write_t;
 
-  // ibuf to xsch, oldest ungranted word of one input VC and the one after
+  // ibuf to xsch, one of the oldest WIN_DEPTH uncommitted words of an input
+  // VC, entry 0 oldest
+  localparam int unsigned WIN_DEPTH = 4;
+  localparam int unsigned WIN_W     = $clog2(WIN_DEPTH);
+
   typedef struct packed {
     logic  valid;
     desc_t desc;
@@ -251,17 +255,26 @@ package grm_pkg;
   // --------------------------------------------------------------------------
   // Match results
   // --------------------------------------------------------------------------
-  // xsch to ibuf, per input port, from the final stage (stage 5): read the
-  // word at addr for VC vc; last frees it and pops the window
+  // xsch to ibuf, per input port, from iteration 2 (stage 6): the read
+  // launched at the end of the cycle. addr comes from a register, and only
+  // valid and the selection of addr depend on the final match.
   typedef struct packed {
     logic                  valid;
     logic [VC_W-1:0]       vc;
     logic [BUF_ADDR_W-1:0] addr;
-    logic                  last;
-  } rd_grant_t;
+  } rd_launch_t;
 
-  // xsch to xbar, per output port, registered at the end of stage 5.
-  // kind tells what the output slot carries.
+  // xsch to ibuf, per input port, registered commit (stage 7): window entry
+  // 0 of VC vc has reached its last branch, so it is freed and the window
+  // advances. A commit may come without a read of its own, for a word whose
+  // last owed branch was closed.
+  typedef struct packed {
+    logic            valid;
+    logic [VC_W-1:0] vc;
+  } rd_commit_t;
+
+  // xsch to xbar, per output port, registered at the end of the commit
+  // (stage 7) with cancelled grants removed. kind tells what the slot carries.
   typedef enum logic [1:0] {
     SLOT_WORD   = 2'd0,
     SLOT_SECOND = 2'd1,
@@ -281,15 +294,16 @@ package grm_pkg;
     logic              del;
   } out_grant_t;
 
-  // xsch to conn, per output port, from the final stage: the output VC was
-  // given its tail word (or closed) and is free from the next cycle
+  // xsch to conn, per output port, registered at the commit (stage 7): the
+  // output VC was given its tail word and is free from the next cycle
   typedef struct packed {
     logic            valid;
     logic [VC_W-1:0] out_vc;
   } release_t;
 
-  // xsch to conn, per input port, from the final stage: the input VC's
-  // packet is done on every branch, so the next connection may take effect
+  // xsch to conn, per input port, registered at the commit (stage 7): the
+  // input VC's tail reached its last branch, so conn makes the next
+  // connection current at the end of the cycle in which it sees this
   typedef struct packed {
     logic            valid;
     logic [VC_W-1:0] vc;

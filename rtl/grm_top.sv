@@ -187,10 +187,11 @@ module grm_top
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_spill;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_cut;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_conn_spilling;
-  win_entry_t   [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_xsch_win0;
-  win_entry_t   [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_xsch_win1;
+  win_entry_t   [NUM_PORTS-1:0][NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_xsch_more;
   logic         [NUM_PORTS-1:0][NUM_BANKS-1:0] ibuf_xsch_bank_veto;
-  rd_grant_t    [NUM_PORTS-1:0]                xsch_ibuf_rd_s5;
+  rd_launch_t   [NUM_PORTS-1:0]                xsch_ibuf_rd_s6;
+  rd_commit_t   [NUM_PORTS-1:0]                xsch_ibuf_commit_s7;
   rd_data_t     [NUM_PORTS-1:0]                ibuf_xbar_rd_s7;
   port_events_t [NUM_PORTS-1:0]                rxp_stat_events;
   port_events_t [NUM_PORTS-1:0]                ibuf_stat_events;
@@ -245,10 +246,11 @@ module grm_top
       .conn_ibuf_spill       (conn_ibuf_spill[p]),
       .conn_ibuf_cut         (conn_ibuf_cut[p]),
       .ibuf_conn_spilling    (ibuf_conn_spilling[p]),
-      .ibuf_xsch_win0        (ibuf_xsch_win0[p]),
-      .ibuf_xsch_win1        (ibuf_xsch_win1[p]),
+      .ibuf_xsch_win         (ibuf_xsch_win[p]),
+      .ibuf_xsch_more        (ibuf_xsch_more[p]),
       .ibuf_xsch_bank_veto   (ibuf_xsch_bank_veto[p]),
-      .xsch_ibuf_rd_s5       (xsch_ibuf_rd_s5[p]),
+      .xsch_ibuf_rd_s6       (xsch_ibuf_rd_s6[p]),
+      .xsch_ibuf_commit_s7   (xsch_ibuf_commit_s7[p]),
       .ibuf_xbar_rd_s7       (ibuf_xbar_rd_s7[p]),
       .txp_ibuf_second_spill (txp_ibuf_second_spill[p]),
       .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err[p]),
@@ -262,8 +264,9 @@ module grm_top
   lookup_res_t [NUM_LOOKUPS-1:0]            hdr_conn_result;
   conn_t       [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_conn;
   conn_t       [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_next;
-  release_t    [NUM_PORTS-1:0]              xsch_conn_release_s5;
-  conn_done_t  [NUM_PORTS-1:0]              xsch_conn_done_s5;
+  release_t    [NUM_PORTS-1:0]              xsch_conn_release_s7;
+  conn_done_t  [NUM_PORTS-1:0]              xsch_conn_done_s7;
+  logic        [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_eep_full;
 
   // ==========================================================================
   // Stall timers
@@ -314,10 +317,12 @@ module grm_top
     .conn_ibuf_relookup  (conn_ibuf_relookup),
     .conn_ibuf_spill     (conn_ibuf_spill),
     .ibuf_conn_spilling  (ibuf_conn_spilling),
+    .ibuf_conn_flush     (ibuf_rxp_flush),
     .conn_xsch_conn      (conn_xsch_conn),
     .conn_xsch_next      (conn_xsch_next),
-    .xsch_conn_release_s5(xsch_conn_release_s5),
-    .xsch_conn_done_s5   (xsch_conn_done_s5),
+    .xsch_conn_release_s7(xsch_conn_release_s7),
+    .xsch_conn_done_s7   (xsch_conn_done_s7),
+    .xsch_conn_eep_full  (xsch_conn_eep_full),
     .tmo_conn_close      (tmo_conn_close),
     .tmo_conn_abort      (tmo_conn_abort),
     .conn_ibuf_cut       (conn_ibuf_cut),
@@ -327,7 +332,7 @@ module grm_top
   // ==========================================================================
   // Matcher, crossbar and egress
   // ==========================================================================
-  out_grant_t [NUM_PORTS-1:0] xsch_xbar_grant_s5;
+  out_grant_t [NUM_PORTS-1:0] xsch_xbar_grant_s7;
   tx_slot_t   [NUM_PORTS-1:0] xbar_txp_slot_s8;
 
   grm_xsch u_xsch (
@@ -335,18 +340,20 @@ module grm_top
     .rst_n               (rst_sync_n),
     .conn_xsch_conn      (conn_xsch_conn),
     .conn_xsch_next      (conn_xsch_next),
-    .ibuf_xsch_win0      (ibuf_xsch_win0),
-    .ibuf_xsch_win1      (ibuf_xsch_win1),
+    .ibuf_xsch_win       (ibuf_xsch_win),
+    .ibuf_xsch_more      (ibuf_xsch_more),
     .ibuf_xsch_bank_veto (ibuf_xsch_bank_veto),
     .codec_xsch_credit   (codec_tx_credit),
     .txp_xsch_credit_return(txp_xsch_credit_return),
     .port_up             (port_up),
     .tmo_xsch_close      (tmo_xsch_close),
     .tmo_xsch_abort      (tmo_xsch_abort),
-    .xsch_ibuf_rd_s5     (xsch_ibuf_rd_s5),
-    .xsch_conn_release_s5(xsch_conn_release_s5),
-    .xsch_conn_done_s5   (xsch_conn_done_s5),
-    .xsch_xbar_grant_s5  (xsch_xbar_grant_s5),
+    .xsch_ibuf_rd_s6     (xsch_ibuf_rd_s6),
+    .xsch_ibuf_commit_s7 (xsch_ibuf_commit_s7),
+    .xsch_conn_release_s7(xsch_conn_release_s7),
+    .xsch_conn_done_s7   (xsch_conn_done_s7),
+    .xsch_conn_eep_full  (xsch_conn_eep_full),
+    .xsch_xbar_grant_s7  (xsch_xbar_grant_s7),
     .xsch_tmo_src_run    (xsch_tmo_src_run),
     .xsch_tmo_sink_run   (xsch_tmo_sink_run)
   );
@@ -354,7 +361,7 @@ module grm_top
   grm_xbar u_xbar (
     .clk               (clk),
     .rst_n             (rst_sync_n),
-    .xsch_xbar_grant_s5(xsch_xbar_grant_s5),
+    .xsch_xbar_grant_s7(xsch_xbar_grant_s7),
     .ibuf_xbar_rd_s7   (ibuf_xbar_rd_s7),
     .xbar_txp_slot_s8  (xbar_txp_slot_s8)
   );

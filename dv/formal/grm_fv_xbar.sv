@@ -7,7 +7,7 @@ module grm_fv_xbar
 (
     input logic                       clk,
     input logic                       rst_n,
-    input out_grant_t [NUM_PORTS-1:0] grant_s5,
+    input out_grant_t [NUM_PORTS-1:0] grant_s7,
     input rd_data_t   [NUM_PORTS-1:0] rd_s7
 );
 
@@ -16,29 +16,17 @@ module grm_fv_xbar
   grm_xbar u_xbar (
       .clk               (clk),
       .rst_n             (rst_n),
-      .xsch_xbar_grant_s5(grant_s5),
+      .xsch_xbar_grant_s7(grant_s7),
       .ibuf_xbar_rd_s7   (rd_s7),
       .xbar_txp_slot_s8  (slot_s8)
   );
 
   // ==========================================================================
-  // Reference pipeline
+  // Reference
   // ==========================================================================
-  // A grant of stage 5 meets the read data of its input port in stage 7 and
-  // is presented to the transmit register of stage 8 in that cycle
-  out_grant_t [NUM_PORTS-1:0] grant_s6;
-  out_grant_t [NUM_PORTS-1:0] grant_s7;
-  tx_slot_t   [NUM_PORTS-1:0] expect_s8;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_s6 <= '0;
-      grant_s7 <= '0;
-    end else begin
-      grant_s6 <= grant_s5;
-      grant_s7 <= grant_s6;
-    end
-  end
+  // A grant registered at the commit meets the read data of its input port
+  // and is presented to the transmit register of stage 8 in that cycle
+  tx_slot_t [NUM_PORTS-1:0] expect_s8;
 
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
@@ -52,7 +40,7 @@ module grm_fv_xbar
   always_comb begin
     inputs_ok = 1'b1;
     for (int q = 0; q < NUM_PORTS; q++) begin
-      if (grant_s5[q].valid && 32'(grant_s5[q].in_port) >= NUM_PORTS) inputs_ok = 1'b0;
+      if (grant_s7[q].valid && 32'(grant_s7[q].in_port) >= NUM_PORTS) inputs_ok = 1'b0;
     end
   end
 

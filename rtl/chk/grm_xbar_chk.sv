@@ -7,7 +7,7 @@ module grm_xbar_chk
 (
     input logic                       clk,
     input logic                       rst_n,
-    input out_grant_t [NUM_PORTS-1:0] xsch_xbar_grant_s5,
+    input out_grant_t [NUM_PORTS-1:0] xsch_xbar_grant_s7,
     input rd_data_t   [NUM_PORTS-1:0] ibuf_xbar_rd_s7,
     input tx_slot_t   [NUM_PORTS-1:0] xbar_txp_slot_s8
 );
@@ -24,39 +24,22 @@ module grm_xbar_chk
   end
 
   // ==========================================================================
-  // Reference pipeline
-  // ==========================================================================
-  // A grant of stage 5 meets the read data of its input port in stage 7
-  out_grant_t [NUM_PORTS-1:0] grant_s6;
-  out_grant_t [NUM_PORTS-1:0] grant_s7;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_s6 <= '0;
-      grant_s7 <= '0;
-    end else begin
-      grant_s6 <= xsch_xbar_grant_s5;
-      grant_s7 <= grant_s6;
-    end
-  end
-
-  // ==========================================================================
   // Every grant once, with the word read for it
   // ==========================================================================
   for (genvar q = 0; q < NUM_PORTS; q++) begin : g_out
     logic [PORT_W-1:0] source;
     logic              carries_word;
-    assign source       = grant_s7[q].in_port;
-    assign carries_word = grant_s7[q].valid && grant_s7[q].kind == SLOT_WORD;
+    assign source       = xsch_xbar_grant_s7[q].in_port;
+    assign carries_word = xsch_xbar_grant_s7[q].valid && xsch_xbar_grant_s7[q].kind == SLOT_WORD;
 
     a_slot_valid :
     assert property (@(posedge clk) disable iff (!active_q)
-        xbar_txp_slot_s8[q].grant.valid == grant_s7[q].valid)
+        xbar_txp_slot_s8[q].grant.valid == xsch_xbar_grant_s7[q].valid)
     else $error("grm_xbar %0d: slot valid differs from its grant", q);
 
     a_slot_grant :
     assert property (@(posedge clk) disable iff (!active_q)
-        grant_s7[q].valid |-> xbar_txp_slot_s8[q].grant == grant_s7[q])
+        xsch_xbar_grant_s7[q].valid |-> xbar_txp_slot_s8[q].grant == xsch_xbar_grant_s7[q])
     else $error("grm_xbar %0d: slot fields differ from its grant", q);
 
     a_slot_word :
