@@ -13,9 +13,11 @@ package grm_sched_pkg;
   typedef logic [CREDIT_W-1:0] credit_t;
 
   // Owed EEPs per output VC: one per close, of the owner and of any new
-  // owners closed before the first has gone
+  // owners closed before the first has gone. New owners are held off from
+  // EEP_FULL on, which leaves room for two closes more.
   localparam int unsigned EEP_CNT_W = 3;
   typedef logic [EEP_CNT_W-1:0] eep_cnt_t;
+  localparam eep_cnt_t EEP_FULL = eep_cnt_t'((1 << EEP_CNT_W) - 3);
 
   localparam int unsigned CHARGE_W = 2;
   typedef logic [CHARGE_W-1:0] charge_t;
@@ -58,13 +60,55 @@ package grm_sched_pkg;
     logic [NUM_PORTS-1:0] outs;
   } in_match_t;
 
-  // Output side of an iteration-1 grant, for the look-ahead of the next match
+  // Request of one input VC in one match, kept for the grant that it wins.
+  // owed is the branch set still owed with every grant in flight counted,
+  // so a grant of outs is the word's last when it covers owed. chg and sec
+  // mark the branches on which the word takes a credit and owes a second
+  // output word.
+  typedef struct packed {
+    logic [NUM_PORTS-1:0]           req;
+    logic [BUF_ADDR_W-1:0]          addr;
+    logic                           head;
+    logic                           tail;
+    logic                           tail_past0;
+    logic [NUM_PORTS-1:0]           owed;
+    logic [NUM_PORTS-1:0]           chg;
+    logic [NUM_PORTS-1:0]           sec;
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    logic [NUM_PORTS-1:0]           del;
+  } req_rec_t;
+
+  // Grant of one input port between iteration 1 and the commit. A pop
+  // without outputs frees a word whose last owed branch was closed. A killed
+  // grant commits nothing and is left out of the requests that follow.
+  typedef struct packed {
+    logic                 valid;
+    logic                 killed;
+    logic                 pop_only;
+    logic [VC_W-1:0]      vc;
+    logic [NUM_PORTS-1:0] outs;
+    logic                 last;
+  } in_grant_t;
+
+  // Final grant of one input port, registered for the commit
+  typedef struct packed {
+    in_grant_t                      grant;
+    logic                           head;
+    logic                           tail;
+    logic                           tail_past0;
+    logic [NUM_PORTS-1:0]           chg;
+    logic [NUM_PORTS-1:0]           sec;
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    logic [NUM_PORTS-1:0]           del;
+  } fin_grant_t;
+
+  // Owed word paid in one output slot
   typedef struct packed {
     logic            valid;
-    logic [VC_W-1:0] out_vc;
-    charge_t         charge;
+    logic            killed;
     logic            second;
-  } out_charge_t;
+    logic [VC_W-1:0] out_vc;
+  } pay_t;
 
   // --------------------------------------------------------------------------
   // Credits taken by the first output word of one word on one branch. A

@@ -13,109 +13,115 @@ module grm_xsch_credit
     input logic [NUM_VCS-1:0] codec_credit,
     input logic [NUM_VCS-1:0] credit_return,
 
-    input logic                  charge_valid,
-    input logic       [VC_W-1:0] charge_vc,
-    input logic                  charge_second,
-    input logic                  ahead_valid,
-    input logic       [VC_W-1:0] ahead_vc,
+    // Commit of this cycle
+    input logic            charge_valid,
+    input logic [VC_W-1:0] charge_vc,
+    input logic            second_valid,
+    input logic [VC_W-1:0] second_vc,
+    input logic            paid_valid,
+    input logic            paid_second,
+    input logic [VC_W-1:0] paid_vc,
+
+    // Closes of this cycle
     input logic [NUM_VCS-1:0] close_vc,
     input logic [NUM_VCS-1:0] sink_close_vc,
     input logic [NUM_VCS-1:0] owner_named,
 
-    output logic [NUM_VCS-1:0] ovc_open,
-    output logic [NUM_VCS-1:0] credit_ge1,
-    output logic [NUM_VCS-1:0] ahead_ge1,
-    output logic [NUM_VCS-1:0] second_owed,
-    output logic               extra_valid,
-    output slot_kind_e         extra_kind,
-    output logic [   VC_W-1:0] extra_vc
+    // Payments in flight, killed or not
+    // verilator lint_off UNUSEDSIGNAL
+    input pay_t first_pay,
+    input pay_t final_pay,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic [NUM_VCS-1:0] ovc_ge1,
+    output logic [NUM_VCS-1:0] ovc_ge2,
+    output logic [NUM_VCS-1:0] ovc_ge3,
+    output logic [NUM_VCS-1:0] ovc_owed,
+    output logic [NUM_VCS-1:0] second_starved,
+    output logic [NUM_VCS-1:0] eep_full,
+    output pay_t               pay
 );
 
   credit_t  [NUM_VCS-1:0] credit_q;
   credit_t  [NUM_VCS-1:0] credit_d;
+  logic     [NUM_VCS-1:0] ge1_q;
+  logic     [NUM_VCS-1:0] ge2_q;
+  logic     [NUM_VCS-1:0] ge3_q;
   eep_cnt_t [NUM_VCS-1:0] eep_count_q;
   eep_cnt_t [NUM_VCS-1:0] eep_count_d;
   logic     [NUM_VCS-1:0] second_owed_q;
   logic     [NUM_VCS-1:0] second_owed_d;
-  logic     [NUM_VCS-1:0] second_ready;
-  logic     [NUM_VCS-1:0] eep_ready;
-  logic     [NUM_VCS-1:0] extra_ready;
-  logic     [NUM_VCS-1:0] extra_pick;
+  logic     [NUM_VCS-1:0] eep_full_q;
 
   // ==========================================================================
-  // Flags for the request logic
+  // Flags for the requests
   // ==========================================================================
-  // The next match sees the credit left after the word this match granted
-  // in its first iteration, which always charges one.
-  //
-  // The counters clear a cycle after port_up falls, so the flags are masked
-  // with port_up. Otherwise an owed EEP or second word could take a slot in
-  // the first cycle down on credits the port no longer has.
+  // The thresholds are taken from the next counts, so the requests compare
+  // nothing wider than the count of their own grants in flight
+  assign ovc_ge1        = ge1_q;
+  assign ovc_ge2        = ge2_q;
+  assign ovc_ge3        = ge3_q;
+  assign eep_full       = eep_full_q;
+  assign second_starved = second_owed_q & ~ge1_q;
+
   always_comb begin
     for (int w = 0; w < NUM_VCS; w++) begin
-      credit_ge1[w]  = port_up && credit_q[w] >= credit_t'(1);
-      ahead_ge1[w]   = port_up && (ahead_valid && ahead_vc == VC_W'(w) ?
-                                   credit_q[w] >= credit_t'(2) :
-                                   credit_q[w] >= credit_t'(1));
-      ovc_open[w]    = eep_count_q[w] == '0 && !second_owed_q[w];
+      ovc_owed[w] = second_owed_q[w] || eep_count_q[w] != '0;
     end
   end
 
-  assign second_owed = second_owed_q;
-
   // ==========================================================================
-  // Owed second word or EEP, ahead of any word of the port
+  // Owed word paid ahead of the inputs
   // ==========================================================================
   // A second word owed belongs to an older packet than any EEP owed on its
-  // output VC, so it goes first. A sink close drops the second word it meets,
-  // whose bytes are discarded.
-  always_comb begin
-    for (int w = 0; w < NUM_VCS; w++) begin
-      second_ready[w] = second_owed_q[w] && credit_ge1[w] && !sink_close_vc[w];
-      eep_ready[w]    = eep_count_q[w] != '0 && !second_owed_q[w] && credit_ge1[w];
-      extra_ready[w]  = second_ready[w] || eep_ready[w];
-    end
-  end
-
-  assign extra_pick  = extra_ready & (~extra_ready + NUM_VCS'(1));
-  assign extra_valid = extra_ready != '0;
+  // output VC, so it goes first. One payment per output VC is in flight at
+  // a time, and it waits for a credit.
+  logic [NUM_VCS-1:0] pay_ready;
+  logic [NUM_VCS-1:0] pay_pick;
 
   always_comb begin
-    extra_vc   = '0;
-    extra_kind = SLOT_SECOND;
     for (int w = 0; w < NUM_VCS; w++) begin
-      if (extra_pick[w]) begin
-        extra_vc   = VC_W'(w);
-        extra_kind = second_owed_q[w] ? SLOT_SECOND : SLOT_EEP;
-      end
+      logic flight;
+      flight       = (first_pay.valid && first_pay.out_vc == VC_W'(w)) ||
+                     (final_pay.valid && final_pay.out_vc == VC_W'(w));
+      pay_ready[w] = ovc_owed[w] && ge1_q[w] && !flight && port_up;
     end
+    pay_pick = pay_ready & (~pay_ready + NUM_VCS'(1));
   end
+
+  assign pay.valid  = pay_ready != '0;
+  assign pay.killed = 1'b0;
+  assign pay.out_vc = vc_of_onehot(pay_pick);
+  assign pay.second = |(pay_pick & second_owed_q);
 
   // ==========================================================================
   // Counters
   // ==========================================================================
-  // Every close owes an EEP, which takes a credit when it is granted. A sink
-  // close that drops a second word ends that packet with its EEP, and owes
-  // one more when it also cuts the new owner of the output VC.
+  // Every close owes an EEP, which takes a credit when it is paid. A sink
+  // close that meets a second word owed drops it and ends that packet with
+  // its EEP, and owes one more when it also cuts the new owner of the
+  // output VC.
   always_comb begin
     for (int w = 0; w < NUM_VCS; w++) begin
       logic charging;
+      logic paying;
       logic dropping;
       charging = charge_valid && charge_vc == VC_W'(w);
+      paying   = paid_valid && paid_vc == VC_W'(w);
       dropping = sink_close_vc[w] && second_owed_q[w];
 
       credit_d[w] = credit_q[w] + credit_t'(codec_credit[w]) + credit_t'(credit_return[w]) -
-                    credit_t'(charging) - credit_t'(extra_pick[w]);
+                    credit_t'(charging) - credit_t'(paying);
 
       eep_count_d[w] = eep_count_q[w] + eep_cnt_t'(close_vc[w]) +
                        eep_cnt_t'(dropping && owner_named[w]) -
-                       eep_cnt_t'(extra_pick[w] && !second_owed_q[w]);
+                       eep_cnt_t'(paying && !paid_second);
 
       second_owed_d[w] = second_owed_q[w];
-      if (charging && charge_second) begin
+      if (second_valid && second_vc == VC_W'(w)) begin
         second_owed_d[w] = 1'b1;
       end
-      if ((extra_pick[w] && second_owed_q[w]) || dropping) begin
+      if ((paying && paid_second) || dropping) begin
         second_owed_d[w] = 1'b0;
       end
     end
@@ -130,12 +136,22 @@ module grm_xsch_credit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q      <= '0;
+      ge1_q         <= '0;
+      ge2_q         <= '0;
+      ge3_q         <= '0;
       eep_count_q   <= '0;
+      eep_full_q    <= '0;
       second_owed_q <= '0;
     end else begin
       credit_q      <= credit_d;
       eep_count_q   <= eep_count_d;
       second_owed_q <= second_owed_d;
+      for (int w = 0; w < NUM_VCS; w++) begin
+        ge1_q[w]      <= credit_d[w] >= credit_t'(1);
+        ge2_q[w]      <= credit_d[w] >= credit_t'(2);
+        ge3_q[w]      <= credit_d[w] >= credit_t'(3);
+        eep_full_q[w] <= eep_count_d[w] >= EEP_FULL;
+      end
     end
   end
 

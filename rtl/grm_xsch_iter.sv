@@ -6,10 +6,14 @@ module grm_xsch_iter
   import grm_pkg::*;
   import grm_sched_pkg::*;
 (
-    input  logic      [NUM_PORTS-1:0] req     [NUM_PORTS][NUM_VCS],
-    input  logic      [  NUM_VCS-1:0] vc_prio [NUM_PORTS],
-    input  logic      [NUM_PORTS-1:0] out_prio[NUM_PORTS],
-    output in_match_t                 in_match[NUM_PORTS]
+    input  logic      [NUM_PORTS-1:0] req      [NUM_PORTS][NUM_VCS],
+    input  logic      [  NUM_VCS-1:0] vc_prio  [NUM_PORTS],
+    input  logic      [NUM_PORTS-1:0] out_prio [NUM_PORTS],
+    input  logic      [NUM_PORTS-1:0] owed     [NUM_PORTS][NUM_VCS],
+    output in_match_t                 in_match [NUM_PORTS],
+    output logic      [  NUM_VCS-1:0] vc_acc   [NUM_PORTS],
+    output logic      [NUM_PORTS-1:0] out_won  [NUM_PORTS],
+    output logic      [NUM_PORTS-1:0] last
 );
 
   logic [NUM_PORTS-1:0] in_req [NUM_PORTS];
@@ -17,7 +21,6 @@ module grm_xsch_iter
   logic [NUM_PORTS-1:0] out_gnt[NUM_PORTS];
   logic [NUM_PORTS-1:0] in_gnt [NUM_PORTS];
   logic [  NUM_VCS-1:0] vc_got [NUM_PORTS];
-  logic [  NUM_VCS-1:0] vc_acc [NUM_PORTS];
 
   // ==========================================================================
   // Requests
@@ -57,19 +60,28 @@ module grm_xsch_iter
   // ==========================================================================
   // Acceptance
   // ==========================================================================
-  // One VC per input, which takes every branch granted to it
+  // One VC per input, which takes every branch granted to it. The word is
+  // the VC's last delivery when the outputs taken cover its owed branches.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0] outs;
+      logic [NUM_PORTS-1:0] owed_acc;
       vc_acc[i]      = vc_pick(vc_got[i], vc_prio[i]);
-      in_match[i].vc = '0;
+      in_match[i].vc = vc_of_onehot(vc_acc[i]);
       outs           = '0;
+      owed_acc       = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        in_match[i].vc = in_match[i].vc | (vc_acc[i][v] ? VC_W'(v) : '0);
-        outs           = outs | (vc_acc[i][v] ? req[i][v] : '0);
+        outs     = outs | (vc_acc[i][v] ? req[i][v] : '0);
+        owed_acc = owed_acc | (vc_acc[i][v] ? owed[i][v] : '0);
       end
       in_match[i].outs  = outs & in_gnt[i];
       in_match[i].valid = vc_got[i] != '0;
+      last[i]           = (owed_acc & ~in_match[i].outs) == '0;
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        out_won[j][i] = in_match[i].outs[j];
+      end
     end
   end
 

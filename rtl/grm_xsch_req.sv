@@ -6,100 +6,198 @@ module grm_xsch_req
   import grm_pkg::*;
   import grm_sched_pkg::*;
 (
-    input  conn_t                      conn      [  NUM_VCS],
-    input  win_entry_t                 word      [  NUM_VCS],
-    input  logic       [NUM_PORTS-1:0] served    [  NUM_VCS],
-    input  logic       [NUM_PORTS-1:0] dropped   [  NUM_VCS],
-    input  logic       [  NUM_VCS-1:0] open,
-    input  logic       [NUM_PORTS-1:0] port_up,
-    input  logic       [  NUM_VCS-1:0] ovc_open  [NUM_PORTS],
-    input  logic       [  NUM_VCS-1:0] credit_ge1[NUM_PORTS],
-    input  logic       [NUM_BANKS-1:0] bank_veto,
-    input  logic       [NUM_PORTS-1:0] out_block,
-    output logic       [NUM_PORTS-1:0] req       [  NUM_VCS],
-    output logic       [  NUM_VCS-1:0] starved   [NUM_PORTS]
+    // Registered state of the port's VCs
+    input conn_t                      cur       [  NUM_VCS],
+    input conn_t                      next      [  NUM_VCS],
+    input win_entry_t [WIN_DEPTH-1:0] win       [  NUM_VCS],
+    input logic       [  NUM_VCS-1:0] more,
+    input logic       [NUM_PORTS-1:0] served    [  NUM_VCS],
+    input logic       [  NUM_VCS-1:0] open,
+    input logic       [  NUM_VCS-1:0] done,
+
+    // Grants in flight and the requests of the previous match, of which
+    // the flags that shape the next request are read
+    // verilator lint_off UNUSEDSIGNAL
+    input in_grant_t                 first,
+    input fin_grant_t                final_grant,
+    input req_rec_t                  prev_rec [NUM_VCS],
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Output and buffer state
+    input logic [NUM_PORTS-1:0] port_up,
+    input logic [  NUM_VCS-1:0] ovc_ge1  [NUM_PORTS],
+    input logic [  NUM_VCS-1:0] ovc_ge2  [NUM_PORTS],
+    input logic [  NUM_VCS-1:0] ovc_ge3  [NUM_PORTS],
+    input logic [  NUM_VCS-1:0] ovc_owed [NUM_PORTS],
+    input logic [NUM_BANKS-1:0] bank_veto,
+    input logic [NUM_PORTS-1:0] out_block,
+
+    output req_rec_t                 rec       [  NUM_VCS],
+    output logic                     pop_valid,
+    output logic     [     VC_W-1:0] pop_vc,
+    output logic     [  NUM_VCS-1:0] starved   [NUM_PORTS],
+    output logic     [  NUM_VCS-1:0] src_run
 );
 
-  // A branch to a port that is down, or that went down during the packet,
-  // still asks for its output so that its words are discarded in turn and
-  // its tail releases the output VC.
-  //
-  // A connection whose packet has not started asks only for a head. The
-  // buffer may still be spilling the packet before it, whose words would
-  // otherwise leave on the new connection.
+  // ==========================================================================
+  // Grants in flight
+  // ==========================================================================
+  // Each grant names its VC's actual next word, so the words and branches
+  // that the grants in flight take are counted from the VC's committed
+  // state. A VC whose request was left for the previous match's second
+  // iteration may still win there and makes no request now.
+  // verilator lint_off UNUSEDSIGNAL
+  req_rec_t           first_rec;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_VCS-1:0] first_hit;
+  logic [NUM_VCS-1:0] final_hit;
+  logic [NUM_VCS-1:0] left;
 
-  // ==========================================================================
-  // Output VC terms, once per output VC
-  // ==========================================================================
-  logic [NUM_VCS-1:0] ovc_send[NUM_PORTS];
+  assign first_rec = prev_rec[first.vc];
 
   always_comb begin
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      ovc_send[j] = ovc_open[j] & credit_ge1[j];
+    for (int v = 0; v < NUM_VCS; v++) begin
+      first_hit[v] = first.valid && !first.killed && first.vc == VC_W'(v);
+      final_hit[v] = final_grant.grant.valid && !final_grant.grant.killed &&
+                     final_grant.grant.vc == VC_W'(v);
+      left[v]      = prev_rec[v].req != '0 && !(first.valid && first.vc == VC_W'(v));
     end
   end
 
   // ==========================================================================
-  // Input VC terms, once per input VC
+  // Word and connection of each VC's request
   // ==========================================================================
-  logic [NUM_PORTS-1:0] owed     [NUM_VCS];
-  logic [NUM_PORTS-1:0] owed_read[NUM_VCS];
-  logic [NUM_PORTS-1:0] dead     [NUM_VCS];
-  logic [NUM_PORTS-1:0] free_word[NUM_VCS];
+  logic  [NUM_PORTS-1:0] owed     [NUM_VCS];
+  logic  [NUM_PORTS-1:0] word_chg [NUM_VCS];
+  logic  [NUM_PORTS-1:0] word_sec [NUM_VCS];
+  logic  [NUM_PORTS-1:0] ready    [NUM_VCS];
+  logic  [NUM_PORTS-1:0] hungry   [NUM_VCS];
+  logic  [  NUM_VCS-1:0] pending;
+  win_entry_t            word     [NUM_VCS];
+  conn_t                 conn     [NUM_VCS];
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      logic pending;
-      logic held_head;
-      pending      = conn[v].valid && word[v].valid && (open[v] || word[v].desc.head);
-      held_head    = word[v].desc.head && !word[v].desc.tail;
-      owed[v]      = pending ? conn[v].branches & ~served[v] : '0;
-      owed_read[v] = bank_veto[word[v].desc.addr[0]] ? '0 : owed[v];
-      dead[v]      = dropped[v] | ~port_up;
-      free_word[v] = held_head ? conn[v].del_mask : '0;
-    end
-  end
+      logic                 final_word;
+      logic                 first_word;
+      logic                 final_pkt;
+      logic                 first_pkt;
+      logic                 switched;
+      logic                 twice;
+      logic [          1:0] index;
+      logic [NUM_PORTS-1:0] taken;
+      logic                 opened;
 
-  // ==========================================================================
-  // Branch terms
-  // ==========================================================================
-  // Each branch looks up its output VC twice, open and able to send
-  logic [NUM_PORTS-1:0] branch_open[NUM_VCS];
-  logic [NUM_PORTS-1:0] branch_send[NUM_VCS];
+      final_word = final_hit[v] && final_grant.grant.last;
+      first_word = first_hit[v] && first.last;
+      final_pkt  = final_word && final_grant.tail;
+      first_pkt  = first_word && first_rec.tail;
+      switched   = done[v] || final_pkt || first_pkt;
+      twice      = (done[v] && (final_pkt || first_pkt)) || (final_pkt && first_pkt);
+      index      = 2'(final_word) + 2'(first_word);
 
-  always_comb begin
-    for (int v = 0; v < NUM_VCS; v++) begin
+      // Branches served, with the grants in flight
+      taken  = served[v];
+      opened = open[v];
+      if (final_hit[v]) begin
+        taken  = final_word ? '0 : taken | final_grant.grant.outs;
+        opened = final_pkt ? 1'b0 : opened || final_grant.head;
+      end
+      if (first_hit[v]) begin
+        taken  = first_word ? '0 : taken | first.outs;
+        opened = first_pkt ? 1'b0 : opened || first_rec.head;
+      end
+
+      conn[v]    = switched ? next[v] : cur[v];
+      word[v]    = win[v][index];
+      pending[v] = conn[v].valid && word[v].valid && !twice &&
+                   (opened || word[v].desc.head);
+      owed[v]    = pending[v] ? conn[v].branches & port_up & ~taken : '0;
+
       for (int j = 0; j < NUM_PORTS; j++) begin
-        branch_open[v][j] = ovc_open[j][conn[v].out_vc[j]];
-        branch_send[v][j] = ovc_send[j][conn[v].out_vc[j]];
+        logic [VC_W-1:0] out_vc;
+        logic [     1:0] flight;
+        logic            avail;
+        logic            none;
+        logic            held;
+        out_vc         = conn[v].out_vc[j];
+        flight         = 2'(final_hit[v] && final_grant.chg[j]) +
+                         2'(first_hit[v] && first.outs[j] && first_rec.chg[j]);
+        avail          = flight == 2'd0 ? ovc_ge1[j][out_vc] :
+                         flight == 2'd1 ? ovc_ge2[j][out_vc] : ovc_ge3[j][out_vc];
+        none           = !ovc_ge1[j][out_vc];
+        held           = ovc_owed[j][out_vc] || (final_hit[v] && final_grant.sec[j]) ||
+                         (first_hit[v] && first.outs[j] && first_rec.sec[j]);
+        word_chg[v][j] = word_charge(word[v].desc.head, word[v].desc.tail,
+                                     word[v].desc.tail_past0, conn[v].del_mask[j]) != '0;
+        word_sec[v][j] = word_second(word[v].desc.head, word[v].desc.tail,
+                                     word[v].desc.tail_past0, conn[v].del_mask[j]);
+        ready[v][j]    = !held && (!word_chg[v][j] || avail);
+        hungry[v][j]   = !held && word_chg[v][j] && none;
       end
     end
   end
 
+  // ==========================================================================
+  // Pop of a word whose last owed branch was closed
+  // ==========================================================================
+  // Such a word has reached every branch left but has no grant to free it,
+  // so it takes the port's slot for a pop of its own. A tail is left to the
+  // spill that the allocator starts once every branch has ended.
+  logic [NUM_VCS-1:0] closed_word;
+  logic [NUM_VCS-1:0] closed_pick;
+
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      logic [NUM_PORTS-1:0] ready;
-      ready  = ~out_block & (branch_send[v] | (free_word[v] & branch_open[v]));
-      req[v] = owed_read[v] & (dead[v] | ready);
+      closed_word[v] = cur[v].valid && !done[v] && !first_hit[v] && !final_hit[v] && !left[v] &&
+                       win[v][0].valid && !win[v][0].desc.tail && served[v] != '0 &&
+                       (cur[v].branches & port_up & ~served[v]) == '0;
+    end
+    closed_pick = closed_word & (~closed_word + NUM_VCS'(1));
+  end
+
+  assign pop_valid = closed_word != '0;
+  assign pop_vc    = vc_of_onehot(closed_pick);
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic allowed;
+      allowed           = !left[v] && !pop_valid && !bank_veto[word[v].desc.addr[0]];
+      rec[v].req        = allowed ? owed[v] & ready[v] & ~out_block : '0;
+      rec[v].addr       = word[v].desc.addr;
+      rec[v].head       = word[v].desc.head;
+      rec[v].tail       = word[v].desc.tail;
+      rec[v].tail_past0 = word[v].desc.tail_past0;
+      rec[v].owed       = owed[v];
+      rec[v].chg        = word_chg[v];
+      rec[v].sec        = word_sec[v];
+      rec[v].out_vc     = conn[v].out_vc;
+      rec[v].del        = conn[v].del_mask;
     end
   end
 
   // ==========================================================================
-  // Starved output VCs
+  // Timer run conditions
   // ==========================================================================
   // Only the owner of an output VC names it, so the branches starved of
-  // credit are gathered per output VC for the sink timers
+  // credit are gathered per output VC for the sink timers. The source timer
+  // runs while an open packet has no grant in flight and no word that no
+  // branch has received, in the window or behind it.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       starved[j] = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        logic hungry;
-        hungry = owed[v][j] && !dead[v][j] && !free_word[v][j] && branch_open[v][j] &&
-                 !branch_send[v][j];
-        if (hungry) begin
+        if (owed[v][j] && hungry[v][j]) begin
           starved[j] = starved[j] | (NUM_VCS'(1) << conn[v].out_vc[j]);
         end
       end
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      src_run[v] = open[v] && cur[v].valid && !done[v] && !first_hit[v] && !final_hit[v] &&
+                   !(win[v][0].valid && served[v] == '0) && !win[v][1].valid && !more[v];
     end
   end
 
