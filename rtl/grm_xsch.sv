@@ -268,9 +268,10 @@ module grm_xsch
     end
   end
 
-  // The grant being formed is killed with its VC. The requests left over
-  // for iteration 2 were formed in the same cycle, so a VC killed now is
-  // also kept from winning there.
+  // A hit of a grant in flight kills every grant of its VC. The requests
+  // left over for iteration 2 were formed in the same cycle, so a VC killed
+  // now is also kept from winning there. The grant being formed is killed
+  // with its VC or by its own hit, which no earlier grant depends on.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       kill_vc[i] = '0;
@@ -282,9 +283,6 @@ module grm_xsch
       end
       if (first_q[i].valid && (first_q[i].outs & port_hit) != '0) begin
         kill_vc[i][first_q[i].vc] = 1'b1;
-      end
-      if (match1[i].valid && (match1[i].outs & port_hit) != '0) begin
-        kill_vc[i][match1[i].vc] = 1'b1;
       end
     end
   end
@@ -303,7 +301,7 @@ module grm_xsch
         first_d[i].vc     = match1[i].vc;
         first_d[i].outs   = match1[i].outs;
         first_d[i].last   = last1[i];
-        first_d[i].killed = kill_vc[i][match1[i].vc];
+        first_d[i].killed = kill_vc[i][match1[i].vc] || (match1[i].outs & port_hit) != '0;
       end
     end
     for (int j = 0; j < NUM_PORTS; j++) begin
