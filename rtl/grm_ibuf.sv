@@ -31,11 +31,12 @@ module grm_ibuf
     input  logic [NUM_VCS-1:0]      conn_ibuf_cut,
 
     // Matcher and crossbar
-    output win_entry_t [  NUM_VCS-1:0] ibuf_xsch_win0,
-    output win_entry_t [  NUM_VCS-1:0] ibuf_xsch_win1,
-    output logic       [NUM_BANKS-1:0] ibuf_xsch_bank_veto,
-    input  rd_grant_t                  xsch_ibuf_rd_s5,
-    output rd_data_t                   ibuf_xbar_rd_s7,
+    output win_entry_t [  NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win,
+    output logic       [  NUM_VCS-1:0]                ibuf_xsch_more,
+    output logic       [NUM_BANKS-1:0]                ibuf_xsch_bank_veto,
+    input  rd_launch_t                                xsch_ibuf_rd_s6,
+    input  rd_commit_t                                xsch_ibuf_commit_s7,
+    output rd_data_t                                  ibuf_xbar_rd_s7,
 
     // Second words of deleted tails discarded at the outputs, per input VC
     input logic [NUM_VCS-1:0] txp_ibuf_second_spill,
@@ -48,7 +49,7 @@ module grm_ibuf
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_CNT_W = FIFO_PTR_W + 1;
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = WIN_DEPTH + 1;
   localparam int unsigned NUM_FREES = 3;
   localparam int unsigned FLUSH_CYCLES = 24;
   localparam int unsigned FLUSH_QUIET = 4;
@@ -165,45 +166,72 @@ module grm_ibuf
   // ==========================================================================
   // Bank steering
   // ==========================================================================
-  // The read launched at this edge is known from the read register, so the
-  // write takes the other bank without waiting on the matcher.
-  rd_grant_t                                     rd_s6_q;
-  logic        [ NUM_BANKS-1:0]                  bank_read;
-  logic        [ NUM_BANKS-1:0]                  bank_ok;
+  // Whether a word is written is settled from flops: both banks have a
+  // free word, or the one that has can take no read at this edge because
+  // its veto was already high when the matcher formed the request. The
+  // read launched late in the cycle then only steers the write to the
+  // other bank's candidate.
   logic        [ NUM_BANKS-1:0]                  cand_valid;
   logic        [ NUM_BANKS-1:0][BANK_ADDR_W-1:0] cand_addr;
+  logic        [ NUM_BANKS-1:0][ BUF_ADDR_W-1:0] cand_full;
   bank_count_t [ NUM_BANKS-1:0]                  free_count;
-  bank_count_t [ NUM_BANKS-1:0]                  free_count_next;
+  bank_count_t [ NUM_BANKS-1:0]                  free_count_base;
   logic        [ NUM_BANKS-1:0][ BANK_WORDS-1:0] free_map;
+  logic        [ NUM_BANKS-1:0]                  veto_seen_q;
+  logic        [ NUM_BANKS-1:0]                  write_safe;
+  logic                                          prefer_bank;
+  logic        [ NUM_BANKS-1:0]                  bank_read;
   logic                                          write_bank;
   logic        [BUF_ADDR_W-1:0]                  write_addr;
   logic        [ NUM_BANKS-1:0]                  bank_write;
 
   always_comb begin
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_read[bank] = rd_s6_q.valid && (rd_s6_q.addr[0] == bank[0]);
-      bank_ok[bank]   = cand_valid[bank] && !bank_read[bank];
+      write_safe[bank] = cand_valid[bank] && (veto_seen_q[bank] || cand_valid[NUM_BANKS-1-bank]);
+      cand_full[bank]  = {cand_addr[bank], bank[0]};
     end
   end
 
-  assign write_en   = write_pending && (|bank_ok) && !flush_q;
-  assign write_bank = (&bank_ok) ? (free_count[1] > free_count[0]) : bank_ok[1];
-  assign write_addr = {cand_addr[write_bank], write_bank};
+  assign write_en    = write_pending && (|write_safe) && !flush_q;
+  assign prefer_bank = (&cand_valid) ? (free_count[1] > free_count[0]) : cand_valid[1];
+
+  // Late paths from the read launch
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_read[bank] = xsch_ibuf_rd_s6.valid && (xsch_ibuf_rd_s6.addr[0] == bank[0]);
+    end
+  end
+
+  assign write_bank = xsch_ibuf_rd_s6.valid ? !xsch_ibuf_rd_s6.addr[0] : prefer_bank;
+  assign write_addr = write_bank ? cand_full[1] : cand_full[0];
   assign bank_write = write_en ? (write_bank ? 2'b10 : 2'b01) : 2'b00;
 
-  // A bank is vetoed for reads while words wait and the other bank is down to
-  // its last free word. A read granted before the veto rises can still land
-  // on the vetoed bank at the next edge, and that last word then takes the
-  // write of that edge; without it every such edge would leave one more word
-  // in the FIFO for as long as words arrive every cycle.
+  // A bank is vetoed for reads while words wait and the other bank is down
+  // to its last free word. A read formed before the veto rises can still
+  // land at the next edge, and that last word takes the write of that edge.
+  // The free count of this edge is known only with the write bank, so both
+  // outcomes are compared ahead and the write bank selects.
+  logic [NUM_BANKS-1:0] low_kept;
+  logic [NUM_BANKS-1:0] low_taken;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      low_kept[bank]  = free_count_base[bank] <= bank_count_t'(1);
+      low_taken[bank] = free_count_base[bank] <= bank_count_t'(2);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ibuf_xsch_bank_veto <= '0;
+      veto_seen_q         <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        ibuf_xsch_bank_veto[bank] <= (fifo_count_d != '0)
-                                  && (free_count_next[NUM_BANKS-1-bank] <= bank_count_t'(1));
+        ibuf_xsch_bank_veto[bank] <= (fifo_count_d != '0) && !flush_q
+            && (bank_write[NUM_BANKS-1-bank] ? low_taken[NUM_BANKS-1-bank]
+                                             : low_kept[NUM_BANKS-1-bank]);
       end
+      veto_seen_q <= ibuf_xsch_bank_veto;
     end
   end
 
@@ -239,7 +267,7 @@ module grm_ibuf
         .cand_valid      (cand_valid[b]),
         .cand_addr       (cand_addr[b]),
         .free_count      (free_count[b]),
-        .free_count_next (free_count_next[b]),
+        .free_count_base (free_count_base[b]),
         .free_map        (free_map[b]),
         .err_double_free (err_double_free[b]),
         .err_alloc_in_use(err_alloc_in_use[b])
@@ -256,7 +284,7 @@ module grm_ibuf
     logic [BANK_ADDR_W-1:0] ram_addr;
 
     assign ram_ce   = bank_write[b] || bank_read[b];
-    assign ram_addr = bank_write[b] ? write_addr[BUF_ADDR_W-1:1] : rd_s6_q.addr[BUF_ADDR_W-1:1];
+    assign ram_addr = bank_read[b] ? xsch_ibuf_rd_s6.addr[BUF_ADDR_W-1:1] : cand_addr[b];
 
     grm_ram_1p #(
         .WORDS(BANK_WORDS),
@@ -274,21 +302,27 @@ module grm_ibuf
   // ==========================================================================
   // Read path
   // ==========================================================================
-  logic  rd_s7_valid_q;
-  logic  rd_s7_bank_q;
+  logic                  rd_s7_valid_q;
+  logic                  rd_s7_bank_q;
+  logic [      VC_W-1:0] rd_s7_vc_q;
+  logic [BUF_ADDR_W-1:0] rd_s7_addr_q;
   word_t rd_word;
   logic  rd_corrected;
   logic  rd_fatal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_s6_q       <= '0;
       rd_s7_valid_q <= 1'b0;
       rd_s7_bank_q  <= 1'b0;
+      rd_s7_vc_q    <= '0;
+      rd_s7_addr_q  <= '0;
     end else begin
-      rd_s6_q       <= xsch_ibuf_rd_s5;
-      rd_s7_valid_q <= rd_s6_q.valid;
-      if (rd_s6_q.valid) rd_s7_bank_q <= rd_s6_q.addr[0];
+      rd_s7_valid_q <= xsch_ibuf_rd_s6.valid;
+      if (xsch_ibuf_rd_s6.valid) begin
+        rd_s7_bank_q <= xsch_ibuf_rd_s6.addr[0];
+        rd_s7_vc_q   <= xsch_ibuf_rd_s6.vc;
+        rd_s7_addr_q <= xsch_ibuf_rd_s6.addr;
+      end
     end
   end
 
@@ -318,23 +352,25 @@ module grm_ibuf
   // ==========================================================================
   // Lists and windows
   // ==========================================================================
-  // During a flush a grant still reads its word, so the crossbar sees the
-  // data it expects, but nothing is popped or freed.
-  desc_t                  write_desc;
-  logic                   retire_valid;
-  logic                   chase_valid;
-  logic  [BUF_ADDR_W-1:0] chase_addr;
-  logic                   err_link;
-  logic  [   NUM_VCS-1:0] spill_pop;
-  logic  [   NUM_VCS-1:0] tail_pop;
+  // During a flush a launched read still reads its word, so the crossbar
+  // sees the data it expects, but nothing is popped or freed.
+  desc_t                                     write_desc;
+  logic                                      chase_valid;
+  logic       [BUF_ADDR_W-1:0]               chase_addr;
+  logic                                      err_link;
+  logic       [   NUM_VCS-1:0]               spill_pop;
+  logic       [   NUM_VCS-1:0]               tail_pop;
+  logic       [   NUM_VCS-1:0]               list_more;
+  // Read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [   NUM_VCS-1:0][QUEUE_DEPTH-1:0] queue_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign write_desc.addr       = write_addr;
   assign write_desc.head       = write_entry.head;
   assign write_desc.addr_byte  = write_entry.addr_byte;
   assign write_desc.tail       = write_entry.tail;
   assign write_desc.tail_past0 = write_entry.tail_past0;
-
-  assign retire_valid          = rd_s6_q.valid && rd_s6_q.last && !flush_q;
 
   grm_ibuf_lists #(
       .DEPTH    (QUEUE_DEPTH),
@@ -346,20 +382,19 @@ module grm_ibuf
       .enq_valid         (write_en),
       .enq_vc            (write_entry.vc),
       .enq_desc          (write_desc),
-      .grant_valid       (xsch_ibuf_rd_s5.valid && !flush_q),
-      .grant_vc          (xsch_ibuf_rd_s5.vc),
-      .grant_last        (xsch_ibuf_rd_s5.last),
-      .retire_valid      (retire_valid),
-      .retire_vc         (rd_s6_q.vc),
-      .retire_addr       (rd_s6_q.addr),
+      .enq_cand          (cand_full),
+      .enq_bank          (write_bank),
+      .commit_valid      (xsch_ibuf_commit_s7.valid),
+      .commit_vc         (xsch_ibuf_commit_s7.vc),
       .req_valid         (ibuf_hdr_req_valid),
       .req_addr_byte     (ibuf_hdr_req_addr_byte),
       .hdr_ibuf_ack      (hdr_ibuf_ack),
       .conn_ibuf_relookup(conn_ibuf_relookup),
       .conn_ibuf_spill   (conn_ibuf_spill),
       .spilling          (ibuf_conn_spilling),
-      .win0              (ibuf_xsch_win0),
-      .win1              (ibuf_xsch_win1),
+      .win               (ibuf_xsch_win),
+      .entry_valid       (queue_valid),
+      .more_next         (list_more),
       .free_valid        (free_valid),
       .free_addr         (free_addr),
       .free_vc           (free_vc),
@@ -369,6 +404,37 @@ module grm_ibuf
       .chase_addr        (chase_addr),
       .err_link          (err_link)
   );
+
+  // ==========================================================================
+  // Words outside the window
+  // ==========================================================================
+  // The words of each VC waiting in the write FIFO are counted beside the
+  // FIFO, so that the flag needs no search of its entries.
+  logic [NUM_VCS-1:0][FIFO_CNT_W-1:0] fifo_held_q;
+  logic [NUM_VCS-1:0][FIFO_CNT_W-1:0] fifo_held_d;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      fifo_held_d[v] = fifo_held_q[v]
+                     + FIFO_CNT_W'(fifo_push && incoming.vc == VC_W'(v))
+                     - FIFO_CNT_W'(fifo_pop && write_entry.vc == VC_W'(v));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_held_q    <= '0;
+      ibuf_xsch_more <= '0;
+    end else if (flush_q) begin
+      fifo_held_q    <= '0;
+      ibuf_xsch_more <= '0;
+    end else begin
+      fifo_held_q <= fifo_held_d;
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        ibuf_xsch_more[v] <= list_more[v] || (fifo_held_d[v] != '0);
+      end
+    end
+  end
 
   // ==========================================================================
   // Space and credits
@@ -420,42 +486,45 @@ module grm_ibuf
   // ==========================================================================
   // A packet counts once, so every loss marks the packet it belongs to and
   // only the first mark counts. Each VC numbers its packets in the order their
-  // tails leave the window and keeps the marks of the open packet and the
-  // three before it. A spilled word and a branch lost in the allocator belong
-  // to the open packet, an ECC read error to the packet of its grant, and a
-  // second word discarded at an output to the packet whose tail left last.
+  // tails leave the window and keeps the marks of the packet whose tail left
+  // last, the open packet and the two after it. A spilled word and a branch
+  // lost in the allocator belong to the open packet, an ECC read error to the
+  // packet of its word, and a second word discarded at an output to the
+  // packet whose tail left last.
   pkt_seq_t [NUM_VCS-1:0]                   open_seq_q;
   logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] counted_q;
   logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] loss_hit;
-  logic     [NUM_VCS-1:0]                   tail_pop_q;
-  pkt_seq_t                                 read_seq_s7_q;
-  logic     [   VC_W-1:0]                   read_vc_s7_q;
   pkt_seq_t                                 read_seq_q;
   logic     [   VC_W-1:0]                   read_vc_q;
+  pkt_seq_t                                 read_ahead;
   logic                                     read_fatal;
   logic     [NUM_VCS-1:0][SPILL_WAIT_W-1:0] spill_new;
 
-  // Packet of each read. A grant that pops its packet's tail has already
-  // moved the open number on when the read leaves s6, so that step is taken
-  // back. The error is seen three edges after the grant, at most three tails
-  // later, while the packet's mark is still kept.
+  // Packet of each read. The word read is still in its window in the cycle
+  // after the launch, at most two tails behind the open packet, and its
+  // error is seen one cycle later, after at most one more tail has left.
+  always_comb begin
+    logic passed;
+    read_ahead = '0;
+    passed     = 1'b0;
+    for (int unsigned slot = 0; slot < WIN_DEPTH; slot++) begin
+      if (ibuf_xsch_win[rd_s7_vc_q][slot].valid
+          && ibuf_xsch_win[rd_s7_vc_q][slot].desc.addr == rd_s7_addr_q) begin
+        passed = 1'b1;
+      end
+      if (!passed && ibuf_xsch_win[rd_s7_vc_q][slot].desc.tail) begin
+        read_ahead = read_ahead + pkt_seq_t'(1);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_pop_q    <= '0;
-      read_seq_s7_q <= '0;
-      read_vc_s7_q  <= '0;
-      read_seq_q    <= '0;
-      read_vc_q     <= '0;
-    end else begin
-      tail_pop_q <= tail_pop;
-      if (rd_s6_q.valid) begin
-        read_seq_s7_q <= open_seq_q[rd_s6_q.vc] - pkt_seq_t'(tail_pop_q[rd_s6_q.vc]);
-        read_vc_s7_q  <= rd_s6_q.vc;
-      end
-      if (rd_s7_valid_q) begin
-        read_seq_q <= read_seq_s7_q;
-        read_vc_q  <= read_vc_s7_q;
-      end
+      read_seq_q <= '0;
+      read_vc_q  <= '0;
+    end else if (rd_s7_valid_q) begin
+      read_seq_q <= open_seq_q[rd_s7_vc_q] + read_ahead;
+      read_vc_q  <= rd_s7_vc_q;
     end
   end
 
@@ -479,7 +548,7 @@ module grm_ibuf
     end
   end
 
-  // Marks, cleared for each packet as it opens
+  // Marks, cleared for each packet as it comes within two of the open one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_seq_q <= '0;
@@ -493,7 +562,7 @@ module grm_ibuf
         opening = '0;
         if (tail_pop[v]) begin
           open_seq_q[v] <= open_seq_q[v] + pkt_seq_t'(1);
-          opening[open_seq_q[v]+pkt_seq_t'(1)] = 1'b1;
+          opening[open_seq_q[v]+pkt_seq_t'(3)] = 1'b1;
         end
         counted_q[v] <= (counted_q[v] | loss_hit[v]) & ~opening;
       end

@@ -1,11 +1,11 @@
 // ============================================================================
-// grm_ibuf_descq.sv : descriptor prefetch queue of one input VC
+// grm_ibuf_descq.sv : window, lookup and spill state of one input VC
 // ============================================================================
 
 module grm_ibuf_descq
   import grm_pkg::*;
 #(
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH = WIN_DEPTH + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +15,10 @@ module grm_ibuf_descq
     input logic  push,
     input desc_t push_desc,
 
+    // Head written to the buffer in this cycle
+    input logic       enq_head,
+    input logic [7:0] enq_addr_byte,
+
     // Lookup and spill requests of this VC
     input  logic       hdr_ibuf_ack,
     input  logic       conn_ibuf_relookup,
@@ -23,134 +27,233 @@ module grm_ibuf_descq
     output logic [7:0] req_addr_byte,
     output logic       spilling,
 
-    output win_entry_t             win0,
-    output win_entry_t             win1,
-    output logic       [DEPTH-1:0] entry_valid
+    output win_entry_t [WIN_DEPTH-1:0]        win,
+    output desc_t                             front,
+    output logic       [    DEPTH-1:0]        entry_valid,
+    output logic       [$clog2(DEPTH+1)-1:0]  count,
+    output logic       [$clog2(DEPTH+1)-1:0]  count_next,
+
+    // Packets claimed for lookup and looked up
+    output logic [1:0] claims,
+    output logic [1:0] looked
 );
 
-  if (DEPTH < 3) begin : g_depth_check
-    $error("grm_ibuf_descq: the window needs at least three entries");
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned CLAIMS = 3;
+  localparam int unsigned CLAIM_W = $bits(claims);
+  localparam int unsigned MAX_LOOKED = 2;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [CLAIM_W-1:0] claim_t;
+
+  if (DEPTH <= WIN_DEPTH) begin : g_depth_check
+    $error("grm_ibuf_descq: the queue needs an entry behind the window");
   end
 
   // ==========================================================================
   // Queue, entry 0 oldest
   // ==========================================================================
+  // The entry behind the window takes a chased descriptor that arrives in
+  // a cycle without a pop, so the chase of a VC committed every cycle can
+  // be issued before the pop that makes room for it.
   desc_t [DEPTH-1:0] entry_q;
-  logic  [DEPTH-1:0] valid_q;
+  count_t            count_q;
+  count_t            count_d;
+  count_t            kept;
   desc_t [DEPTH-1:0] entry_d;
-  logic  [DEPTH-1:0] valid_d;
-  desc_t [DEPTH-1:0] shifted_entry;
-  logic  [DEPTH-1:0] shifted_valid;
-  logic              push_done;
 
-  assign shifted_valid = pop ? {1'b0, valid_q[DEPTH-1:1]} : valid_q;
-  assign shifted_entry = pop ? {entry_q[DEPTH-1], entry_q[DEPTH-1:1]} : entry_q;
+  assign kept    = count_q - count_t'(pop);
+  assign count_d = kept + count_t'(push);
 
   always_comb begin
-    valid_d   = shifted_valid;
-    entry_d   = shifted_entry;
-    push_done = !push;
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      if (!push_done && !shifted_valid[slot]) begin
-        valid_d[slot] = 1'b1;
+      if (count_t'(slot) >= kept) begin
         entry_d[slot] = push_desc;
-        push_done     = 1'b1;
+      end else if (pop) begin
+        entry_d[slot] = entry_q[(slot+1)%DEPTH];
+      end else begin
+        entry_d[slot] = entry_q[slot];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      count_q <= '0;
     end else if (clear) begin
-      valid_q <= '0;
+      count_q <= '0;
     end else begin
-      valid_q <= valid_d;
+      count_q <= count_d;
     end
   end
 
-  // Descriptor fields need no reset, valid_q qualifies them
+  // Descriptor fields need no reset, count_q qualifies them
   always_ff @(posedge clk) begin
     if (!clear && (push || pop)) entry_q <= entry_d;
   end
 
-  assign win0.valid  = valid_q[0];
-  assign win0.desc   = entry_q[0];
-  assign win1.valid  = valid_q[1];
-  assign win1.desc   = entry_q[1];
-  assign entry_valid = valid_q;
-
-  // ==========================================================================
-  // Lookup request
-  // ==========================================================================
-  // A head is looked up while no looked-up head waits in the queue, so the
-  // lookup runs at most one packet ahead of the one in progress.
-  logic       req_valid_q;
-  logic       looked_up_q;
-  logic [7:0] req_addr_byte_q;
-  logic       head_popped;
-  logic       lookup_free;
-  logic       kept_head_found;
-  logic [7:0] kept_head_byte;
-  logic       head_found;
-  logic [7:0] head_addr_byte;
-
-  assign head_popped = pop && valid_q[0] && entry_q[0].head;
-  assign lookup_free = !(req_valid_q || looked_up_q) || head_popped;
-
-  // The pushed descriptor lands above every kept entry, so it is the first
-  // head only when no kept entry is one. Taking it last keeps the link RAM
-  // check behind push out of the slot search.
   always_comb begin
-    kept_head_found = 1'b0;
-    kept_head_byte  = '0;
-    for (int slot = DEPTH - 1; slot >= 0; slot--) begin
-      if (shifted_valid[slot] && shifted_entry[slot].head) begin
-        kept_head_found = 1'b1;
-        kept_head_byte  = shifted_entry[slot].addr_byte;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      entry_valid[slot] = count_q > count_t'(slot);
+    end
+    for (int unsigned slot = 0; slot < WIN_DEPTH; slot++) begin
+      win[slot].valid = entry_valid[slot];
+      win[slot].desc  = entry_q[slot];
+    end
+  end
+
+  assign front      = entry_q[0];
+  assign count      = count_q;
+  assign count_next = clear ? '0 : count_d;
+
+  // ==========================================================================
+  // Packets claimed for lookup
+  // ==========================================================================
+  // Claims hold the address bytes of the VC's packets from the oldest one
+  // whose tail is still buffered, in order, up to the newest head captured.
+  // The first looked_q of them are looked up. A relookup hands the newest
+  // looked-up claim back, and a tail that leaves retires the oldest.
+  logic   [CLAIMS-1:0][7:0] claim_q;
+  claim_t                   claims_q;
+  claim_t                   looked_q;
+  logic                     fresh_q;
+  logic                     front_open_q;
+  logic   [BUF_CNT_W-1:0]   unclaimed_q;
+  logic                     head_left;
+  logic                     tail_left;
+  logic                     acked;
+  logic                     relooked;
+  claim_t                   claims_kept;
+  claim_t                   claims_d;
+  claim_t                   looked_d;
+  logic                     fresh_kept;
+  logic                     capture;
+  logic   [7:0]             capture_byte;
+  logic                     found;
+  logic   [7:0]             found_byte;
+  logic                     direct;
+
+  assign head_left   = pop && entry_valid[0] && front.head;
+  assign tail_left   = pop && entry_valid[0] && front.tail;
+  assign acked       = req_valid && hdr_ibuf_ack;
+  assign relooked    = conn_ibuf_relookup && (looked_q != '0);
+
+  assign claims_kept = claims_q - claim_t'(tail_left);
+  assign looked_d    = looked_q + claim_t'(acked) - claim_t'(relooked) - claim_t'(tail_left);
+
+  // The newest claim stays fresh until its first lookup
+  assign fresh_kept  = fresh_q && !(acked && (looked_q + claim_t'(1) == claims_q));
+
+  // Oldest unclaimed head in the queue: the claimed heads still buffered
+  // come first, so it is the head that follows that many others.
+  always_comb begin
+    claim_t seen;
+    claim_t skip;
+    skip       = claims_q - claim_t'(front_open_q);
+    seen       = '0;
+    found      = 1'b0;
+    found_byte = '0;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (entry_valid[slot] && entry_q[slot].head) begin
+        if (!found && seen == skip) begin
+          found      = 1'b1;
+          found_byte = entry_q[slot].addr_byte;
+        end
+        seen = seen + claim_t'(seen != claim_t'(CLAIMS));
       end
     end
   end
 
-  assign head_found     = kept_head_found || (push && push_desc.head && !(&shifted_valid));
-  assign head_addr_byte = kept_head_found ? kept_head_byte : push_desc.addr_byte;
+  // A head written while no older head waits is captured from the write path
+  assign direct       = enq_head && (unclaimed_q == '0);
+  assign capture      = !fresh_kept && ((unclaimed_q != '0) ? found : direct);
+  assign capture_byte = (unclaimed_q != '0) ? found_byte : enq_addr_byte;
+  assign claims_d     = claims_kept + claim_t'(capture);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claims_q     <= '0;
+      looked_q     <= '0;
+      fresh_q      <= 1'b0;
+      front_open_q <= 1'b0;
+      unclaimed_q  <= '0;
+    end else if (clear) begin
+      claims_q     <= '0;
+      looked_q     <= '0;
+      fresh_q      <= 1'b0;
+      front_open_q <= 1'b0;
+      unclaimed_q  <= '0;
+    end else begin
+      claims_q     <= claims_d;
+      looked_q     <= looked_d;
+      fresh_q      <= capture || fresh_kept;
+      front_open_q <= head_left ? !tail_left : (front_open_q && !tail_left);
+      unclaimed_q  <= unclaimed_q + BUF_CNT_W'(enq_head) - BUF_CNT_W'(capture);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear) begin
+      for (int unsigned slot = 0; slot < CLAIMS; slot++) begin
+        if (capture && claims_kept == claim_t'(slot)) begin
+          claim_q[slot] <= capture_byte;
+        end else if (tail_left) begin
+          claim_q[slot] <= claim_q[(slot+1)%CLAIMS];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lookup request
+  // ==========================================================================
+  // The request goes to the oldest claim not looked up while fewer than
+  // MAX_LOOKED packets are looked up with their tails still buffered, and
+  // is registered so that the lookup sees a flop.
+  logic       req_valid_q;
+  logic [7:0] req_addr_byte_q;
+  logic [7:0] next_byte;
+
+  always_comb begin
+    next_byte = '0;
+    for (int unsigned slot = 0; slot < CLAIMS; slot++) begin
+      if (looked_d == claim_t'(slot)) begin
+        if (capture && claims_kept == claim_t'(slot)) begin
+          next_byte = capture_byte;
+        end else if (tail_left) begin
+          next_byte = claim_q[(slot+1)%CLAIMS];
+        end else begin
+          next_byte = claim_q[slot];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q     <= 1'b0;
-      looked_up_q     <= 1'b0;
       req_addr_byte_q <= '0;
     end else if (clear) begin
       req_valid_q <= 1'b0;
-      looked_up_q <= 1'b0;
-    end else if (lookup_free) begin
-      req_valid_q <= head_found;
-      looked_up_q <= 1'b0;
-      if (head_found) req_addr_byte_q <= head_addr_byte;
-    end else if (req_valid_q && hdr_ibuf_ack) begin
-      req_valid_q <= 1'b0;
-      looked_up_q <= 1'b1;
-    end else if (looked_up_q && conn_ibuf_relookup) begin
-      req_valid_q <= 1'b1;
-      looked_up_q <= 1'b0;
+    end else begin
+      req_valid_q     <= (looked_d < claims_d) && (looked_d < claim_t'(MAX_LOOKED));
+      req_addr_byte_q <= next_byte;
     end
   end
 
   assign req_valid     = req_valid_q;
   assign req_addr_byte = req_addr_byte_q;
+  assign claims        = claims_q;
+  assign looked        = looked_q;
 
   // ==========================================================================
   // Spill
   // ==========================================================================
   // A spill request names the packet after a tail popped in the same cycle,
-  // so the request wins over the end of the current spill. The next packet
-  // is looked up once the spilled head has gone, so its own spill request
-  // may come before the spilled tail and is kept until then.
+  // so the request wins over the end of the current spill. The spill of the
+  // next packet may come before the spilled tail and is kept until then.
   logic spilling_q;
   logic spill_next_q;
-  logic tail_popped;
-
-  assign tail_popped = pop && valid_q[0] && entry_q[0].tail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,8 +264,8 @@ module grm_ibuf_descq
       spill_next_q <= 1'b0;
     end else if (conn_ibuf_spill) begin
       spilling_q   <= 1'b1;
-      spill_next_q <= spilling_q && !tail_popped;
-    end else if (tail_popped) begin
+      spill_next_q <= spilling_q && !tail_left;
+    end else if (tail_left) begin
       spilling_q   <= spill_next_q;
       spill_next_q <= 1'b0;
     end

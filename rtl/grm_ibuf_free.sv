@@ -19,7 +19,7 @@ module grm_ibuf_free
     output logic                   cand_valid,
     output logic [BANK_ADDR_W-1:0] cand_addr,
     output logic [  BANK_ADDR_W:0] free_count,
-    output logic [  BANK_ADDR_W:0] free_count_next,
+    output logic [  BANK_ADDR_W:0] free_count_base,
     output logic [ BANK_WORDS-1:0] free_map,
     output logic                   err_double_free,
     output logic                   err_alloc_in_use
@@ -66,6 +66,9 @@ module grm_ibuf_free
   logic                     cand_valid_q;
   logic   [BANK_ADDR_W-1:0] cand_addr_q;
   count_t                   free_count_q;
+  count_t                   count_base;
+  count_t                   count_taken;
+  count_t                   free_count_next;
 
   always_comb begin
     freed     = '0;
@@ -81,8 +84,10 @@ module grm_ibuf_free
     free_map_d = (free_map_q & ~taken) | freed;
   end
 
-  assign free_count_next = clear ? count_t'(BANK_WORDS)
-                                 : free_count_q + count_t'(num_freed) - count_t'(alloc);
+  // alloc follows the read launch late in the cycle, so it only selects
+  assign count_base      = free_count_q + count_t'(num_freed);
+  assign count_taken     = count_base - count_t'(1);
+  assign free_count_next = alloc ? count_taken : count_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +200,8 @@ module grm_ibuf_free
 
   assign cand_valid = offer_valid;
   assign cand_addr  = offer_addr;
-  assign free_count = free_count_q;
+  assign free_count      = free_count_q;
+  assign free_count_base = count_base;
   assign free_map   = free_map_q;
 
 endmodule

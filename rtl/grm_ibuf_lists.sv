@@ -5,25 +5,24 @@
 module grm_ibuf_lists
   import grm_pkg::*;
 #(
-    parameter int unsigned DEPTH     = 4,
+    parameter int unsigned DEPTH     = WIN_DEPTH + 1,
     parameter int unsigned NUM_FREES = 3
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
-    // Word written to its bank
-    input logic             enq_valid,
-    input logic  [VC_W-1:0] enq_vc,
-    input desc_t            enq_desc,
+    // Word written to its bank. The address in enq_desc is the candidate of
+    // enq_bank, which follows the read launch late in the cycle.
+    input logic                                  enq_valid,
+    input logic  [      VC_W-1:0]                enq_vc,
+    input desc_t                                 enq_desc,
+    input logic  [ NUM_BANKS-1:0][BUF_ADDR_W-1:0] enq_cand,
+    input logic                                  enq_bank,
 
-    // Final match stage and read launch
-    input logic                  grant_valid,
-    input logic [      VC_W-1:0] grant_vc,
-    input logic                  grant_last,
-    input logic                  retire_valid,
-    input logic [      VC_W-1:0] retire_vc,
-    input logic [BUF_ADDR_W-1:0] retire_addr,
+    // Commit of window entry 0
+    input logic            commit_valid,
+    input logic [VC_W-1:0] commit_vc,
 
     // Lookup and spill
     output logic [NUM_VCS-1:0]      req_valid,
@@ -33,15 +32,18 @@ module grm_ibuf_lists
     input  logic [NUM_VCS-1:0]      conn_ibuf_spill,
     output logic [NUM_VCS-1:0]      spilling,
 
-    output win_entry_t [NUM_VCS-1:0] win0,
-    output win_entry_t [NUM_VCS-1:0] win1,
+    output win_entry_t [NUM_VCS-1:0][WIN_DEPTH-1:0] win,
+    output logic       [NUM_VCS-1:0][    DEPTH-1:0] entry_valid,
+
+    // Words of each VC outside its window after this cycle
+    output logic [NUM_VCS-1:0] more_next,
 
     // Words returned to the free lists
     output logic [NUM_FREES-1:0]                 free_valid,
     output logic [NUM_FREES-1:0][BUF_ADDR_W-1:0] free_addr,
     output logic [NUM_FREES-1:0][      VC_W-1:0] free_vc,
 
-    // Window pops: spilled words, and tails granted or spilled
+    // Window pops: spilled words, and tails committed or spilled
     output logic [NUM_VCS-1:0] spill_pop,
     output logic [NUM_VCS-1:0] tail_pop,
 
@@ -110,6 +112,7 @@ module grm_ibuf_lists
   // Per-VC state
   // ==========================================================================
   logic  [NUM_VCS-1:0][ BUF_CNT_W-1:0] backlog_q;
+  logic  [NUM_VCS-1:0][ BUF_CNT_W-1:0] backlog_d;
   logic  [NUM_VCS-1:0][BUF_ADDR_W-1:0] tail_q;
   logic  [NUM_VCS-1:0][BUF_ADDR_W-1:0] last_q;
   logic  [NUM_VCS-1:0]                 defer_valid_q;
@@ -118,8 +121,21 @@ module grm_ibuf_lists
   logic  [NUM_VCS-1:0]                 push;
   desc_t [NUM_VCS-1:0]                 push_desc;
   logic  [NUM_VCS-1:0]                 pop;
-  logic  [NUM_VCS-1:0][     DEPTH-1:0] entry_valid;
+  logic  [NUM_VCS-1:0]                 enq_head;
+  desc_t [NUM_VCS-1:0]                 front;
   logic  [NUM_VCS-1:0][   COUNT_W-1:0] queued;
+  logic  [NUM_VCS-1:0][   COUNT_W-1:0] queued_next;
+  // Read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [NUM_VCS-1:0][           1:0] claim_count;
+  logic  [NUM_VCS-1:0][           1:0] looked_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      enq_head[v] = enq_valid && !clear && enq_desc.head && (enq_vc == VC_W'(v));
+    end
+  end
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     grm_ibuf_descq #(
@@ -131,18 +147,22 @@ module grm_ibuf_lists
         .pop               (pop[v]),
         .push              (push[v]),
         .push_desc         (push_desc[v]),
+        .enq_head          (enq_head[v]),
+        .enq_addr_byte     (enq_desc.addr_byte),
         .hdr_ibuf_ack      (hdr_ibuf_ack[v]),
         .conn_ibuf_relookup(conn_ibuf_relookup[v]),
         .conn_ibuf_spill   (conn_ibuf_spill[v]),
         .req_valid         (req_valid[v]),
         .req_addr_byte     (req_addr_byte[v]),
         .spilling          (spilling[v]),
-        .win0              (win0[v]),
-        .win1              (win1[v]),
-        .entry_valid       (entry_valid[v])
+        .win               (win[v]),
+        .front             (front[v]),
+        .entry_valid       (entry_valid[v]),
+        .count             (queued[v]),
+        .count_next        (queued_next[v]),
+        .claims            (claim_count[v]),
+        .looked            (looked_count[v])
     );
-
-    assign queued[v] = COUNT_W'($countones(entry_valid[v]));
   end
 
   // ==========================================================================
@@ -197,27 +217,92 @@ module grm_ibuf_lists
   assign chase_addr  = arrive_desc.addr;
 
   // ==========================================================================
+  // Pops: commits and spill
+  // ==========================================================================
+  logic [NUM_VCS-1:0] commit_pop;
+  logic [NUM_VCS-1:0] spill_req;
+  logic [NUM_VCS-1:0] spill_gnt;
+  logic [NUM_VCS-1:0] spill_prio_q;
+  logic               spill_issue;
+  logic [   VC_W-1:0] spill_vc;
+
+  // No commit comes for a VC being spilled, but a word must never be freed
+  // by both, so a commit keeps its VC out of the spill
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      commit_pop[v] = commit_valid && !clear && (commit_vc == VC_W'(v));
+      spill_req[v]  = spilling[v] && (queued[v] != '0) && !commit_pop[v];
+    end
+  end
+
+  grm_rr_arb #(
+      .N(NUM_VCS)
+  ) u_spill_arb (
+      .req (spill_req),
+      .prio(spill_prio_q),
+      .gnt (spill_gnt)
+  );
+
+  assign spill_issue = (|spill_req) && !clear;
+  assign spill_vc    = vc_of_onehot(spill_gnt);
+  assign pop         = commit_pop | (spill_issue ? spill_gnt : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_prio_q <= '0;
+    end else if (spill_issue) begin
+      spill_prio_q <= ~((spill_gnt << 1) - NUM_VCS'(1));
+    end
+  end
+
+  assign spill_pop = spill_issue ? spill_gnt : '0;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      tail_pop[v] = pop[v] && front[v].tail;
+    end
+  end
+
+  // ==========================================================================
   // Enqueue
   // ==========================================================================
   // While a VC's whole list sits in its queue the descriptor goes straight
   // in; otherwise it is linked behind the VC's last word.
-  logic [NUM_VCS-1:0] direct_ok;
-  logic               enq_direct;
-  logic               enq_link;
+  logic [       NUM_VCS-1:0] direct_ok;
+  logic                      enq_direct;
+  logic                      enq_link;
+  logic [       CHECK_W-1:0] enq_check_base;
+  logic [NUM_BANKS-1:0][CHECK_W-1:0] enq_check_addr;
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      direct_ok[v] = (backlog_q[v] == '0) && !arrive[v] && (queued[v] < COUNT_W'(DEPTH));
+      direct_ok[v] = (backlog_q[v] == '0) && !arrive[v]
+                  && (queued[v] - COUNT_W'(pop[v]) < COUNT_W'(DEPTH));
     end
   end
 
-  assign enq_direct       = enq_valid && !clear && direct_ok[enq_vc];
-  assign enq_link         = enq_valid && !clear && !direct_ok[enq_vc];
+  assign enq_direct = enq_valid && !clear && direct_ok[enq_vc];
+  assign enq_link   = enq_valid && !clear && !direct_ok[enq_vc];
+
+  // The check bits are linear in the code, so the part of each candidate
+  // address is formed ahead and the late bank choice only selects it
+  always_comb begin
+    desc_t no_addr;
+    desc_t only_addr;
+    no_addr      = enq_desc;
+    no_addr.addr = '0;
+    enq_check_base = link_check(tail_q[enq_vc], no_addr);
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      only_addr            = '0;
+      only_addr.addr       = enq_cand[bank];
+      enq_check_addr[bank] = link_check('0, only_addr);
+    end
+  end
 
   assign link_we          = enq_link;
   assign link_waddr       = tail_q[enq_vc];
   assign link_wdata.pad   = '0;
-  assign link_wdata.check = link_check(tail_q[enq_vc], enq_desc);
+  assign link_wdata.check = enq_check_base ^ enq_check_addr[enq_bank];
   assign link_wdata.desc  = enq_desc;
 
   // A descriptor that fails its check never reaches the window; the flush
@@ -232,10 +317,11 @@ module grm_ibuf_lists
   // ==========================================================================
   // Chase select
   // ==========================================================================
-  // A VC whose window would run dry goes first, then the VC that popped last,
-  // so that one VC granted every cycle keeps both window entries filled.
-  logic               popped_valid_q;
-  logic [   VC_W-1:0] popped_vc_q;
+  // A chase is issued while its descriptor will find room, counting the
+  // pops of this cycle. VCs short of three entries go first, as the matcher
+  // may ask for entry 2.
+  localparam int unsigned HUNGRY = 3;
+
   logic [NUM_VCS-1:0] chase_prio_q;
   logic [NUM_VCS-1:0] eligible;
   logic [NUM_VCS-1:0] favoured;
@@ -246,10 +332,10 @@ module grm_ibuf_lists
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      eligible[v] = (backlog_q[v] != '0) && (queued[v] + COUNT_W'(arrive[v]) < COUNT_W'(DEPTH));
-      favoured[v] = eligible[v]
-                 && ((queued[v] + COUNT_W'(arrive[v]) < COUNT_W'(2))
-                  || (popped_valid_q && popped_vc_q == VC_W'(v)));
+      logic [COUNT_W-1:0] filled;
+      filled      = queued[v] + COUNT_W'(arrive[v]) - COUNT_W'(pop[v]);
+      eligible[v] = (backlog_q[v] != '0) && (filled < COUNT_W'(DEPTH));
+      favoured[v] = eligible[v] && (filled < COUNT_W'(HUNGRY));
     end
   end
 
@@ -295,63 +381,15 @@ module grm_ibuf_lists
   end
 
   // ==========================================================================
-  // Pops: grants and spill
+  // Words outside the window
   // ==========================================================================
-  logic [NUM_VCS-1:0] grant_pop;
-  logic [NUM_VCS-1:0] spill_req;
-  logic [NUM_VCS-1:0] spill_gnt;
-  logic [NUM_VCS-1:0] spill_prio_q;
-  logic               spill_issue;
-  logic [   VC_W-1:0] spill_vc;
-
-  // A VC granted in this cycle is not spilled in it, so a word is never
-  // freed by both.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      grant_pop[v] = grant_valid && grant_last && (grant_vc == VC_W'(v));
-      spill_req[v] = spilling[v] && win0[v].valid && !(grant_valid && grant_vc == VC_W'(v));
-    end
-  end
-
-  grm_rr_arb #(
-      .N(NUM_VCS)
-  ) u_spill_arb (
-      .req (spill_req),
-      .prio(spill_prio_q),
-      .gnt (spill_gnt)
-  );
-
-  assign spill_issue = (|spill_req) && !clear;
-  assign pop         = clear ? '0 : (grant_pop | (spill_issue ? spill_gnt : '0));
-
-  assign spill_vc    = vc_of_onehot(spill_gnt);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      popped_valid_q <= 1'b0;
-      popped_vc_q    <= '0;
-      spill_prio_q   <= '0;
-    end else if (clear) begin
-      popped_valid_q <= 1'b0;
-    end else begin
-      popped_valid_q <= |pop;
-      if (|grant_pop) begin
-        popped_vc_q <= grant_vc;
-      end else if (spill_issue) begin
-        popped_vc_q <= spill_vc;
-      end
-      if (spill_issue) spill_prio_q <= ~((spill_gnt << 1) - NUM_VCS'(1));
-    end
-  end
-
-  // ==========================================================================
-  // Pops seen by the spill count
-  // ==========================================================================
-  assign spill_pop = spill_issue ? spill_gnt : '0;
-
-  always_comb begin
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      tail_pop[v] = pop[v] && win0[v].desc.tail;
+      backlog_d[v] = backlog_q[v]
+                   + BUF_CNT_W'(enq_link && enq_vc == VC_W'(v))
+                   - BUF_CNT_W'(chase_issue && chase_gnt[v]);
+      more_next[v] = !clear && ((queued_next[v] > COUNT_W'(WIN_DEPTH)) || (backlog_d[v] != '0)
+                             || (chase_issue && chase_gnt[v]));
     end
   end
 
@@ -362,6 +400,7 @@ module grm_ibuf_lists
   // it is freed only when the chase reads the entry, because a reallocated
   // word would overwrite it.
   logic [   NUM_VCS-1:0] keep_link;
+  logic [BUF_ADDR_W-1:0] retire_addr;
   logic                  retire_defer;
   logic [BUF_ADDR_W-1:0] spill_addr;
   logic                  spill_defer;
@@ -372,14 +411,15 @@ module grm_ibuf_lists
     end
   end
 
-  assign retire_defer = keep_link[retire_vc] && (retire_addr == last_q[retire_vc]);
-  assign spill_addr   = win0[spill_vc].desc.addr;
+  assign retire_addr  = front[commit_vc].addr;
+  assign retire_defer = keep_link[commit_vc] && (retire_addr == last_q[commit_vc]);
+  assign spill_addr   = front[spill_vc].addr;
   assign spill_defer  = keep_link[spill_vc] && (spill_addr == last_q[spill_vc]);
 
   always_comb begin
-    free_valid[FREE_RETIRE] = retire_valid && !retire_defer && !clear;
+    free_valid[FREE_RETIRE] = commit_valid && !retire_defer && !clear;
     free_addr[FREE_RETIRE]  = retire_addr;
-    free_vc[FREE_RETIRE]    = retire_vc;
+    free_vc[FREE_RETIRE]    = commit_vc;
     free_valid[FREE_SPILL]  = spill_issue && !spill_defer;
     free_addr[FREE_SPILL]   = spill_addr;
     free_vc[FREE_SPILL]     = spill_vc;
@@ -403,9 +443,7 @@ module grm_ibuf_lists
       defer_valid_q <= '0;
     end else begin
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
-        backlog_q[v] <= backlog_q[v]
-                      + BUF_CNT_W'(enq_link && enq_vc == VC_W'(v))
-                      - BUF_CNT_W'(chase_issue && chase_gnt[v]);
+        backlog_q[v] <= backlog_d[v];
 
         if (enq_valid && enq_vc == VC_W'(v)) tail_q[v] <= enq_desc.addr;
 
@@ -416,7 +454,7 @@ module grm_ibuf_lists
         end
 
         if (chase_issue && chase_gnt[v]) defer_valid_q[v] <= 1'b0;
-        if (retire_valid && retire_defer && retire_vc == VC_W'(v)) begin
+        if (commit_valid && retire_defer && commit_vc == VC_W'(v)) begin
           defer_valid_q[v] <= 1'b1;
           defer_addr_q[v]  <= retire_addr;
         end

@@ -7,7 +7,7 @@ module grm_ibuf_chk
 #(
     parameter int unsigned FIFO_DEPTH   = 4,
     parameter int unsigned SPILL_WAIT_W = 3,
-    parameter int unsigned QUEUE_DEPTH  = 4
+    parameter int unsigned QUEUE_DEPTH  = WIN_DEPTH + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,14 +24,19 @@ module grm_ibuf_chk
     input logic [       NUM_BANKS-1:0] bank_write,
     input logic [       NUM_BANKS-1:0] bank_read,
     input logic [       NUM_BANKS-1:0] bank_veto,
+    input logic [       NUM_BANKS-1:0] veto_seen,
 
-    // Windows and grants
-    input win_entry_t [NUM_VCS-1:0]                  win0,
-    input win_entry_t [NUM_VCS-1:0]                  win1,
+    // Windows, reads, commits and lookups
+    input win_entry_t [NUM_VCS-1:0][  WIN_DEPTH-1:0] win,
     input logic       [NUM_VCS-1:0][QUEUE_DEPTH-1:0] queue_valid,
-    input rd_grant_t                                 grant,
+    input rd_launch_t                                read,
+    input rd_commit_t                                commit,
     input logic       [NUM_VCS-1:0]                  req_valid,
     input logic       [NUM_VCS-1:0]                  ack,
+    input logic       [NUM_VCS-1:0]                  relookup,
+    input logic       [NUM_VCS-1:0][            1:0] looked,
+    input logic       [NUM_VCS-1:0][            1:0] claims,
+    input logic       [NUM_VCS-1:0]                  tail_pop,
 
     // Space
     input logic                                port_up,
@@ -94,35 +99,57 @@ module grm_ibuf_chk
     else $error("bank %0d read and written at one edge", b);
   end
 
+  // A read may land on a bank in the first cycle of its veto, never later
   a_veto_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    grant.valid |-> !bank_veto[grant.addr[0]])
-  else $error("read granted from vetoed bank %0d", grant.addr[0]);
+    read.valid |-> !veto_seen[read.addr[0]])
+  else $error("read launched from bank %0d vetoed since the cycle before", read.addr[0]);
 
   // ==========================================================================
-  // Windows, grants and lookups
+  // Windows, reads, commits and lookups
   // ==========================================================================
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-    a_window_order :
-    assert property (@(posedge clk) disable iff (!rst_n) win1[v].valid |-> win0[v].valid)
-    else $error("VC %0d: window entry 1 without entry 0", v);
+    for (genvar k = 1; k < WIN_DEPTH; k++) begin : g_entry
+      a_window_order :
+      assert property (@(posedge clk) disable iff (!rst_n) win[v][k].valid |-> win[v][k-1].valid)
+      else $error("VC %0d: window entry %0d without entry %0d", v, k, k - 1);
 
-    a_window_distinct :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      win0[v].valid && win1[v].valid |-> win0[v].desc.addr != win1[v].desc.addr)
-    else $error("VC %0d: both window entries name word %0d", v, win0[v].desc.addr);
+      for (genvar j = 0; j < k; j++) begin : g_pair
+        a_window_distinct :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          win[v][j].valid && win[v][k].valid |-> win[v][j].desc.addr != win[v][k].desc.addr)
+        else $error("VC %0d: window entries %0d and %0d name word %0d", v, j, k, win[v][k].desc.addr);
+      end
+    end
 
     a_flush_clears_window :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(flush) |-> !win0[v].valid)
+    assert property (@(posedge clk) disable iff (!rst_n) $past(flush) |-> !win[v][0].valid)
     else $error("VC %0d: window valid after a flush cycle", v);
 
     a_ack_needs_request :
     assert property (@(posedge clk) disable iff (!rst_n || flush) ack[v] |-> req_valid[v])
     else $error("VC %0d: lookup acknowledged without a request", v);
 
-    a_request_dropped_after_ack :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) ack[v] |=> !req_valid[v])
-    else $error("VC %0d: lookup request held after its acknowledge", v);
+    a_lookups_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      req_valid[v] |-> looked[v] < 2'd2 && looked[v] < claims[v])
+    else $error("VC %0d: lookup requested with %0d of %0d claims looked up", v, looked[v], claims[v]);
+
+    a_relookup_of_lookup :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      relookup[v] |-> looked[v] != '0 || (req_valid[v] && ack[v]))
+    else $error("VC %0d: relookup with no packet looked up", v);
+
+    a_tail_was_looked_up :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      tail_pop[v] |-> looked[v] != '0 || (req_valid[v] && ack[v]))
+    else $error("VC %0d: tail left before its packet was looked up", v);
+
+    // A capture never comes with three claims held and no tail leaving
+    a_claims_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      claims[v] == 2'd3 && !tail_pop[v] |=> claims[v] == 2'd3 || flush)
+    else $error("VC %0d: a fourth packet claimed for lookup", v);
 
     a_credit_bounded :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -144,10 +171,19 @@ module grm_ibuf_chk
     else $error("VC %0d: %0d words but %0d in the banks", v, words[v], occupied[v]);
   end
 
-  a_grant_at_window :
+  a_commit_at_window :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    grant.valid |-> win0[grant.vc].valid && (win0[grant.vc].desc.addr == grant.addr))
-  else $error("grant of word %0d on VC %0d is not window entry 0", grant.addr, grant.vc);
+    commit.valid |-> win[commit.vc][0].valid)
+  else $error("commit on VC %0d with an empty window", commit.vc);
+
+  // The matcher reads one of the first three entries, counting its grants
+  // in flight
+  a_read_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    read.valid |-> (win[read.vc][0].valid && win[read.vc][0].desc.addr == read.addr)
+                || (win[read.vc][1].valid && win[read.vc][1].desc.addr == read.addr)
+                || (win[read.vc][2].valid && win[read.vc][2].desc.addr == read.addr))
+  else $error("read of word %0d on VC %0d is not in window entries 0 to 2", read.addr, read.vc);
 
   // ==========================================================================
   // Space
@@ -232,7 +268,7 @@ module grm_ibuf_chk
       spill_pop_q  <= spill_pop;
       spill_pop_qq <= spill_pop_q;
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
-        spill_idle_q[v] <= spilling[v] && !win0[v].valid;
+        spill_idle_q[v] <= spilling[v] && !win[v][0].valid;
       end
     end
   end

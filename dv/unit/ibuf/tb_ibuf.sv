@@ -8,7 +8,6 @@ module tb_ibuf;
   localparam int QUOTA = 16;
   localparam int POOL = 376;
   localparam int MAX_SHARE = 112;
-  localparam int READ_LATENCY = 3;
   localparam int WATCHDOG = 400_000;
   localparam int STARVE_LIMIT = 40;
   localparam int CREDIT_LIMIT = 24;
@@ -34,6 +33,15 @@ module tb_ibuf;
     int    pkt;
   } read_t;
 
+  typedef struct {
+    int vc;
+    int addr;
+    bit last;
+    bit read;
+    bit cancel;
+    int commit_at;
+  } grant_t;
+
   // ==========================================================================
   // Clock, reset and watchdog
   // ==========================================================================
@@ -56,27 +64,28 @@ module tb_ibuf;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  rx_write_t                         rx_write;
-  logic                              port_up;
-  logic         [  SHARE_W-1:0]      share_limit;
-  logic         [  NUM_VCS-1:0]      credit;
-  logic                              flush;
-  logic                              tmo_flush;
-  logic         [  NUM_VCS-1:0]      req_valid;
-  logic         [  NUM_VCS-1:0][7:0] req_addr_byte;
-  logic         [  NUM_VCS-1:0]      ack;
-  logic         [  NUM_VCS-1:0]      relookup;
-  logic         [  NUM_VCS-1:0]      spill;
-  logic         [  NUM_VCS-1:0]      spilling_out;
-  logic         [  NUM_VCS-1:0]      second_rep;
-  logic         [  NUM_VCS-1:0]      cut;
-  win_entry_t   [  NUM_VCS-1:0]      win0;
-  win_entry_t   [  NUM_VCS-1:0]      win1;
-  logic         [NUM_BANKS-1:0]      veto;
-  rd_grant_t                         grant;
-  rd_data_t                          rd_data;
-  logic                              integrity_err;
-  port_events_t                      events;
+  rx_write_t                                      rx_write;
+  logic                                           port_up;
+  logic         [  SHARE_W-1:0]                   share_limit;
+  logic         [  NUM_VCS-1:0]                   credit;
+  logic                                           flush;
+  logic                                           tmo_flush;
+  logic         [  NUM_VCS-1:0]                   req_valid;
+  logic         [  NUM_VCS-1:0][             7:0] req_addr_byte;
+  logic         [  NUM_VCS-1:0]                   ack;
+  logic         [  NUM_VCS-1:0]                   relookup;
+  logic         [  NUM_VCS-1:0]                   spill;
+  logic         [  NUM_VCS-1:0]                   spilling_out;
+  logic         [  NUM_VCS-1:0]                   second_rep;
+  logic         [  NUM_VCS-1:0]                   cut;
+  win_entry_t   [  NUM_VCS-1:0][   WIN_DEPTH-1:0] win;
+  logic         [  NUM_VCS-1:0]                   more;
+  logic         [NUM_BANKS-1:0]                   veto;
+  rd_launch_t                                     launch;
+  rd_commit_t                                     commit;
+  rd_data_t                                       rd_data;
+  logic                                           integrity_err;
+  port_events_t                                   events;
 
   grm_ibuf #(
       .PORT(1)
@@ -96,10 +105,11 @@ module tb_ibuf;
       .conn_ibuf_spill       (spill),
       .ibuf_conn_spilling    (spilling_out),
       .conn_ibuf_cut         (cut),
-      .ibuf_xsch_win0        (win0),
-      .ibuf_xsch_win1        (win1),
+      .ibuf_xsch_win         (win),
+      .ibuf_xsch_more        (more),
       .ibuf_xsch_bank_veto   (veto),
-      .xsch_ibuf_rd_s5       (grant),
+      .xsch_ibuf_rd_s6       (launch),
+      .xsch_ibuf_commit_s7   (commit),
       .ibuf_xbar_rd_s7       (rd_data),
       .txp_ibuf_second_spill (second_rep),
       .ibuf_cfg_integrity_err(integrity_err),
@@ -137,80 +147,95 @@ module tb_ibuf;
   // ==========================================================================
   // Knobs set by the test phases
   // ==========================================================================
-  bit                        src_on              [NUM_VCS];
-  bit                        src_pause           [NUM_VCS];
-  int                        src_limit           [NUM_VCS];
-  int                        src_rate = 100;
-  int                        max_len = 8;
-  bit                        sink_stall          [NUM_VCS];
-  int                        match_rate = 100;
-  int                        mcast_rate = 0;
-  int                        ack_delay = 2;
-  int                        relookup_rate = 0;
-  int                        spill_rate = 0;
-  int                        second_per_1000 = 0;
-  int                        cut_per_1000 = 0;
-  bit                        link_up = 1'b1;
-  bit                        allow_flush = 1'b0;
-  bit                        src_rr = 1'b0;
-  bit                        spill_now           [NUM_VCS];
-  int                        watch_vc = -1;
+  bit src_on     [NUM_VCS];
+  bit src_pause  [NUM_VCS];
+  int src_limit  [NUM_VCS];
+  int src_rate = 100;
+  int max_len = 8;
+  bit sink_stall [NUM_VCS];
+  int match_rate = 100;
+  int mcast_rate = 0;
+  int slow_commit_rate = 30;
+  int cancel_per_1000 = 0;
+  int closed_per_1000 = 0;
+  int ack_delay = 2;
+  int relookup_rate = 0;
+  int spill_rate = 0;
+  int second_per_1000 = 0;
+  int cut_per_1000 = 0;
+  bit link_up = 1'b1;
+  bit allow_flush = 1'b0;
+  bit src_rr = 1'b0;
+  bit spill_now  [NUM_VCS];
+  int watch_vc = -1;
 
   // ==========================================================================
   // Model state
   // ==========================================================================
-  entry_t                    model               [NUM_VCS] [$];
-  entry_t                    pending             [NUM_VCS] [$];
-  logic   [        7:0]      heads               [NUM_VCS] [$];
-  read_t                     reads               [      $];
-  int                        credits             [NUM_VCS];
-  int                        words               [NUM_VCS];
-  int                        sent                [NUM_VCS];
-  int                        looked_up           [NUM_VCS];
-  int                        heads_gone          [NUM_VCS];
-  bit                        open_packet         [NUM_VCS];
-  bit                        spilling            [NUM_VCS];
-  int                        spill_age           [NUM_VCS];
-  int                        send_pkt            [NUM_VCS];
-  int                        last_tail_pkt       [NUM_VCS];
-  bit                        pkt_marked          [NUM_VCS] [int];
-  int                        second_reports = 0;
-  int                        cut_reports = 0;
-  int                        cut_counts = 0;
-  int                        flush_quiet = 0;
-  int                        second_counts = 0;
-  int                        spill_expected      [NUM_VCS];
-  int                        spill_counted       [NUM_VCS];
-  bit                        reserve_due         [NUM_VCS];
-  int                        ack_timer           [NUM_VCS];
-  int                        starve              [NUM_VCS];
-  int                        short_quota         [NUM_VCS];
-  int                        free_next           [NUM_VCS];
-  int                        relookup_due        [NUM_VCS];
-  bit                        rerequested         [NUM_VCS];
-  logic   [        7:0]      acked_byte          [NUM_VCS];
-  int                        relookup_checks = 0;
-  int                        relookup_acks = 0;
-  int                        grants_total = 0;
-  int                        reads_total = 0;
-  int                        spilled_total = 0;
-  int                        corrected_seen = 0;
-  int                        fatal_seen = 0;
-  int                        flushes_seen = 0;
-  int                        integrity_seen = 0;
-  int                        last_send_cycle = 0;
-  int                        grant_cycles = 0;
-  int                        window_gaps = 0;
-  int                        down_cycles = 0;
-  int                        last_vc = 0;
-  int                        reads_vc            [NUM_VCS];
-  bit                        port_up_q = 1'b0;
-  bit                        flush_seen_q = 1'b0;
+  entry_t                 model          [NUM_VCS] [$];
+  entry_t                 pending        [NUM_VCS] [$];
+  logic   [        7:0]   pkt_byte       [NUM_VCS] [int];
+  read_t                  reads          [      $];
+  grant_t                 flight         [      $];
+  int                     credits        [NUM_VCS];
+  int                     words          [NUM_VCS];
+  int                     sent           [NUM_VCS];
+  int                     lookup_next    [NUM_VCS];
+  int                     oldest_live    [NUM_VCS];
+  int                     started_pkt    [NUM_VCS];
+  int                     reads_left     [NUM_VCS];
+  bit                     open_packet    [NUM_VCS];
+  bit                     spilling       [NUM_VCS];
+  int                     spill_age      [NUM_VCS];
+  int                     send_pkt       [NUM_VCS];
+  int                     last_tail_pkt  [NUM_VCS];
+  bit                     just_sent      [NUM_VCS];
+  bit                     pkt_marked     [NUM_VCS] [int];
+  int                     second_reports = 0;
+  int                     cut_reports = 0;
+  int                     cut_counts = 0;
+  int                     flush_quiet = 0;
+  int                     second_counts = 0;
+  int                     spill_expected [NUM_VCS];
+  int                     spill_counted  [NUM_VCS];
+  bit                     reserve_due    [NUM_VCS];
+  int                     ack_timer      [NUM_VCS];
+  int                     lookup_wait    [NUM_VCS];
+  int                     starve         [NUM_VCS];
+  int                     short_quota    [NUM_VCS];
+  int                     free_next      [NUM_VCS];
+  int                     relookup_due   [NUM_VCS];
+  bit                     rerequested    [NUM_VCS];
+  logic   [        7:0]   acked_byte     [NUM_VCS];
+  int                     relookup_checks = 0;
+  int                     relookup_acks = 0;
+  int                     grants_total = 0;
+  int                     commits_total = 0;
+  int                     cancels_total = 0;
+  int                     closed_total = 0;
+  int                     reads_total = 0;
+  int                     spilled_total = 0;
+  int                     corrected_seen = 0;
+  int                     fatal_seen = 0;
+  int                     flushes_seen = 0;
+  int                     integrity_seen = 0;
+  int                     last_send_cycle = 0;
+  int                     last_commit_at = 0;
+  int                     watch_commits = 0;
+  int                     window_gaps = 0;
+  int                     more_checks = 0;
+  int                     down_cycles = 0;
+  int                     last_vc = 0;
+  int                     reads_vc       [NUM_VCS];
+  bit                     port_up_q = 1'b0;
+  bit                     flush_seen_q = 1'b0;
+  bit                     stream_mode = 1'b0;
 
-  logic   [NUM_VCS-1:0]      grant_ok_q;
-  logic   [NUM_VCS-1:0][1:0] reads_left_q;
-  logic                      match_go_q;
-  logic   [   VC_W-1:0]      match_start_q;
+  rd_launch_t             launch_q;
+  rd_commit_t             commit_q;
+
+  assign launch = launch_q;
+  assign commit = commit_q;
 
   function automatic int held(input int v);
     return credits[v] + words[v];
@@ -247,23 +272,33 @@ module tb_ibuf;
     return 1'b1;
   endfunction
 
-  // ==========================================================================
-  // Matcher: grants window entry 0 as the final match stage does
-  // ==========================================================================
-  always_comb begin
-    int unsigned v;
-    grant = '0;
-    for (int unsigned k = 0; k < NUM_VCS; k++) begin
-      v = (int'(match_start_q) + k) % NUM_VCS;
-      if (!grant.valid && match_go_q && grant_ok_q[v] && win0[v].valid
-          && !veto[win0[v].desc.addr[0]]) begin
-        grant.valid = 1'b1;
-        grant.vc    = VC_W'(v);
-        grant.addr  = win0[v].desc.addr;
-        grant.last  = (reads_left_q[v] == 2'd0);
-      end
-    end
-  end
+  function automatic int in_flight(input int v);
+    int total = 0;
+    foreach (flight[k]) if (flight[k].vc == v) total++;
+    return total;
+  endfunction
+
+  // Words ahead of the next grant: grants in flight that free their word
+  function automatic int flight_words(input int v);
+    int total = 0;
+    foreach (flight[k]) if (flight[k].vc == v && flight[k].last && !flight[k].cancel) total++;
+    return total;
+  endfunction
+
+  function automatic bit flight_cancel(input int v);
+    foreach (flight[k]) if (flight[k].vc == v && flight[k].cancel) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit front_looked(input int v);
+    return model[v].size() > 0 && model[v][0].pkt < lookup_next[v];
+  endfunction
+
+  function automatic int window_count(input int v);
+    int total = 0;
+    for (int k = 0; k < WIN_DEPTH; k++) total += int'(win[v][k].valid);
+    return total;
+  endfunction
 
   // ==========================================================================
   // Packet source
@@ -318,17 +353,15 @@ module tb_ibuf;
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      send_valid_q  <= 1'b0;
-      send_close_q  <= 1'b0;
-      match_go_q    <= 1'b0;
-      grant_ok_q    <= '0;
-      reads_left_q  <= '0;
-      match_start_q <= '0;
-      ack           <= '0;
-      relookup      <= '0;
-      spill         <= '0;
-      second_rep    <= '0;
-      cut           <= '0;
+      send_valid_q <= 1'b0;
+      send_close_q <= 1'b0;
+      launch_q     <= '0;
+      commit_q     <= '0;
+      ack          <= '0;
+      relookup     <= '0;
+      spill        <= '0;
+      second_rep   <= '0;
+      cut          <= '0;
       port_up_q = 1'b0;
       port_up <= 1'b0;
     end else begin
@@ -339,13 +372,15 @@ module tb_ibuf;
   task automatic step();
     entry_t               e;
     read_t                r;
+    grant_t               g;
     int                   v;
     int                   chosen;
+    int                   decided;
     logic   [NUM_VCS-1:0] ack_d;
     logic   [NUM_VCS-1:0] relookup_d;
     logic   [NUM_VCS-1:0] spill_d;
 
-    // Frees of words whose read was launched at this edge
+    // Frees of words committed at the last edge
     for (v = 0; v < NUM_VCS; v++) begin
       words[v] -= free_next[v];
       free_next[v] = 0;
@@ -390,17 +425,19 @@ module tb_ibuf;
       if (short_quota[v] > CREDIT_LIMIT) fail($sformatf("VC %0d left below its quota", v));
     end
 
-    // Words that left the window without a grant were spilled
+    // Words that left the window without a commit were spilled
     for (v = 0; v < NUM_VCS; v++) begin
       if (spilling[v]) spill_age[v]++;
       if (spilling[v] && model[v].size() > 0 && model[v][0].addr >= 0
-          && !(win0[v].valid && int'(win0[v].desc.addr) == model[v][0].addr)) begin
+          && !(win[v][0].valid && int'(win[v][0].desc.addr) == model[v][0].addr)) begin
         e = model[v].pop_front();
         words[v]--;
         spilled_total++;
-        if (e.head) heads_gone[v]++;
-        if (e.tail) spilling[v] = 1'b0;
-        if (e.tail) last_tail_pkt[v] = e.pkt;
+        if (e.tail) begin
+          spilling[v]      = 1'b0;
+          last_tail_pkt[v] = e.pkt;
+          oldest_live[v]   = e.pkt + 1;
+        end
         void'(mark_lost(v, e.pkt));
       end
     end
@@ -409,48 +446,32 @@ module tb_ibuf;
 
     // Windows against the model
     for (v = 0; v < NUM_VCS; v++) begin
-      if (win0[v].valid) begin
-        if (model[v].size() < 1) fail($sformatf("VC %0d: window 0 with no word", v));
-        check_desc(v, 0, win0[v].desc);
+      for (int k = 0; k < WIN_DEPTH; k++) begin
+        if (win[v][k].valid) begin
+          if (model[v].size() <= k) fail($sformatf("VC %0d: window %0d with no word", v, k));
+          check_desc(v, k, win[v][k].desc);
+        end
       end
-      if (win1[v].valid) begin
-        if (model[v].size() < 2) fail($sformatf("VC %0d: window 1 with no word", v));
-        check_desc(v, 1, win1[v].desc);
-      end
-      if (v == watch_vc && model[v].size() > 2 && model[v][2].addr >= 0 && !win1[v].valid) begin
-        window_gaps++;
-      end
-      if (!flush && model[v].size() > 0 && !win0[v].valid) starve[v]++;
+      // Entries 0 to 2 filled while the VC holds that many words
+      if (v == watch_vc && model[v].size() > 2 && !win[v][2].valid) window_gaps++;
+      if (!flush && model[v].size() > 0 && !win[v][0].valid) starve[v]++;
       else starve[v] = 0;
       if (starve[v] > STARVE_LIMIT) fail($sformatf("VC %0d: words but no window", v));
-    end
-
-    // Grant of this cycle
-    if (grant.valid) begin
-      v = int'(grant.vc);
-      grants_total++;
-      grant_cycles++;
-      reads_vc[v]++;
-      if (model[v].size() == 0 || model[v][0].addr != int'(grant.addr)) begin
-        fail($sformatf("VC %0d: grant of word %0d not at the front", v, grant.addr));
-      end
-      r.vc    = v;
-      r.word  = model[v][0].word;
-      r.flips = model[v][0].flips;
-      r.due   = cycle + READ_LATENCY;
-      r.pkt   = model[v][0].pkt;
-      reads.push_back(r);
-      if (grant.last) begin
-        e = model[v].pop_front();
-        if (e.head) heads_gone[v]++;
-        if (e.tail) last_tail_pkt[v] = e.pkt;
-        if (!flush) free_next[v]++;
+      // A word sent in the last cycle is still on its way in
+      if (!flush && !flush_seen_q) begin
+        bit expect_more;
+        expect_more = model[v].size() - int'(just_sent[v]) > window_count(v);
+        if (more[v] != expect_more) begin
+          fail($sformatf("VC %0d: more is %b with %0d words and %0d in the window", v, more[v],
+                         model[v].size() - int'(just_sent[v]), window_count(v)));
+        end
+        more_checks++;
       end
     end
 
     // Read data
     if (rd_data.valid) begin
-      if (reads.size() == 0) fail("read data without a grant");
+      if (reads.size() == 0) fail("read data without a launch");
       r = reads.pop_front();
       reads_total++;
       if (r.due != cycle) fail($sformatf("read data in cycle %0d, due %0d", cycle, r.due));
@@ -494,18 +515,21 @@ module tb_ibuf;
     end
     if (flush && !flush_seen_q) begin
       flushes_seen++;
+      flight.delete();
       for (v = 0; v < NUM_VCS; v++) begin
         model[v].delete();
         pending[v].delete();
-        heads[v].delete();
-        words[v]       = 0;
-        looked_up[v]   = 0;
-        heads_gone[v]  = 0;
-        open_packet[v] = 1'b0;
-        spilling[v]    = 1'b0;
-        reserve_due[v] = 1'b0;
-        last_tail_pkt[v] = -1;
-        ack_timer[v]   = 0;
+        words[v]          = 0;
+        lookup_next[v]    = send_pkt[v] + 1;
+        oldest_live[v]    = send_pkt[v] + 1;
+        started_pkt[v]    = send_pkt[v];
+        reads_left[v]     = 0;
+        open_packet[v]    = 1'b0;
+        spilling[v]       = 1'b0;
+        reserve_due[v]    = 1'b0;
+        last_tail_pkt[v]  = -1;
+        ack_timer[v]      = 0;
+        lookup_wait[v]    = 0;
       end
     end
     // The timers abort from the first cycle of the flush, and stop at least
@@ -530,27 +554,51 @@ module tb_ibuf;
       end
     end
 
-
-    // Lookup requests, acknowledges and relookups
-    ack_d        = '0;
-    relookup_d   = '0;
-    spill_d      = '0;
+    // Lookup requests: the oldest packet not looked up, while fewer than two
+    // packets are looked up with their tails still buffered
+    ack_d      = '0;
+    relookup_d = '0;
+    spill_d    = '0;
     for (v = 0; v < NUM_VCS && !flush; v++) begin
       if (ack[v]) begin
-        looked_up[v]++;
+        if (!req_valid[v]) fail($sformatf("VC %0d: request dropped before its acknowledge", v));
+        acked_byte[v] = req_addr_byte[v];
+        lookup_next[v]++;
         ack_timer[v] = 0;
-      end else if (req_valid[v] && !flush) begin
-        if (looked_up[v] != heads_gone[v]) begin
-          fail($sformatf("VC %0d: request while a looked-up head waits", v));
+      end else if (req_valid[v]) begin
+        if (!pkt_byte[v].exists(lookup_next[v])) begin
+          fail($sformatf("VC %0d: request with no head", v));
         end
-        if (looked_up[v] >= heads[v].size()) fail($sformatf("VC %0d: request with no head", v));
-        if (req_addr_byte[v] != heads[v][looked_up[v]]) begin
-          fail($sformatf(
-               "VC %0d: request for %h, expected %h", v, req_addr_byte[v], heads[v][looked_up[v]]));
+        if (lookup_next[v] - oldest_live[v] >= 2) begin
+          fail($sformatf("VC %0d: request while two packets are looked up", v));
+        end
+        if (req_addr_byte[v] != pkt_byte[v][lookup_next[v]]) begin
+          fail($sformatf("VC %0d: request for %h, expected %h", v, req_addr_byte[v],
+                         pkt_byte[v][lookup_next[v]]));
         end
         ack_timer[v]++;
         if (ack_timer[v] > int'($urandom % (ack_delay + 1))) ack_d[v] = 1'b1;
       end
+      // A head in the window is looked up soon once the limit allows
+      begin
+        bit head_seen;
+        head_seen = 1'b0;
+        for (int k = 0; k < WIN_DEPTH; k++) begin
+          if (win[v][k].valid && model[v][k].head && model[v][k].pkt == lookup_next[v]) begin
+            head_seen = 1'b1;
+          end
+        end
+        if (head_seen && !req_valid[v] && lookup_next[v] - oldest_live[v] < 2
+            && relookup_due[v] < 0) begin
+          lookup_wait[v]++;
+        end else begin
+          lookup_wait[v] = 0;
+        end
+        if (lookup_wait[v] > 3) fail($sformatf("VC %0d: head in the window not looked up", v));
+      end
+      // A request of this cycle may still name the packet after the one
+      // handed back
+      if (relookup[v]) lookup_next[v]--;
     end
 
     // Relookup re-requests
@@ -560,7 +608,6 @@ module tb_ibuf;
         rerequested[v]  = 1'b0;
         continue;
       end
-      if (ack[v]) acked_byte[v] = req_addr_byte[v];
       if (relookup[v]) begin
         relookup_due[v] = cycle + RELOOKUP_LATENCY;
       end else if (relookup_due[v] >= 0) begin
@@ -588,47 +635,123 @@ module tb_ibuf;
       end
     end
 
-    // Pops of this cycle and the model front for the next cycle
-    for (v = 0; v < NUM_VCS; v++) begin
-      if (grant.valid && int'(grant.vc) == v) begin
-        if (grant.last) reads_left_q[v] <= chance(mcast_rate) ? 2'(1 + $urandom % 2) : 2'd0;
-        else reads_left_q[v] <= reads_left_q[v] - 2'd1;
+    // Launch of this cycle: its word is in window entries 0 to 2
+    if (launch.valid) begin
+      bit seen;
+      seen = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        if (win[launch.vc][k].valid && win[launch.vc][k].desc.addr == launch.addr) seen = 1'b1;
+      end
+      if (!seen && !flush) fail($sformatf("VC %0d: launched word %0d left its window",
+                                          launch.vc, launch.addr));
+    end
+
+    // Matcher: a request formed now, with the veto of now, launches its read
+    // in the next cycle and commits one or two cycles after that. Grants in
+    // flight that free their word come ahead of it in the window.
+    decided = -1;
+    launch_q <= '0;
+    if (!flush && chance(match_rate)) begin
+      int start;
+      start = $urandom % NUM_VCS;
+      for (int k = 0; k < NUM_VCS && decided < 0; k++) begin
+        int n;
+        v = (start + k) % NUM_VCS;
+        n = flight_words(v);
+        if (sink_stall[v] || spilling[v] || flight_cancel(v) || in_flight(v) > 2) continue;
+        if (n >= WIN_DEPTH || !win[v][n].valid || model[v].size() <= n) continue;
+        if (model[v][n].pkt >= lookup_next[v]) continue;
+        if (veto[win[v][n].desc.addr[0]]) continue;
+        decided = v;
+        g.vc     = v;
+        g.addr   = int'(win[v][n].desc.addr);
+        g.last   = (reads_left[v] == 0);
+        g.read   = 1'b1;
+        g.cancel = 1'b0;
+        if (g.last) begin
+          reads_left[v] = chance(mcast_rate) ? 1 + $urandom % 2 : 0;
+          if (!stream_mode && n == 0 && in_flight(v) == 0
+              && ($urandom % 1000) < cancel_per_1000) begin
+            g.cancel = 1'b1;
+            cancels_total++;
+          end else if (!stream_mode && ($urandom % 1000) < closed_per_1000) begin
+            g.read = 1'b0;
+            closed_total++;
+          end
+        end else begin
+          reads_left[v]--;
+        end
+        g.commit_at = cycle + 2 + ((stream_mode || !chance(slow_commit_rate)) ? 0 : 1);
+        if (g.last && !g.cancel) begin
+          if (g.commit_at <= last_commit_at) g.commit_at = last_commit_at + 1;
+          last_commit_at = g.commit_at;
+        end
+        flight.push_back(g);
+        grants_total++;
+        if (model[v][n].pkt > started_pkt[v]) started_pkt[v] = model[v][n].pkt;
+        if (g.read) begin
+          launch_q <= '{valid: 1'b1, vc: VC_W'(v), addr: BUF_ADDR_W'(g.addr)};
+          r.vc    = v;
+          r.word  = model[v][n].word;
+          r.flips = model[v][n].flips;
+          r.due   = cycle + 3;
+          r.pkt   = model[v][n].pkt;
+          reads.push_back(r);
+          reads_vc[v]++;
+        end
       end
     end
 
+    // Commit of this cycle, then the commit of the next
+    if (commit.valid && !flush) begin
+      v = int'(commit.vc);
+      if (model[v].size() == 0) fail($sformatf("VC %0d: commit with no word", v));
+      e = model[v].pop_front();
+      commits_total++;
+      if (v == watch_vc) watch_commits++;
+      if (e.tail) begin
+        last_tail_pkt[v] = e.pkt;
+        oldest_live[v]   = e.pkt + 1;
+      end
+      free_next[v]++;
+    end
+    commit_q <= '0;
+    for (int k = flight.size() - 1; k >= 0; k--) begin
+      if (flight[k].commit_at == cycle + 1 && flight[k].last && !flight[k].cancel) begin
+        commit_q <= '{valid: 1'b1, vc: VC_W'(flight[k].vc)};
+      end
+      if (flight[k].commit_at <= cycle) flight.delete(k);
+    end
+
     for (v = 0; v < NUM_VCS; v++) begin
-      bit head_ready;
       bit front_head;
       front_head = model[v].size() > 0 && model[v][0].head;
-      head_ready = !front_head || (looked_up[v] > heads_gone[v]);
-      if (spill_now[v] && !flush) begin
-        spill_now[v]   = 1'b0;
-        spill_d[v]     = 1'b1;
-        spilling[v]    = 1'b1;
-        spill_age[v]   = 0;
+      if (spill_now[v] && !flush && in_flight(v) == 0 && decided != v) begin
+        spill_now[v] = 1'b0;
+        spill_d[v]   = 1'b1;
+        spilling[v]  = 1'b1;
+        spill_age[v] = 0;
       end else if (flush) begin
         spill_now[v] = 1'b0;
-      end else if (!spilling[v] && front_head && looked_up[v] > heads_gone[v] && !ack_d[v]
-          && !(grant.valid && int'(grant.vc) == v) && model[v][0].addr >= 0
-          && reads_left_q[v] == 2'd0 && chance(
+      end else if (!spilling[v] && front_head && front_looked(v) && !ack_d[v]
+          && in_flight(v) == 0 && decided != v && model[v][0].addr >= 0
+          && model[v][0].pkt > started_pkt[v] && chance(
               spill_rate
           )) begin
-        spill_d[v]     = 1'b1;
-        spilling[v]    = 1'b1;
-        spill_age[v]   = 0;
-      end else if (!spilling[v] && !flush && looked_up[v] > heads_gone[v] && !ack_d[v]
-                   && !(grant.valid && int'(grant.vc) == v) && chance(
+        spill_d[v]   = 1'b1;
+        spilling[v]  = 1'b1;
+        spill_age[v] = 0;
+      end else if (!spilling[v] && lookup_next[v] > oldest_live[v] && !ack_d[v]
+                   && lookup_next[v] - 1 > started_pkt[v] && !relookup[v]
+                   && relookup_due[v] < 0 && !rerequested[v] && chance(
               relookup_rate
           )) begin
         relookup_d[v] = 1'b1;
-        looked_up[v]--;
-        head_ready = !front_head;
       end
-      grant_ok_q[v] <= !sink_stall[v] && !spilling[v] && !spill_d[v] && head_ready;
     end
-    ack           <= ack_d;
-    relookup      <= relookup_d;
-    spill         <= spill_d;
+    ack      <= ack_d;
+    relookup <= relookup_d;
+    spill    <= spill_d;
 
     // A VC being spilled is left out, because its tail leaves the window a
     // cycle before the model sees it. A lost branch names the packet at the
@@ -645,8 +768,6 @@ module tb_ibuf;
         if (mark_lost(v, model[v][0].pkt)) cut_counts++;
       end
     end
-    match_go_q    <= chance(match_rate);
-    match_start_q <= VC_W'($urandom);
 
     // Port state as rxp reports it: down while the link is down or flushed
     if (port_up_q && (!link_up || flush)) begin
@@ -663,10 +784,13 @@ module tb_ibuf;
     port_up <= port_up_q;
 
     // Source: one word per cycle, on credit, or a reserve EEP while down
+    for (v = 0; v < NUM_VCS; v++) just_sent[v] = 1'b0;
     chosen = -1;
     if (!flush) begin
+      int start;
+      start = $urandom % NUM_VCS;
       for (int k = 0; k < NUM_VCS; k++) begin
-        v = (int'(match_start_q) + k) % NUM_VCS;
+        v = (start + k) % NUM_VCS;
         if (chosen < 0 && reserve_due[v]) chosen = v;
       end
     end
@@ -704,12 +828,15 @@ module tb_ibuf;
     send_tail_q       <= e.tail;
     send_tail_past0_q <= e.tail_past0;
     send_close_q      <= e.close;
-    if (e.head) send_pkt[v]++;
+    if (e.head) begin
+      send_pkt[v]++;
+      pkt_byte[v][send_pkt[v]] = e.addr_byte;
+    end
     e.pkt = send_pkt[v];
     model[v].push_back(e);
-    if (e.head) heads[v].push_back(e.addr_byte);
     words[v]++;
     sent[v]++;
+    just_sent[v]    = 1'b1;
     open_packet[v]  = !e.tail;
     last_send_cycle = cycle;
   endtask
@@ -813,8 +940,8 @@ module tb_ibuf;
                        spill_counted[v], spill_expected[v]));
       end
     end
-    $display("[%0d] %s done: %0d grants, %0d reads, %0d spilled", cycle, name, grants_total,
-             reads_total, spilled_total);
+    $display("[%0d] %s done: %0d grants, %0d commits, %0d reads, %0d spilled", cycle, name,
+             grants_total, commits_total, reads_total, spilled_total);
   endtask
 
   // Flip bits of a buffered word through the RAM wrapper
@@ -831,10 +958,15 @@ module tb_ibuf;
   // ==========================================================================
   task automatic phase_basic();
     set_all(1'b1, 1'b0);
-    src_rate   = 60;
-    match_rate = 70;
+    src_rate        = 60;
+    match_rate      = 70;
+    cancel_per_1000 = 30;
+    closed_per_1000 = 20;
     wait_cycles(3000);
+    cancel_per_1000 = 0;
+    closed_per_1000 = 0;
     drain("basic");
+    if (cancels_total == 0 || closed_total == 0) fail("basic: no cancelled or closed grant");
   endtask
 
   // One VC granted every cycle: from its prefetch queue and from the link RAM
@@ -852,36 +984,41 @@ module tb_ibuf;
     // source runs out of credit
     last_send_cycle = cycle;
     while (cycle - last_send_cycle < 30) @(posedge clk);
-    if (model[2].size() < 40) fail("stream: backlog did not build");
+    if (model[2].size() < 32) fail($sformatf("stream: backlog of %0d words", model[2].size()));
     src_on[2]    = 1'b0;
     src_pause[2] = 1'b1;
     wait_cycles(20);
     packets = 0;
     foreach (model[2][k]) packets += int'(model[2][k].head);
+    stream_mode   = 1'b1;
     match_rate    = 100;
-    grant_cycles  = 0;
+    watch_commits = 0;
     window_gaps   = 0;
     watch_vc      = 2;
     start         = cycle;
     sink_stall[2] = 1'b0;
     while (model[2].size() > 0) @(posedge clk);
     watch_vc = -1;
-    idle     = (cycle - start) - grant_cycles;
-    $display("[%0d] stream: %0d grants of %0d packets in %0d cycles, %0d window gaps", cycle,
-             grant_cycles, packets, cycle - start, window_gaps);
-    // A head waits one cycle for its lookup when the packet before it is short
+    idle     = (cycle - start) - watch_commits;
+    $display("[%0d] stream: %0d commits of %0d packets in %0d cycles, %0d window gaps", cycle,
+             watch_commits, packets, cycle - start, window_gaps);
+    // The first commit comes three cycles after the start, and a head can
+    // wait for the lookup that the packet two ahead held back
     if (idle > 4 + 2 * packets) fail($sformatf("stream: %0d idle cycles", idle));
-    if (window_gaps > 2) fail("stream: second window entry missing while words wait");
+    if (window_gaps > 2) fail("stream: window entry 2 missing while words wait");
 
     src_on[2]    = 1'b1;
     src_pause[2] = 1'b0;
     wait_cycles(200);
-    grant_cycles = 0;
+    watch_vc      = 2;
+    watch_commits = 0;
     wait_cycles(1000);
-    $display("[%0d] stream: %0d grants in 1000 cycles from a live source", cycle, grant_cycles);
-    if (grant_cycles < 850) fail("stream: live VC below line rate");
-    ack_delay = 2;
-    max_len   = 8;
+    watch_vc = -1;
+    $display("[%0d] stream: %0d commits in 1000 cycles from a live source", cycle, watch_commits);
+    if (watch_commits < 850) fail("stream: live VC below line rate");
+    stream_mode = 1'b0;
+    ack_delay   = 2;
+    max_len     = 8;
     drain("stream");
   endtask
 
@@ -973,7 +1110,7 @@ module tb_ibuf;
     make_packet(v, 20);
     src_pause[v] = 1'b0;
     while (pending[v].size() > 0) @(posedge clk);
-    while (looked_up[v] <= heads_gone[v]) @(posedge clk);
+    while (!front_looked(v)) @(posedge clk);
     wait_cycles(5);
     gone = spilled_total;
     start = cycle;
@@ -1028,7 +1165,7 @@ module tb_ibuf;
     src_on[2]    = 1'b0;
     src_pause[0] = 1'b1;
     src_pause[2] = 1'b1;
-    while (looked_up[1] <= heads_gone[1]) @(posedge clk);
+    while (!front_looked(1)) @(posedge clk);
     // VCs 0 and 2 are granted at random, the others fill up and so take
     // freed words
     for (int v = 3; v < NUM_VCS; v++) src_on[v] = 1'b1;
@@ -1041,7 +1178,7 @@ module tb_ibuf;
         @(posedge clk);
         deferred += $countones(dut.u_lists.defer_valid_q);
       end
-      while (looked_up[1] <= heads_gone[1] && model[1].size() > 0) @(posedge clk);
+      while (!front_looked(1) && model[1].size() > 0) @(posedge clk);
     end
     src_pause[0] = 1'b0;
     src_pause[2] = 1'b0;
@@ -1124,6 +1261,8 @@ module tb_ibuf;
     ack_delay       = 4;
     second_per_1000 = 4;
     cut_per_1000    = 3;
+    cancel_per_1000 = 10;
+    closed_per_1000 = 5;
     for (int t = 0; t < cycles; t += 500) begin
       src_rate   = 30 + $urandom % 71;
       match_rate = 30 + $urandom % 71;
@@ -1145,6 +1284,8 @@ module tb_ibuf;
     ack_delay       = 2;
     second_per_1000 = 0;
     cut_per_1000    = 0;
+    cancel_per_1000 = 0;
+    closed_per_1000 = 0;
     share_limit     = SHARE_W'(MAX_SHARE);
     drain("random");
     $display("[%0d] random: %0d discarded second words reported, %0d counted", cycle,
@@ -1170,8 +1311,11 @@ module tb_ibuf;
       credits[v]      = 0;
       words[v]        = 0;
       sent[v]         = 0;
-      looked_up[v]    = 0;
-      heads_gone[v]   = 0;
+      lookup_next[v]  = 1;
+      oldest_live[v]  = 1;
+      started_pkt[v]  = 0;
+      reads_left[v]   = 0;
+      lookup_wait[v]  = 0;
       free_next[v]    = 0;
       relookup_due[v] = -1;
       rerequested[v]  = 1'b0;
