@@ -276,8 +276,7 @@ module grm_ibuf_lists
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      direct_ok[v] = (backlog_q[v] == '0) && !arrive[v]
-                  && (queued[v] - COUNT_W'(pop[v]) < COUNT_W'(DEPTH));
+      direct_ok[v] = (backlog_q[v] == '0) && !arrive[v] && (queued[v] < COUNT_W'(DEPTH));
     end
   end
 
@@ -317,9 +316,11 @@ module grm_ibuf_lists
   // ==========================================================================
   // Chase select
   // ==========================================================================
-  // A chase is issued while its descriptor will find room, counting the
-  // pops of this cycle. VCs short of three entries go first, as the matcher
-  // may ask for entry 2.
+  // A chase is issued while its descriptor will find room without counting
+  // the pops of this cycle, which keeps the commit out of the selection. A
+  // VC committed every cycle then runs with three entries and a fourth
+  // arriving. VCs short of three entries go first, as the matcher may ask
+  // for entry 2.
   localparam int unsigned HUNGRY = 3;
 
   logic [NUM_VCS-1:0] chase_prio_q;
@@ -333,7 +334,7 @@ module grm_ibuf_lists
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       logic [COUNT_W-1:0] filled;
-      filled      = queued[v] + COUNT_W'(arrive[v]) - COUNT_W'(pop[v]);
+      filled      = queued[v] + COUNT_W'(arrive[v]);
       eligible[v] = (backlog_q[v] != '0) && (filled < COUNT_W'(DEPTH));
       favoured[v] = eligible[v] && (filled < COUNT_W'(HUNGRY));
     end
@@ -397,9 +398,11 @@ module grm_ibuf_lists
   // Frees
   // ==========================================================================
   // A word whose link entry has not been chased yet keeps that entry alive:
-  // it is freed only when the chase reads the entry, because a reallocated
-  // word would overwrite it.
+  // it is freed when the chase that read the entry delivers its descriptor,
+  // because a reallocated word would overwrite it. The test is made from
+  // flops for every VC ahead of the commit, which then only selects it.
   logic [   NUM_VCS-1:0] keep_link;
+  logic [   NUM_VCS-1:0] front_kept;
   logic [BUF_ADDR_W-1:0] retire_addr;
   logic                  retire_defer;
   logic [BUF_ADDR_W-1:0] spill_addr;
@@ -407,14 +410,15 @@ module grm_ibuf_lists
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      keep_link[v] = (backlog_q[v] != '0) && !arrive[v] && !(chase_issue && chase_gnt[v]);
+      keep_link[v]  = (backlog_q[v] != '0) && !arrive[v];
+      front_kept[v] = keep_link[v] && (front[v].addr == last_q[v]);
     end
   end
 
   assign retire_addr  = front[commit_vc].addr;
-  assign retire_defer = keep_link[commit_vc] && (retire_addr == last_q[commit_vc]);
+  assign retire_defer = front_kept[commit_vc];
   assign spill_addr   = front[spill_vc].addr;
-  assign spill_defer  = keep_link[spill_vc] && (spill_addr == last_q[spill_vc]);
+  assign spill_defer  = front_kept[spill_vc];
 
   always_comb begin
     free_valid[FREE_RETIRE] = commit_valid && !retire_defer && !clear;
@@ -423,9 +427,9 @@ module grm_ibuf_lists
     free_valid[FREE_SPILL]  = spill_issue && !spill_defer;
     free_addr[FREE_SPILL]   = spill_addr;
     free_vc[FREE_SPILL]     = spill_vc;
-    free_valid[FREE_DEFER]  = chase_issue && defer_valid_q[chase_vc];
-    free_addr[FREE_DEFER]   = defer_addr_q[chase_vc];
-    free_vc[FREE_DEFER]     = chase_vc;
+    free_valid[FREE_DEFER]  = inflight_q && !clear && defer_valid_q[inflight_vc_q];
+    free_addr[FREE_DEFER]   = defer_addr_q[inflight_vc_q];
+    free_vc[FREE_DEFER]     = inflight_vc_q;
   end
 
   // ==========================================================================
@@ -453,7 +457,7 @@ module grm_ibuf_lists
           last_q[v] <= enq_desc.addr;
         end
 
-        if (chase_issue && chase_gnt[v]) defer_valid_q[v] <= 1'b0;
+        if (arrive[v]) defer_valid_q[v] <= 1'b0;
         if (commit_valid && retire_defer && commit_vc == VC_W'(v)) begin
           defer_valid_q[v] <= 1'b1;
           defer_addr_q[v]  <= retire_addr;
