@@ -420,10 +420,30 @@ module grm_ibuf_lists
   assign spill_addr   = front[spill_vc].addr;
   assign spill_defer  = front_kept[spill_vc];
 
+  // A committed word is freed one cycle after its commit, which keeps the
+  // space counters and the bank candidates off the commit path
+  logic                  retire_valid_q;
+  logic [BUF_ADDR_W-1:0] retire_addr_q;
+  logic [      VC_W-1:0] retire_vc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_valid_q <= 1'b0;
+      retire_addr_q  <= '0;
+      retire_vc_q    <= '0;
+    end else begin
+      retire_valid_q <= commit_valid && !retire_defer && !clear;
+      if (commit_valid) begin
+        retire_addr_q <= retire_addr;
+        retire_vc_q   <= commit_vc;
+      end
+    end
+  end
+
   always_comb begin
-    free_valid[FREE_RETIRE] = commit_valid && !retire_defer && !clear;
-    free_addr[FREE_RETIRE]  = retire_addr;
-    free_vc[FREE_RETIRE]    = commit_vc;
+    free_valid[FREE_RETIRE] = retire_valid_q && !clear;
+    free_addr[FREE_RETIRE]  = retire_addr_q;
+    free_vc[FREE_RETIRE]    = retire_vc_q;
     free_valid[FREE_SPILL]  = spill_issue && !spill_defer;
     free_addr[FREE_SPILL]   = spill_addr;
     free_vc[FREE_SPILL]     = spill_vc;
