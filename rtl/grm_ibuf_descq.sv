@@ -11,7 +11,10 @@ module grm_ibuf_descq
     input logic rst_n,
     input logic clear,
 
+    // A chased descriptor is loaded before its check is known, and only a
+    // pushed one is counted
     input logic  pop,
+    input logic  load,
     input logic  push,
     input desc_t push_desc,
 
@@ -31,7 +34,6 @@ module grm_ibuf_descq
     output desc_t                             front,
     output logic       [    DEPTH-1:0]        entry_valid,
     output logic       [$clog2(DEPTH+1)-1:0]  count,
-    output logic       [$clog2(DEPTH+1)-1:0]  count_next,
 
     // Packets claimed for lookup and looked up
     output logic [1:0] claims,
@@ -89,7 +91,7 @@ module grm_ibuf_descq
 
   // Descriptor fields need no reset, count_q qualifies them
   always_ff @(posedge clk) begin
-    if (!clear && (push || pop)) entry_q <= entry_d;
+    if (!clear && (load || pop)) entry_q <= entry_d;
   end
 
   always_comb begin
@@ -102,9 +104,8 @@ module grm_ibuf_descq
     end
   end
 
-  assign front      = entry_q[0];
-  assign count      = count_q;
-  assign count_next = clear ? '0 : count_d;
+  assign front = entry_q[0];
+  assign count = count_q;
 
   // ==========================================================================
   // Packets claimed for lookup

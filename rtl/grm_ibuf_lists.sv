@@ -118,13 +118,13 @@ module grm_ibuf_lists
   logic  [NUM_VCS-1:0]                 defer_valid_q;
   logic  [NUM_VCS-1:0][BUF_ADDR_W-1:0] defer_addr_q;
 
+  logic  [NUM_VCS-1:0]                 load;
   logic  [NUM_VCS-1:0]                 push;
   desc_t [NUM_VCS-1:0]                 push_desc;
   logic  [NUM_VCS-1:0]                 pop;
   logic  [NUM_VCS-1:0]                 enq_head;
   desc_t [NUM_VCS-1:0]                 front;
   logic  [NUM_VCS-1:0][   COUNT_W-1:0] queued;
-  logic  [NUM_VCS-1:0][   COUNT_W-1:0] queued_next;
   // Read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [NUM_VCS-1:0][           1:0] claim_count;
@@ -145,6 +145,7 @@ module grm_ibuf_lists
         .rst_n             (rst_n),
         .clear             (clear),
         .pop               (pop[v]),
+        .load              (load[v]),
         .push              (push[v]),
         .push_desc         (push_desc[v]),
         .enq_head          (enq_head[v]),
@@ -159,7 +160,6 @@ module grm_ibuf_lists
         .front             (front[v]),
         .entry_valid       (entry_valid[v]),
         .count             (queued[v]),
-        .count_next        (queued_next[v]),
         .claims            (claim_count[v]),
         .looked            (looked_count[v])
     );
@@ -226,12 +226,11 @@ module grm_ibuf_lists
   logic               spill_issue;
   logic [   VC_W-1:0] spill_vc;
 
-  // No commit comes for a VC being spilled, but a word must never be freed
-  // by both, so a commit keeps its VC out of the spill
+  // No commit comes for a VC being spilled, so the two never pop one VC
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       commit_pop[v] = commit_valid && !clear && (commit_vc == VC_W'(v));
-      spill_req[v]  = spilling[v] && (queued[v] != '0) && !commit_pop[v];
+      spill_req[v]  = spilling[v] && (queued[v] != '0);
     end
   end
 
@@ -308,6 +307,7 @@ module grm_ibuf_lists
   // follows two cycles later.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      load[v]      = arrive[v] || (enq_direct && enq_vc == VC_W'(v));
       push[v]      = !clear && ((arrive[v] && !link_bad) || (enq_direct && enq_vc == VC_W'(v)));
       push_desc[v] = arrive[v] ? arrive_desc : enq_desc;
     end
@@ -384,13 +384,19 @@ module grm_ibuf_lists
   // ==========================================================================
   // Words outside the window
   // ==========================================================================
+  // A word chased in this cycle is outside the window whether or not it is
+  // chased on, so the chase grant stays out of the flag. A descriptor that
+  // fails its check is counted as well, as the flush follows.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      backlog_d[v] = backlog_q[v]
-                   + BUF_CNT_W'(enq_link && enq_vc == VC_W'(v))
-                   - BUF_CNT_W'(chase_issue && chase_gnt[v]);
-      more_next[v] = !clear && ((queued_next[v] > COUNT_W'(WIN_DEPTH)) || (backlog_d[v] != '0)
-                             || (chase_issue && chase_gnt[v]));
+      logic                 enq_here;
+      logic [BUF_CNT_W-1:0] grown;
+      enq_here     = enq_valid && (enq_vc == VC_W'(v));
+      grown        = backlog_q[v] + BUF_CNT_W'(enq_link && enq_here);
+      backlog_d[v] = (chase_issue && chase_gnt[v]) ? grown - BUF_CNT_W'(1) : grown;
+      more_next[v] = !clear && ((queued[v] + COUNT_W'(load[v]) - COUNT_W'(pop[v])
+                                 > COUNT_W'(WIN_DEPTH))
+                             || (backlog_q[v] != '0) || (enq_here && !direct_ok[v]));
     end
   end
 
@@ -420,22 +426,34 @@ module grm_ibuf_lists
   assign spill_addr   = front[spill_vc].addr;
   assign spill_defer  = front_kept[spill_vc];
 
-  // A committed word is freed one cycle after its commit, which keeps the
-  // space counters and the bank candidates off the commit path
+  // Committed and spilled words are freed one cycle after they leave the
+  // window, which keeps the space counters and the bank candidates off the
+  // commit and spill selection
   logic                  retire_valid_q;
   logic [BUF_ADDR_W-1:0] retire_addr_q;
   logic [      VC_W-1:0] retire_vc_q;
+  logic                  spill_free_q;
+  logic [BUF_ADDR_W-1:0] spill_addr_q;
+  logic [      VC_W-1:0] spill_vc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retire_valid_q <= 1'b0;
       retire_addr_q  <= '0;
       retire_vc_q    <= '0;
+      spill_free_q   <= 1'b0;
+      spill_addr_q   <= '0;
+      spill_vc_q     <= '0;
     end else begin
       retire_valid_q <= commit_valid && !retire_defer && !clear;
+      spill_free_q   <= spill_issue && !spill_defer;
       if (commit_valid) begin
         retire_addr_q <= retire_addr;
         retire_vc_q   <= commit_vc;
+      end
+      if (spill_issue) begin
+        spill_addr_q <= spill_addr;
+        spill_vc_q   <= spill_vc;
       end
     end
   end
@@ -444,9 +462,9 @@ module grm_ibuf_lists
     free_valid[FREE_RETIRE] = retire_valid_q && !clear;
     free_addr[FREE_RETIRE]  = retire_addr_q;
     free_vc[FREE_RETIRE]    = retire_vc_q;
-    free_valid[FREE_SPILL]  = spill_issue && !spill_defer;
-    free_addr[FREE_SPILL]   = spill_addr;
-    free_vc[FREE_SPILL]     = spill_vc;
+    free_valid[FREE_SPILL]  = spill_free_q && !clear;
+    free_addr[FREE_SPILL]   = spill_addr_q;
+    free_vc[FREE_SPILL]     = spill_vc_q;
     free_valid[FREE_DEFER]  = inflight_q && !clear && defer_valid_q[inflight_vc_q];
     free_addr[FREE_DEFER]   = defer_addr_q[inflight_vc_q];
     free_vc[FREE_DEFER]     = inflight_vc_q;

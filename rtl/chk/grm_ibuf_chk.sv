@@ -171,6 +171,11 @@ module grm_ibuf_chk
     else $error("VC %0d: %0d words but %0d in the banks", v, words[v], occupied[v]);
   end
 
+  a_commit_not_spilling :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    commit.valid |-> !spilling[commit.vc])
+  else $error("commit on VC %0d while it spills", commit.vc);
+
   a_commit_at_window :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     commit.valid |-> win[commit.vc][0].valid)
