@@ -152,6 +152,7 @@ module tb_ibuf;
   int src_limit  [NUM_VCS];
   int src_rate = 100;
   int max_len = 8;
+  int fixed_len = 0;
   bit sink_stall [NUM_VCS];
   int match_rate = 100;
   int mcast_rate = 0;
@@ -803,7 +804,7 @@ module tb_ibuf;
       start = src_rr ? last_vc + 1 : $urandom % NUM_VCS;
       for (int k = 0; k < NUM_VCS; k++) begin
         v = (start + k) % NUM_VCS;
-        if (src_on[v] && pending[v].size() == 0 && !open_packet[v]) make_packet(v);
+        if (src_on[v] && pending[v].size() == 0 && !open_packet[v]) make_packet(v, fixed_len);
         if (chosen < 0 && !src_pause[v] && credits[v] > 0 && pending[v].size() > 0
             && sent[v] < src_limit[v]) begin
           chosen = v;
@@ -1016,6 +1017,19 @@ module tb_ibuf;
     watch_vc = -1;
     $display("[%0d] stream: %0d commits in 1000 cycles from a live source", cycle, watch_commits);
     if (watch_commits < 850) fail("stream: live VC below line rate");
+
+    // Long packets take the lookups out of the way, so every cycle commits
+    fixed_len = 32;
+    wait_cycles(100);
+    watch_vc      = 2;
+    watch_commits = 0;
+    window_gaps   = 0;
+    wait_cycles(500);
+    watch_vc = -1;
+    $display("[%0d] stream: %0d commits of long packets in 500 cycles, %0d window gaps", cycle,
+             watch_commits, window_gaps);
+    if (watch_commits < 495) fail("stream: long packets below one commit per cycle");
+    fixed_len = 0;
     stream_mode = 1'b0;
     ack_delay   = 2;
     max_len     = 8;
