@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_xsch.sv : connection allocator and matcher unit test
+// tb_xsch.sv : matcher unit test against buffer and allocator models
 // ============================================================================
 
 module tb_xsch;
@@ -7,1202 +7,1617 @@ module tb_xsch;
   import grm_pkg::*;
   import grm_sched_pkg::*;
 
-  localparam int P = NUM_PORTS;
-  localparam int V = NUM_VCS;
-  localparam int MAX_PKTS = 8192;
-  localparam int WATCHDOG = 4000;
-  localparam int PHASE_LIMIT = 400000;
-  localparam int VC_BACKLOG = 24;
+  localparam int NUM_OUT_VCS    = NUM_PORTS * NUM_VCS;
+  localparam int MAX_WORDS      = 1 << 18;
+  localparam int MAX_PACKETS    = 1 << 16;
+  localparam int BACKLOG        = 24;
+  localparam int STALL_CYCLES   = 5_000;
+  localparam int DRAIN_CYCLES   = 20_000;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int QUIET_CYCLES   = 8;
+
+  // Cycles before a launched read in which a cut may still cancel it
+  localparam int CUT_REACH = 2;
+
+  // Cycles after a cut in which a late done of the cut packet is accepted
+  localparam int DONE_REACH = 4;
 
   // ==========================================================================
-  // Clock, reset and DUT
+  // Design under test
   // ==========================================================================
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic                                                 clk;
+  logic                                                 rst_n;
+  conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0]                conn_xsch_conn;
+  conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0]                conn_xsch_next;
+  win_entry_t    [NUM_PORTS-1:0][  NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                ibuf_xsch_more;
+  logic          [NUM_PORTS-1:0][NUM_BANKS-1:0]                ibuf_xsch_bank_veto;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                codec_xsch_credit;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                txp_xsch_credit_return;
+  logic          [NUM_PORTS-1:0]                               port_up;
+  close_branch_t [NUM_PORTS-1:0]                               tmo_xsch_close;
+  src_abort_t    [NUM_PORTS-1:0]                               tmo_xsch_abort;
+  rd_launch_t    [NUM_PORTS-1:0]                               xsch_ibuf_rd_s6;
+  rd_commit_t    [NUM_PORTS-1:0]                               xsch_ibuf_commit_s7;
+  release_t      [NUM_PORTS-1:0]                               xsch_conn_release_s7;
+  conn_done_t    [NUM_PORTS-1:0]                               xsch_conn_done_s7;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                xsch_conn_eep_full;
+  out_grant_t    [NUM_PORTS-1:0]                               xsch_xbar_grant_s7;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                xsch_tmo_src_run;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                xsch_tmo_sink_run;
 
-  always #5 clk = ~clk;
-
-  lookup_res_t   [ NUM_LOOKUPS-1:0]                hdr_conn_result;
-  logic          [COMMIT_CNT_W-1:0]                commit_cnt;
-  logic          [MCAST_WAIT_W-1:0]                mcast_wait;
-  logic          [           P-1:0]                port_up;
-  logic          [           P-1:0][        V-1:0] relookup;
-  logic          [           P-1:0][        V-1:0] spill;
-  conn_t         [           P-1:0][        V-1:0] conn;
-  conn_t         [           P-1:0][        V-1:0] conn_next;
-  release_t      [           P-1:0]                release_s5;
-  conn_done_t    [           P-1:0]                done_s5;
-  close_branch_t [           P-1:0]                close;
-  src_abort_t    [           P-1:0]                abort;
-  logic          [           P-1:0][        V-1:0] src_run;
-  logic          [           P-1:0][        V-1:0] sink_run;
-  win_entry_t    [           P-1:0][        V-1:0] win0;
-  win_entry_t    [           P-1:0][        V-1:0] win1;
-  logic          [           P-1:0][NUM_BANKS-1:0] veto;
-  logic          [           P-1:0][        V-1:0] codec_credit;
-  logic          [           P-1:0][        V-1:0] txp_credit;
-  rd_grant_t     [           P-1:0]                rd;
-  out_grant_t    [           P-1:0]                grant;
-
-  assign port_up = '1;
-  assign abort   = '0;
-
-  // Live inverse VN table, even parity
-  vn_inv_entry_t [P-1:0][NUM_VNS-1:0] vn_inv;
-
-  grm_conn u_conn (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .hdr_conn_result     (hdr_conn_result),
-      .cfg_conn_commit_cnt (commit_cnt),
-      .cfg_conn_mcast_wait (mcast_wait),
-      .cfg_conn_vn_inv     (vn_inv),
-      .port_up             (port_up),
-      .conn_ibuf_relookup  (relookup),
-      .conn_ibuf_spill     (spill),
-      .conn_xsch_conn      (conn),
-      .conn_xsch_next      (conn_next),
-      .xsch_conn_release_s5(release_s5),
-      .xsch_conn_done_s5   (done_s5),
-      .tmo_conn_close      (close),
-      .tmo_conn_abort      (abort),
-      .ibuf_conn_spilling  ('0),
-      .conn_ibuf_cut       (),
-      .conn_stat_events    ()
-  );
-
-  grm_xsch u_xsch (
+  grm_xsch u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .conn_xsch_conn        (conn),
-      .conn_xsch_next        (conn_next),
-      .ibuf_xsch_win0        (win0),
-      .ibuf_xsch_win1        (win1),
-      .ibuf_xsch_bank_veto   (veto),
-      .codec_xsch_credit     (codec_credit),
-      .txp_xsch_credit_return(txp_credit),
+      .conn_xsch_conn        (conn_xsch_conn),
+      .conn_xsch_next        (conn_xsch_next),
+      .ibuf_xsch_win         (ibuf_xsch_win),
+      .ibuf_xsch_more        (ibuf_xsch_more),
+      .ibuf_xsch_bank_veto   (ibuf_xsch_bank_veto),
+      .codec_xsch_credit     (codec_xsch_credit),
+      .txp_xsch_credit_return(txp_xsch_credit_return),
       .port_up               (port_up),
-      .tmo_xsch_close        (close),
-      .tmo_xsch_abort        (abort),
-      .xsch_ibuf_rd_s5       (rd),
-      .xsch_conn_release_s5  (release_s5),
-      .xsch_conn_done_s5     (done_s5),
-      .xsch_xbar_grant_s5    (grant),
-      .xsch_tmo_src_run      (src_run),
-      .xsch_tmo_sink_run     (sink_run)
+      .tmo_xsch_close        (tmo_xsch_close),
+      .tmo_xsch_abort        (tmo_xsch_abort),
+      .xsch_ibuf_rd_s6       (xsch_ibuf_rd_s6),
+      .xsch_ibuf_commit_s7   (xsch_ibuf_commit_s7),
+      .xsch_conn_release_s7  (xsch_conn_release_s7),
+      .xsch_conn_done_s7     (xsch_conn_done_s7),
+      .xsch_conn_eep_full    (xsch_conn_eep_full),
+      .xsch_xbar_grant_s7    (xsch_xbar_grant_s7),
+      .xsch_tmo_src_run      (xsch_tmo_src_run),
+      .xsch_tmo_sink_run     (xsch_tmo_sink_run)
   );
 
-  // ==========================================================================
-  // Random numbers
-  // ==========================================================================
-  int unsigned rng_state;
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
 
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
+  // The models are flops of their units: the values chosen at the end of a
+  // cycle are taken at the next rising edge
+  conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0]                conn_d;
+  conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0]                next_d;
+  win_entry_t    [NUM_PORTS-1:0][  NUM_VCS-1:0][WIN_DEPTH-1:0] win_d;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                more_d;
+  logic          [NUM_PORTS-1:0][NUM_BANKS-1:0]                veto_d;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                credit_d;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                return_d;
+  logic          [NUM_PORTS-1:0]                               port_up_d;
+  close_branch_t [NUM_PORTS-1:0]                               close_d;
+  src_abort_t    [NUM_PORTS-1:0]                               abort_d;
 
-  function automatic int rnd(int n);
-    return int'(rand32() % n);
-  endfunction
-
-  function automatic bit chance(int pct);
-    return rnd(100) < pct;
-  endfunction
-
-  // ==========================================================================
-  // Test configuration of one phase
-  // ==========================================================================
-  string phase_name;
-  int    cfg_pkts;
-  int    cfg_single_pct;
-  int    cfg_mcast_pct;
-  int    cfg_del_pct;
-  int    cfg_len_min;
-  int    cfg_len_max;
-  int    cfg_arrive_pct;
-  int    cfg_cap_min;
-  int    cfg_cap_max;
-  int    cfg_drain_min;
-  int    cfg_stall_pct;
-  int    cfg_veto_pct;
-  int    cfg_commit_gap;
-  int    cfg_close_pct;
-  int    cfg_bad_pct;
-  int    cfg_pattern;  // 0 random, 1 permutation, 2 alternating pairs
-  int    cfg_active_ports;
+  always @(posedge clk) begin
+    conn_xsch_conn         <= conn_d;
+    conn_xsch_next         <= next_d;
+    ibuf_xsch_win          <= win_d;
+    ibuf_xsch_more         <= more_d;
+    ibuf_xsch_bank_veto    <= veto_d;
+    codec_xsch_credit      <= credit_d;
+    txp_xsch_credit_return <= return_d;
+    port_up                <= port_up_d;
+    tmo_xsch_close         <= close_d;
+    tmo_xsch_abort         <= abort_d;
+  end
 
   // ==========================================================================
-  // Scoreboard state
+  // Model state
   // ==========================================================================
   typedef struct {
-    int wid;
-    int pkt;
-    int idx;
-    int addr;
-    bit head;
-    bit tail;
-    bit past0;
+    int                   packet;
+    int                   index;
+    int                   addr;
+    bit                   head;
+    bit                   tail;
+    bit                   tail_past0;
+    logic [7:0]           addr_byte;
+    logic [NUM_PORTS-1:0] delivered;
+    bit                   committed;
+    longint               commit_cycle;
+    longint               window_cycle;
   } word_rec_t;
 
   typedef struct {
-    bit        valid;
-    int        vc;
-    bit        last;
-    word_rec_t word;
-  } read_rec_t;
+    int                             port;
+    int                             vc;
+    int                             length;
+    int                             first;
+    int                             arrived;
+    bit                             mcast;
+    logic [NUM_PORTS-1:0]           route;
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    logic [NUM_PORTS-1:0]           del;
+    logic [NUM_PORTS-1:0]           branches;
+    logic [NUM_PORTS-1:0]           released;
+    logic [NUM_PORTS-1:0]           cut;
+    bit                             granted;
+    bit                             spill;
+    longint                         spill_cycle;
+    bit                             discard;
+    bit                             aborted;
+    bit                             finished;
+    longint                         conn_cycle;
+  } packet_rec_t;
 
-  bit                  tb_active;
-  int                  cycle;
-  int                  num_pkts;
-  int                  num_words;
-  int                  pkts_done;
-  int                  last_progress;
+  word_rec_t   words         [MAX_WORDS];
+  packet_rec_t packets       [MAX_PACKETS];
+  int          sent          [MAX_PACKETS][NUM_PORTS];
+  int          num_words;
+  int          num_packets;
 
-  int                  pk_port       [   MAX_PKTS];
-  int                  pk_vc         [   MAX_PKTS];
-  int                  pk_len        [   MAX_PKTS];
-  route_mode_e         pk_mode       [   MAX_PKTS];
-  logic        [P-1:0] pk_ports      [   MAX_PKTS];
-  logic        [P-1:0] pk_del        [   MAX_PKTS];
-  int                  pk_gar        [   MAX_PKTS];
-  bit                  pk_bad        [   MAX_PKTS];
-  logic        [P-1:0] pk_closed     [   MAX_PKTS];
-  logic        [P-1:0] pk_tails      [   MAX_PKTS];
-  bit                  pk_cut_spill  [   MAX_PKTS];
-  int                  cfg_cut_pct;
-  int                  cfg_owner_cut_pct;
-  int                  cut_cycle     [          P] [V];
-  int                  cov_cut;
-  int                  cov_owner_cut;
-  int                  cov_second_drop;
-  int                  cov_eeps_queued;
-  bit                  spilling      [          P] [V];
-  bit                  spill_next    [          P] [V];
-  int                  cov_spill;
-  int                  pk_branch_done[   MAX_PKTS];
-  int                  pk_got        [   MAX_PKTS] [P];
+  // Input VCs: packets not yet arrived, packets whose head has arrived and
+  // that have not finished, buffered words and the two connections
+  int          future_q      [NUM_PORTS][NUM_VCS][$];
+  int          live_q        [NUM_PORTS][NUM_VCS][$];
+  int          buffer_q      [NUM_PORTS][NUM_VCS][$];
+  int          arriving      [NUM_PORTS][NUM_VCS];
+  int          current       [NUM_PORTS][NUM_VCS];
+  int          upcoming      [NUM_PORTS][NUM_VCS];
+  longint      last_cut      [NUM_PORTS][NUM_VCS];
+  longint      last_port_cut [NUM_PORTS];
+  longint      spill_done    [NUM_PORTS][NUM_VCS];
+  int          free_addr     [NUM_PORTS][$];
 
-  int                  vn_of         [          P] [V];
-  int                  ovc_of        [          P] [V];
+  // Output VCs: owner (port times NUM_VCS plus VC, or -1), credits and the
+  // stream seen by the output
+  int          owner         [NUM_PORTS][NUM_VCS];
+  longint      free_since    [NUM_PORTS][NUM_VCS];
+  int          credits       [NUM_PORTS][NUM_VCS];
+  int          returnable    [NUM_PORTS][NUM_VCS];
+  bit          stream_open   [NUM_PORTS][NUM_VCS];
+  int          stream_source [NUM_PORTS][NUM_VCS];
+  int          second_owed   [NUM_PORTS][NUM_VCS];
+  int          eep_owed      [NUM_PORTS][NUM_VCS];
 
-  word_rec_t           vcq           [          P] [V] [$];
-  int                  arrived       [          P] [V];
-  int                  vc_pkts       [          P] [V] [$];
-  int                  head_pops     [          P] [V];
-  int                  lk_ord        [          P] [V];
-  int                  lk_state      [          P] [V];
-  int                  free_addr     [          P] [$];
-  bit          [P-1:0] wmask         [int];
+  // Read launches and commits of the last cycles, by cycle modulo four
+  rd_launch_t  read_hist     [4][NUM_PORTS];
+  rd_commit_t  commit_hist   [4][NUM_PORTS];
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] veto_prev;
+  int          commit_check  [NUM_PORTS];
+  int          grant_vc      [NUM_PORTS];
 
-  read_rec_t           prev_rd       [          P];
-  word_rec_t           popped        [          $];
+  // Timers, codecs and stimulus episodes
+  int          sink_count    [NUM_PORTS][NUM_VCS];
+  bit          sink_pending  [NUM_PORTS][NUM_VCS];
+  int          src_count     [NUM_PORTS][NUM_VCS];
+  bit          src_pending   [NUM_PORTS][NUM_VCS];
+  int          cap           [NUM_PORTS][NUM_VCS];
+  int          starve_left   [NUM_PORTS][NUM_VCS];
+  bit          hold          [NUM_PORTS][NUM_VCS];
+  int          pause_left    [NUM_PORTS][NUM_VCS];
+  int          veto_left     [NUM_PORTS][NUM_BANKS];
+  int          down_left     [NUM_PORTS];
+  bit          port_was_up   [NUM_PORTS];
 
-  int                  ov_open       [          P] [V];
-  int                  ov_next       [          P] [V];
-  int                  ov_cap        [          P] [V];
-  int                  ov_occ        [          P] [V];
-  int                  ov_announce   [          P] [V];
-  int                  ov_drain      [          P] [V];
-  bit                  ov_stall      [          P] [V];
-  bit                  second_owed   [          P] [V];
-  // Packets the owed EEPs of an output VC end, oldest first, -1 for none
-  int                  eep_owed      [          P] [V] [$];
-  // A close that met a second word owed, resolved once the grant of the
-  // cycle before the close is seen: the new owner it cut, or -1
-  int                  second_close  [          P] [V];
-  int                  second_cycle  [          P] [V];
-  int                  cov_eep;
+  longint      cycle;
 
-  int                  lk_stage_valid[NUM_LOOKUPS];
-  int                  lk_stage_port [NUM_LOOKUPS];
-  int                  lk_stage_vc   [NUM_LOOKUPS];
-  int                  lk_stage_pkt  [NUM_LOOKUPS];
-  int                  lk_rotate;
-  int                  next_commit;
+  // Loop bounds held in variables, so the simulator keeps the model's loops
+  // as loops instead of copying their bodies
+  int          port_count;
+  int          vc_count;
+  bit          model_on;
+  longint      trace_from;
+  longint      trace_to;
+  int          quiet_count;
+  longint      last_progress;
+  int          alloc_turn;
 
-  int                  cov_rsv;
-  int                  cov_handover;
-  int                  cov_cancel;
-  int                  cov_partial;
-  int                  cov_second;
-  bit                  shared_prev   [          P] [V];
-  int                  words_out     [          P];
-  int                  measure_start;
-  int                  measure_end;
-  int                  in_words      [          P];
+  // ==========================================================================
+  // Knobs of the running phase
+  // ==========================================================================
+  string       phase_name;
+  int          in_lo;
+  int          in_hi;
+  int          out_lo;
+  int          out_hi;
+  int          vcs_used;
+  int          out_vcs_used;
+  int          len_min;
+  int          len_max;
+  int          mcast_pct;
+  int          del_pct;
+  int          arrive_pct;
+  int          pause_odds;
+  int          credit_pct;
+  int          cap_min;
+  int          cap_max;
+  int          starve_odds;
+  int          return_pct;
+  int          veto_odds;
+  int          drop_odds;
+  int          alloc_pct;
+  int          sink_limit;
+  int          src_limit;
+  bit          fixed_map;
+  bit          disturb;
 
-  function automatic void fail(string msg);
-    $display("FAIL at cycle %0d: %s", cycle, msg);
-    $fatal(1, msg);
+  // ==========================================================================
+  // Counts
+  // ==========================================================================
+  int          count_grants;
+  int          count_words;
+  int          count_seconds;
+  int          count_eeps;
+  int          count_del_heads;
+  int          count_partial;
+  int          count_pop_only;
+  int          count_cancelled;
+  int          count_port_cancel;
+  int          count_closes;
+  int          count_aborts;
+  int          count_drops;
+  int          count_spilled;
+  int          count_vetoed;
+  int          count_returns;
+  int          count_late_done;
+  int          count_second_drop;
+  int          count_close_free;
+  int          count_straight;
+  int          count_del_tail     [3];
+  int          slots_used         [NUM_PORTS];
+
+  // First and last events per port since the marks were cleared
+  longint      first_read         [NUM_PORTS];
+  longint      first_commit       [NUM_PORTS];
+  longint      first_grant        [NUM_PORTS];
+  longint      last_grant         [NUM_PORTS];
+
+  function automatic void clear_marks();
+    for (int port = 0; port < port_count; port++) begin
+      first_read[port]   = -1;
+      first_commit[port] = -1;
+      first_grant[port]  = -1;
+      last_grant[port]   = -1;
+    end
+  endfunction
+
+  task automatic fail(input string message);
+    $display("ERROR cycle %0d phase %s: %s", cycle, phase_name, message);
+    $fatal(1, "cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic bit odds(input int one_in);
+    return one_in > 0 && $urandom_range(one_in - 1) == 0;
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0] live_branches(input int packet);
+    return packets[packet].branches & ~packets[packet].cut & ~packets[packet].released;
+  endfunction
+
+  function automatic int vc_id(input int port, input int vc);
+    return port * NUM_VCS + vc;
   endfunction
 
   // ==========================================================================
-  // Packet generation
+  // Packets
   // ==========================================================================
-  function automatic logic [P-1:0] random_set(int count);
-    logic [P-1:0] set;
-    set = '0;
-    while ($countones(set) < count) set[rnd(P)] = 1'b1;
-    return set;
-  endfunction
-
-  function automatic void new_packet(int p, int v);
+  // past0 of -1 draws the end-marker position at random
+  function automatic int new_packet(input int port, input int vc, input int length,
+                                    input logic [NUM_PORTS-1:0] route,
+                                    input logic [NUM_PORTS-1:0][VC_W-1:0] out_vc,
+                                    input logic [NUM_PORTS-1:0] del, input int past0);
     int id;
-    int len;
-    int roll;
-    id = num_pkts++;
-    len = cfg_len_min + rnd(cfg_len_max - cfg_len_min + 1);
-    pk_port[id] = p;
-    pk_vc[id] = v;
-    pk_len[id] = len;
-    pk_gar[id] = -1;
-    pk_bad[id] = chance(cfg_bad_pct);
-    pk_branch_done[id] = 0;
-    pk_closed[id] = '0;
-    pk_tails[id] = '0;
-    pk_cut_spill[id] = 1'b0;
-    for (int q = 0; q < P; q++) pk_got[id][q] = 0;
-
-    unique case (cfg_pattern)
-      1: begin
-        pk_mode[id] = MODE_SINGLE;
-        pk_ports[id] = '0;
-        pk_ports[id][(p+1)%P] = 1'b1;
-      end
-      2: begin
-        pk_mode[id] = MODE_SINGLE;
-        pk_ports[id] = '0;
-        pk_ports[id][(2*p+(vc_pkts[p][v].size()%2))%P] = 1'b1;
-      end
-      default: begin
-        roll = rnd(100);
-        if (roll < cfg_single_pct) begin
-          pk_mode[id]  = MODE_SINGLE;
-          pk_ports[id] = random_set(1);
-        end else if (roll < cfg_single_pct + cfg_mcast_pct) begin
-          pk_mode[id]  = MODE_MCAST;
-          pk_ports[id] = random_set(2 + rnd(3));
-        end else begin
-          pk_mode[id]  = MODE_GAR;
-          pk_ports[id] = random_set(2 + rnd(2));
-        end
-      end
-    endcase
-    for (int q = 0; q < P; q++) pk_del[id][q] = chance(cfg_del_pct);
-
-    for (int k = 0; k < len; k++) begin
-      word_rec_t w;
-      w.wid   = num_words++;
-      w.pkt   = id;
-      w.idx   = k;
-      w.addr  = free_addr[p].pop_front();
-      w.head  = k == 0;
-      w.tail  = k == len - 1;
-      // A one-word packet has its end marker past byte 0 by definition
-      w.past0 = w.tail && (w.head || chance(70));
-      vcq[p][v].push_back(w);
+    id = num_packets++;
+    if (num_packets >= MAX_PACKETS || num_words + length >= MAX_WORDS) begin
+      $fatal(1, "packet store full");
     end
-    vc_pkts[p][v].push_back(id);
+    packets[id] = '{port: port, vc: vc, length: length, first: num_words, arrived: 0,
+                    mcast: $countones(route) > 1, route: route, out_vc: out_vc, del: del,
+                    branches: '0, released: '0, cut: '0, granted: 1'b0, spill: 1'b0,
+                    spill_cycle: 0, discard: 1'b0, aborted: 1'b0, finished: 1'b0,
+                    conn_cycle: -1};
+    for (int j = 0; j < port_count; j++) sent[id][j] = 0;
+    for (int k = 0; k < length; k++) begin
+      word_rec_t word;
+      word.packet       = id;
+      word.index        = k;
+      word.addr         = -1;
+      word.head         = k == 0;
+      word.tail         = k == length - 1;
+      word.tail_past0   = word.tail && (word.head || (past0 < 0 ? chance(60) : past0 != 0));
+      word.addr_byte    = 8'($urandom_range(255));
+      word.delivered    = '0;
+      word.committed    = 1'b0;
+      word.commit_cycle = -1;
+      word.window_cycle = -1;
+      words[num_words++] = word;
+    end
+    future_q[port][vc].push_back(id);
+    return id;
   endfunction
 
-  function automatic void generate_and_arrive();
-    for (int p = 0; p < P; p++) begin
-      int cands[$];
-      for (int v = 0; v < V; v++) begin
-        bit active;
-        active = cfg_pattern == 0 || (p < cfg_active_ports && v == p % V);
-        if (active && num_pkts < cfg_pkts && arrived[p][v] == vcq[p][v].size() &&
-            vcq[p][v].size() < VC_BACKLOG && free_addr[p].size() >= cfg_len_max) begin
-          new_packet(p, v);
-        end
-        if (arrived[p][v] < vcq[p][v].size()) cands.push_back(v);
-      end
-      // One word per port and cycle, as the receive side delivers
-      if (cands.size() > 0 && chance(cfg_arrive_pct)) begin
-        int v;
-        v = cands[rnd(cands.size())];
-        arrived[p][v]++;
-        in_words[p]++;
+  function automatic void random_packet(input int port, input int vc);
+    logic [NUM_PORTS-1:0]           route;
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    logic [NUM_PORTS-1:0]           del;
+    int                             fanout;
+    route  = '0;
+    out_vc = '0;
+    del    = '0;
+    fanout = chance(mcast_pct) ? $urandom_range(4, 2) : 1;
+    if (fanout > out_hi - out_lo + 1) fanout = out_hi - out_lo + 1;
+    if (fixed_map) begin
+      route[out_lo + (port - in_lo + vc) % (out_hi - out_lo + 1)] = 1'b1;
+    end else begin
+      while ($countones(route) < fanout) route[$urandom_range(out_hi, out_lo)] = 1'b1;
+    end
+    for (int j = 0; j < port_count; j++) begin
+      if (route[j]) begin
+        out_vc[j] = fixed_map ? VC_W'(vc) : VC_W'($urandom_range(out_vcs_used - 1));
+        del[j]    = chance(del_pct);
       end
     end
+    void'(new_packet(port, vc, $urandom_range(len_max, len_min), route, out_vc, del, -1));
   endfunction
 
   // ==========================================================================
-  // Output slots
+  // Output checks
   // ==========================================================================
-  function automatic logic [P-1:0] required_branches(int id);
-    logic [P-1:0] set;
-    set = pk_ports[id];
-    if (pk_mode[id] == MODE_GAR) begin
-      set = '0;
-      if (pk_gar[id] >= 0) set[pk_gar[id]] = 1'b1;
-    end
-    return set;
-  endfunction
-
-  function automatic void add_output_word(int q, int w);
-    ov_occ[q][w]++;
-    words_out[q]++;
-    if (ov_occ[q][w] > ov_cap[q][w]) begin
-      fail($sformatf("output VC (%0d,%0d) sent a word without credit", q, w));
-    end
-  endfunction
-
-  function automatic void check_grants();
-    int refs[P];
-    for (int i = 0; i < P; i++) refs[i] = 0;
-
-    for (int q = 0; q < P; q++) begin
-      out_grant_t g;
-      g = grant[q];
-      if (!g.valid) continue;
-      if (g.kind == SLOT_SECOND) begin
-        if (!second_owed[q][g.out_vc]) begin
-          fail($sformatf("port %0d: second slot on VC %0d that owes none", q, g.out_vc));
-        end
-        second_owed[q][g.out_vc] = 1'b0;
-        add_output_word(q, int'(g.out_vc));
-        continue;
+  task automatic check_read(input int port);
+    rd_launch_t read;
+    bit         found;
+    read = xsch_ibuf_rd_s6[port];
+    read_hist[cycle%4][port] = read;
+    if ($isunknown(read.valid)) fail($sformatf("read launch of port %0d unknown", port));
+    if (!read.valid) return;
+    if (first_read[port] < 0) first_read[port] = cycle;
+    found = 1'b0;
+    for (int k = 0; k < WIN_DEPTH; k++) begin
+      if (ibuf_xsch_win[port][read.vc][k].valid &&
+          ibuf_xsch_win[port][read.vc][k].desc.addr == read.addr) begin
+        found = 1'b1;
       end
-      if (g.kind == SLOT_EEP) begin
-        int id;
-        if (eep_owed[q][g.out_vc].size() == 0) begin
-          fail($sformatf("port %0d: EEP on a VC that owes none", q));
-        end
-        if (second_owed[q][g.out_vc]) fail($sformatf("port %0d: EEP ahead of a second word", q));
-        id = eep_owed[q][g.out_vc].pop_front();
-        if (id >= 0) begin
-          pk_branch_done[id]++;
-          if (pk_branch_done[id] == $countones(required_branches(id))) pkts_done++;
-          if (ov_open[q][g.out_vc] == id) ov_open[q][g.out_vc] = -1;
-        end
-        add_output_word(q, int'(g.out_vc));
-        cov_eep++;
-        continue;
+    end
+    if (!found) begin
+      fail($sformatf("read of port %0d VC %0d address %0d is not in the window", port, read.vc,
+                     read.addr));
+    end
+    if (veto_prev[port][read.addr[0]] && ibuf_xsch_bank_veto[port][read.addr[0]]) begin
+      fail($sformatf("read of port %0d address %0d launched in vetoed bank %0d", port,
+                     read.addr, read.addr[0]));
+    end
+    if (ibuf_xsch_bank_veto[port] != '0) count_vetoed++;
+  endtask
+
+  task automatic take_credit(input int port, input int vc, input int charge, input string what);
+    credits[port][vc] -= charge;
+    returnable[port][vc] += charge;
+    if (credits[port][vc] < 0) begin
+      fail($sformatf("%s on output VC (%0d,%0d) without a credit", what, port, vc));
+    end
+  endtask
+
+  task automatic grant_word(input int port, input out_grant_t grant);
+    int         in_port;
+    int         in_vc;
+    int         packet;
+    int         index;
+    int         id;
+    int         source;
+    int         out_vc;
+    rd_launch_t read;
+    in_port = int'(grant.in_port);
+    in_vc   = int'(grant.in_vc);
+    out_vc  = int'(grant.out_vc);
+    if (in_port >= NUM_PORTS) fail($sformatf("grant on port %0d from port %0d", port, in_port));
+    source = vc_id(in_port, in_vc);
+    if (live_q[in_port][in_vc].size() == 0) begin
+      fail($sformatf("grant on port %0d for input VC (%0d,%0d), which holds no packet", port,
+                     in_port, in_vc));
+    end
+    packet = live_q[in_port][in_vc][0];
+    if (current[in_port][in_vc] != packet) begin
+      fail($sformatf("grant on port %0d for input VC (%0d,%0d) without a connection", port,
+                     in_port, in_vc));
+    end
+    if (!live_branches(packet)[port]) begin
+      fail($sformatf("grant on port %0d for input VC (%0d,%0d), not a live branch (cut %b)",
+                     port, in_port, in_vc, packets[packet].cut[port]));
+    end
+    if (int'(packets[packet].out_vc[port]) != out_vc) begin
+      fail($sformatf("grant on port %0d for input VC (%0d,%0d) names output VC %0d, not %0d",
+                     port, in_port, in_vc, out_vc, packets[packet].out_vc[port]));
+    end
+    index = sent[packet][port];
+    if (index >= packets[packet].arrived) begin
+      fail($sformatf("grant on port %0d of word %0d of input VC (%0d,%0d), never buffered", port,
+                     index, in_port, in_vc));
+    end
+    id = packets[packet].first + index;
+    if (words[id].committed && words[id].commit_cycle < cycle - 1) begin
+      fail($sformatf("grant on port %0d of word %0d of input VC (%0d,%0d), committed in %0d",
+                     port, index, in_port, in_vc, words[id].commit_cycle));
+    end
+    if (grant.head != words[id].head || grant.tail != words[id].tail ||
+        grant.tail_past0 != words[id].tail_past0 || grant.del != packets[packet].del[port]) begin
+      fail($sformatf("grant on port %0d of word %0d of input VC (%0d,%0d): %p, expected %b%b%b%b",
+                     port, index, in_port, in_vc, grant, words[id].head, words[id].tail,
+                     words[id].tail_past0, packets[packet].del[port]));
+    end
+
+    // Its read two cycles before
+    read = read_hist[(cycle+2)%4][in_port];
+    if (!read.valid || int'(read.vc) != in_vc || int'(read.addr) != words[id].addr) begin
+      fail($sformatf("grant on port %0d of input VC (%0d,%0d) word %0d at %0d: read was %p",
+                     port, in_port, in_vc, index, words[id].addr, read));
+    end
+    if (grant_vc[in_port] >= 0 && grant_vc[in_port] != in_vc) begin
+      fail($sformatf("input port %0d granted VCs %0d and %0d in one slot", in_port,
+                     grant_vc[in_port], in_vc));
+    end
+    grant_vc[in_port] = in_vc;
+
+    // Output stream
+    if (grant.head) begin
+      if (stream_open[port][out_vc] || second_owed[port][out_vc] > 0 ||
+          eep_owed[port][out_vc] > 0) begin
+        fail($sformatf("head on output VC (%0d,%0d) from (%0d,%0d): open %0d second %0d eep %0d",
+                       port, out_vc, in_port, in_vc, stream_open[port][out_vc],
+                       second_owed[port][out_vc], eep_owed[port][out_vc]));
       end
-      if (g.kind != SLOT_WORD) fail($sformatf("port %0d: unexpected slot kind %0d", q, g.kind));
+      stream_open[port][out_vc]   = 1'b1;
+      stream_source[port][out_vc] = source;
+    end else if (!stream_open[port][out_vc] || stream_source[port][out_vc] != source) begin
+      fail($sformatf("word %0d of (%0d,%0d) on output VC (%0d,%0d) interleaves another packet",
+                     index, in_port, in_vc, port, out_vc));
+    end
+    if (grant.tail) begin
+      stream_open[port][out_vc] = 1'b0;
+      if (word_second(grant.head, grant.tail, grant.tail_past0, grant.del)) begin
+        second_owed[port][out_vc]++;
+      end
+    end
 
-      begin
-        int        i;
-        int        w;
-        int        id;
-        word_rec_t wd;
-        bit        in_flight;
-        i = int'(g.in_port);
-        w = int'(g.out_vc);
-        if (!prev_rd[i].valid || prev_rd[i].vc != int'(g.in_vc)) begin
-          fail($sformatf("port %0d granted input %0d VC %0d that read nothing", q, i, g.in_vc));
-        end
-        refs[i]++;
-        wd = prev_rd[i].word;
-        id = wd.pkt;
+    take_credit(port, out_vc, int'(word_charge(grant.head, grant.tail, grant.tail_past0,
+                                               grant.del)), "word");
+    if (grant.del && grant.head && !grant.tail) count_del_heads++;
+    if (grant.del && grant.tail) begin
+      count_del_tail[grant.head ? 0 : (grant.tail_past0 ? 1 : 2)]++;
+    end
+    if (words[id].delivered != '0) count_partial++;
+    words[id].delivered[port] = 1'b1;
+    sent[packet][port]++;
+    count_words++;
+  endtask
 
-        // Branch and output VC of the packet, after any EEP it owes
-        // A word granted in the cycle the close arrives still goes, ahead of
-        // the EEP
-        in_flight = pk_closed[id][q] && cycle <= cut_cycle[q][w] + 1;
-        if (pk_closed[id][q] && !in_flight) begin
-          fail($sformatf("packet %0d sent to its closed branch %0d", id, q));
-        end
-        if (pk_bad[id]) begin
-          fail($sformatf("word %0d of spilled packet %0d from (%0d,%0d) sent to %0d", wd.idx, id, i,
-                         g.in_vc, q));
-        end
-        if (eep_owed[q][w].size() != 0 && !in_flight) begin
-          fail($sformatf("output VC (%0d,%0d) sent a word before its EEP", q, w));
-        end
-        if (second_owed[q][w]) begin
-          fail($sformatf("output VC (%0d,%0d) sent a word before its second word", q, w));
-        end
-        if (pk_mode[id] == MODE_GAR) begin
-          if (!pk_ports[id][q]) fail("group adaptive packet sent to a port outside its group");
-          if (pk_gar[id] < 0) pk_gar[id] = q;
-          else if (pk_gar[id] != q) fail("group adaptive packet split over two ports");
-        end else if (!pk_ports[id][q]) begin
-          fail($sformatf("packet %0d sent to port %0d outside its route", id, q));
-        end
-        if (w != ovc_of[q][vn_of[pk_port[id]][pk_vc[id]]]) fail("word sent on the wrong output VC");
-        if (g.del != pk_del[id][q]) fail("header deletion flag differs from the route");
-        if (g.head != wd.head || g.tail != wd.tail || g.tail_past0 != wd.past0) begin
-          fail("grant flags differ from the word");
-        end
-
-        // Exactly once per branch
-        if (wmask.exists(wd.wid) && wmask[wd.wid][q]) begin
-          fail($sformatf("word %0d of packet %0d sent twice to port %0d", wd.idx, id, q));
-        end
-        if (!wmask.exists(wd.wid)) wmask[wd.wid] = '0;
-        wmask[wd.wid][q] = 1'b1;
-
-        // In order and without interleaving on the output VC
-        if (ov_open[q][w] < 0) begin
-          if (wd.idx != 0) fail($sformatf("output VC (%0d,%0d) starts inside a packet", q, w));
-          ov_open[q][w] = id;
-          ov_next[q][w] = 0;
-        end
-        if (ov_open[q][w] != id) begin
-          fail($sformatf(
-               "output VC (%0d,%0d) interleaves packets %0d and %0d", q, w, ov_open[q][w], id));
-        end
-        if (ov_next[q][w] != wd.idx) begin
-          fail(
-              $sformatf(
-              "output VC (%0d,%0d) word %0d out of order, expected %0d", q, w, wd.idx, ov_next[q][w]
-              ));
-        end
-        ov_next[q][w]++;
-        pk_got[id][q]++;
-
-        // Output words by the charging rule
-        if (!(g.del && wd.head && !wd.tail)) add_output_word(q, w);
-        // The close of a deleted tail's branch discards the bytes of its
-        // second word, and the EEP ends the packet instead
-        if (g.del && !wd.head && wd.tail && wd.past0 && !in_flight) second_owed[q][w] = 1'b1;
-
-        if (wd.tail) begin
-          // A tail in flight ends its branch, and the EEP of the close ends
-          // no packet
-          if (in_flight) begin
-            foreach (eep_owed[q][w][k]) if (eep_owed[q][w][k] == id) eep_owed[q][w][k] = -1;
+  task automatic check_grants();
+    for (int port = 0; port < port_count; port++) grant_vc[port] = -1;
+    for (int port = 0; port < port_count; port++) begin
+      out_grant_t grant;
+      int         out_vc;
+      grant = xsch_xbar_grant_s7[port];
+      if ($isunknown(grant.valid)) fail($sformatf("grant of port %0d unknown", port));
+      if (!grant.valid) continue;
+      if ($isunknown(grant)) fail($sformatf("grant of port %0d has unknown fields", port));
+      out_vc = int'(grant.out_vc);
+      count_grants++;
+      slots_used[port]++;
+      if (first_grant[port] < 0) first_grant[port] = cycle;
+      last_grant[port] = cycle;
+      last_progress = cycle;
+      unique case (grant.kind)
+        SLOT_WORD: grant_word(port, grant);
+        SLOT_SECOND: begin
+          if (second_owed[port][out_vc] == 0) begin
+            fail($sformatf("second word on output VC (%0d,%0d), none owed", port, out_vc));
           end
-          pk_tails[id][q] = 1'b1;
-          ov_open[q][w] = -1;
-          if (pk_got[id][q] != pk_len[id]) fail("tail delivered before the whole packet");
-          pk_branch_done[id]++;
-          if (pk_branch_done[id] == $countones(required_branches(id))) pkts_done++;
+          second_owed[port][out_vc]--;
+          take_credit(port, out_vc, 1, "second word");
+          count_seconds++;
         end
+        SLOT_EEP: begin
+          if (eep_owed[port][out_vc] == 0) begin
+            fail($sformatf("EEP on output VC (%0d,%0d), none owed", port, out_vc));
+          end
+          if (second_owed[port][out_vc] > 0) begin
+            fail($sformatf("EEP on output VC (%0d,%0d) ahead of a second word", port, out_vc));
+          end
+          eep_owed[port][out_vc]--;
+          stream_open[port][out_vc] = 1'b0;
+          take_credit(port, out_vc, 1, "EEP");
+          count_eeps++;
+        end
+        default: fail($sformatf("grant of port %0d with idle kind", port));
+      endcase
+    end
+  endtask
+
+  function automatic bit port_cut_near(input int port, input int vc, input int addr);
+    foreach (buffer_q[port][vc][k]) begin
+      int packet;
+      packet = words[buffer_q[port][vc][k]].packet;
+      if (words[buffer_q[port][vc][k]].addr != addr) continue;
+      for (int j = 0; j < port_count; j++) begin
+        if (packets[packet].route[j] && last_port_cut[j] >= cycle - 2 - CUT_REACH) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A launched read ends in a grant, a commit or a cancellation by a cut
+  task automatic check_read_outcomes();
+    for (int port = 0; port < port_count; port++) begin
+      rd_launch_t read;
+      rd_commit_t commit;
+      read   = read_hist[(cycle+2)%4][port];
+      commit = commit_hist[(cycle+3)%4][port];
+      if (cycle < 2 || !read.valid || grant_vc[port] >= 0) continue;
+      // A cut of another VC on one of the word's output ports also cancels
+      // the read. It costs a slot and no data, so it is counted and reported.
+      if (last_cut[port][read.vc] < cycle - 2 - CUT_REACH) begin
+        if (port_cut_near(port, int'(read.vc), int'(read.addr))) begin
+          count_port_cancel++;
+          continue;
+        end
+        fail($sformatf("read of port %0d VC %0d in cycle %0d has no grant and met no cut", port,
+                       read.vc, cycle - 2));
+      end
+      if (!(commit.valid && commit.vc == read.vc)) count_cancelled++;
+    end
+  endtask
+
+  // A committed word has reached every branch that was not cut before the
+  // commit. Its grants are seen one cycle after the commit.
+  task automatic check_commits();
+    for (int port = 0; port < port_count; port++) begin
+      int                   id;
+      int                   packet;
+      logic [NUM_PORTS-1:0] need;
+      id = commit_check[port];
+      commit_check[port] = -1;
+      if (id < 0) continue;
+      packet = words[id].packet;
+      if (packets[packet].aborted || packets[packet].spill) continue;
+      need = packets[packet].branches & ~packets[packet].cut;
+      if ((words[id].delivered & need) != need) begin
+        fail($sformatf("word %0d of input VC (%0d,%0d) committed after branches %b of %b",
+                       words[id].index, packets[packet].port, packets[packet].vc,
+                       words[id].delivered, need));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Allocator model
+  // ==========================================================================
+  function automatic bit holds(input int packet, input int port, input int out_vc);
+    return packet >= 0 && live_branches(packet)[port] &&
+        int'(packets[packet].out_vc[port]) == out_vc;
+  endfunction
+
+  function automatic void free_out_vc(input int port, input int out_vc, input int in_port,
+                                      input int in_vc, input int keeper);
+    if (holds(keeper, port, out_vc)) return;
+    if (owner[port][out_vc] == vc_id(in_port, in_vc)) begin
+      owner[port][out_vc]      = -1;
+      free_since[port][out_vc] = cycle;
+    end
+  endfunction
+
+  // A packet left without branches by a cut is spilled and its connection
+  // dropped
+  task automatic cut_branch(input int packet, input int port, input bit owes_eep);
+    int in_port;
+    int in_vc;
+    int out_vc;
+    int keeper;
+    in_port = packets[packet].port;
+    in_vc   = packets[packet].vc;
+    out_vc  = int'(packets[packet].out_vc[port]);
+    packets[packet].cut[port] = 1'b1;
+    last_cut[in_port][in_vc] = cycle;
+    last_port_cut[port]      = cycle;
+    if (owes_eep) eep_owed[port][out_vc]++;
+    keeper = current[in_port][in_vc] == packet ? upcoming[in_port][in_vc] :
+        current[in_port][in_vc];
+    free_out_vc(port, out_vc, in_port, in_vc, keeper);
+    if (live_branches(packet) == '0 && !packets[packet].spill) begin
+      if (current[in_port][in_vc] == packet) current[in_port][in_vc] = -1;
+      if (upcoming[in_port][in_vc] == packet) upcoming[in_port][in_vc] = -1;
+      packets[packet].spill       = 1'b1;
+      packets[packet].spill_cycle = cycle;
+    end
+  endtask
+
+  task automatic process_releases();
+    for (int port = 0; port < port_count; port++) begin
+      release_t   rel;
+      out_grant_t grant;
+      int         in_port;
+      int         in_vc;
+      int         packet;
+      rel   = xsch_conn_release_s7[port];
+      grant = xsch_xbar_grant_s7[port];
+      if ($isunknown(rel.valid)) fail($sformatf("release of port %0d unknown", port));
+      if (grant.valid && grant.kind == SLOT_WORD && grant.tail &&
+          !(rel.valid && rel.out_vc == grant.out_vc)) begin
+        fail($sformatf("tail granted on output VC (%0d,%0d) without its release", port,
+                       grant.out_vc));
+      end
+      if (!rel.valid) continue;
+      if (!(grant.valid && grant.kind == SLOT_WORD && grant.tail && grant.out_vc == rel.out_vc))
+      begin
+        fail($sformatf("release of output VC (%0d,%0d) without a tail grant", port, rel.out_vc));
+      end
+      in_port = int'(grant.in_port);
+      in_vc   = int'(grant.in_vc);
+      packet  = current[in_port][in_vc];
+      packets[packet].released[port] = 1'b1;
+      free_out_vc(port, int'(rel.out_vc), in_port, in_vc, upcoming[in_port][in_vc]);
+      if (holds(upcoming[in_port][in_vc], port, int'(rel.out_vc))) count_straight++;
+    end
+  endtask
+
+  task automatic process_done();
+    for (int port = 0; port < port_count; port++) begin
+      conn_done_t done;
+      int         vc;
+      int         packet;
+      int         tail;
+      logic [NUM_PORTS-1:0] need;
+      done = xsch_conn_done_s7[port];
+      if ($isunknown(done.valid)) fail($sformatf("done of port %0d unknown", port));
+      if (!done.valid) continue;
+      vc     = int'(done.vc);
+      packet = current[port][vc];
+      if (packet < 0) begin
+        if (cycle - last_cut[port][vc] <= DONE_REACH) begin
+          count_late_done++;
+          continue;
+        end
+        fail($sformatf("done of input VC (%0d,%0d) without a connection", port, vc));
+      end
+      tail = packets[packet].first + packets[packet].length - 1;
+      need = packets[packet].branches & ~packets[packet].cut;
+      if (packets[packet].arrived < packets[packet].length ||
+          (words[tail].delivered & need) != need) begin
+        fail($sformatf("done of input VC (%0d,%0d) before its tail reached branches %b", port,
+                       vc, need));
+      end
+      if (live_branches(packet) != '0) begin
+        fail($sformatf("done of input VC (%0d,%0d) with branches %b not released", port, vc,
+                       live_branches(packet)));
+      end
+      if (buffer_q[port][vc].size() > 0 && words[buffer_q[port][vc][0]].packet == packet) begin
+        fail($sformatf("done of input VC (%0d,%0d) with words of the packet still buffered",
+                       port, vc));
+      end
+      if (live_q[port][vc][0] != packet) fail("done of a packet that is not the oldest");
+      void'(live_q[port][vc].pop_front());
+      packets[packet].finished = 1'b1;
+      current[port][vc]  = upcoming[port][vc];
+      upcoming[port][vc] = -1;
+      last_progress      = cycle;
+    end
+  endtask
+
+  task automatic process_commits();
+    for (int port = 0; port < port_count; port++) begin
+      rd_commit_t commit;
+      rd_launch_t read;
+      int         vc;
+      int         id;
+      commit = xsch_ibuf_commit_s7[port];
+      commit_hist[cycle%4][port] = commit;
+      if ($isunknown(commit.valid)) fail($sformatf("commit of port %0d unknown", port));
+      if (!commit.valid) continue;
+      if (first_commit[port] < 0) first_commit[port] = cycle;
+      vc = int'(commit.vc);
+      if (buffer_q[port][vc].size() == 0) begin
+        fail($sformatf("commit of input VC (%0d,%0d) with an empty window", port, vc));
+      end
+      id = buffer_q[port][vc].pop_front();
+      words[id].committed    = 1'b1;
+      words[id].commit_cycle = cycle;
+      free_addr[port].push_back(words[id].addr);
+      commit_check[port] = id;
+      read = read_hist[(cycle+3)%4][port];
+      if (!(read.valid && int'(read.vc) == vc)) count_pop_only++;
+      last_progress = cycle;
+    end
+  endtask
+
+  task automatic process_cuts();
+    // Sink-stall closes
+    for (int port = 0; port < port_count; port++) begin
+      int out_vc;
+      int holder;
+      if (!tmo_xsch_close[port].valid) continue;
+      out_vc = int'(tmo_xsch_close[port].out_vc);
+      holder = owner[port][out_vc];
+      count_closes++;
+      last_port_cut[port] = cycle;
+
+      // The output drops the residue of a deleted tail when its VC closes,
+      // so an owed second word is discarded and the EEP goes in its place
+      if (second_owed[port][out_vc] > 0) begin
+        second_owed[port][out_vc] = 0;
+        count_second_drop++;
+      end
+      if (holder < 0) begin
+        count_close_free++;
+        eep_owed[port][out_vc]++;
+        continue;
+      end
+      if (holds(current[holder/NUM_VCS][holder%NUM_VCS], port, out_vc)) begin
+        cut_branch(current[holder/NUM_VCS][holder%NUM_VCS], port, 1'b1);
+      end else if (holds(upcoming[holder/NUM_VCS][holder%NUM_VCS], port, out_vc)) begin
+        cut_branch(upcoming[holder/NUM_VCS][holder%NUM_VCS], port, 1'b1);
+      end else begin
+        fail($sformatf("output VC (%0d,%0d) owned by no connection of its owner", port, out_vc));
+      end
+    end
+
+    // Source-stall aborts close every live branch with an EEP
+    for (int port = 0; port < port_count; port++) begin
+      int vc;
+      int packet;
+      if (!tmo_xsch_abort[port].valid) continue;
+      vc     = int'(tmo_xsch_abort[port].vc);
+      packet = current[port][vc];
+      count_aborts++;
+      last_cut[port][vc] = cycle;
+      if (packet < 0) continue;
+      packets[packet].aborted = 1'b1;
+      for (int j = 0; j < port_count; j++) begin
+        if (live_branches(packet)[j]) cut_branch(packet, j, 1'b1);
+      end
+      if (!packets[packet].spill) begin
+        current[port][vc]           = -1;
+        packets[packet].spill       = 1'b1;
+        packets[packet].spill_cycle = cycle;
+      end
+    end
+
+    // Port loss cuts every branch to the port without an EEP
+    for (int port = 0; port < port_count; port++) begin
+      if (port_up[port]) begin
+        port_was_up[port] = 1'b1;
+        continue;
+      end
+      for (int vc = 0; vc < vc_count; vc++) credits[port][vc] = 0;
+      if (!port_was_up[port]) continue;
+      port_was_up[port] = 1'b0;
+      count_drops++;
+      last_port_cut[port] = cycle;
+      for (int in_port = 0; in_port < port_count; in_port++) begin
+        for (int vc = 0; vc < vc_count; vc++) begin
+          if (current[in_port][vc] >= 0 && live_branches(current[in_port][vc])[port]) begin
+            cut_branch(current[in_port][vc], port, 1'b0);
+          end
+          if (upcoming[in_port][vc] >= 0 && live_branches(upcoming[in_port][vc])[port]) begin
+            cut_branch(upcoming[in_port][vc], port, 1'b0);
+          end
+        end
+      end
+      for (int vc = 0; vc < vc_count; vc++) begin
+        owner[port][vc]         = -1;
+        free_since[port][vc]    = cycle;
+        stream_open[port][vc]   = 1'b0;
+        second_owed[port][vc]   = 0;
+        eep_owed[port][vc]      = 0;
+        returnable[port][vc]    = 0;
+      end
+    end
+  endtask
+
+  // A spilled packet leaves the buffer in the cycle after its cut, and the
+  // next connection follows two cycles later to let a late done pass
+  task automatic process_spills();
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        int packet;
+        if (live_q[port][vc].size() == 0) continue;
+        packet = live_q[port][vc][0];
+        if (packets[packet].spill && cycle > packets[packet].spill_cycle &&
+            current[port][vc] != packet) begin
+          while (buffer_q[port][vc].size() > 0 &&
+                 words[buffer_q[port][vc][0]].packet == packet) begin
+            free_addr[port].push_back(words[buffer_q[port][vc][0]].addr);
+            void'(buffer_q[port][vc].pop_front());
+            count_spilled++;
+          end
+          foreach (buffer_q[port][vc][k]) begin
+            if (words[buffer_q[port][vc][k]].packet == packet) fail("spilled words out of order");
+          end
+          packets[packet].discard  = 1'b1;
+          packets[packet].finished = 1'b1;
+          void'(live_q[port][vc].pop_front());
+          if (upcoming[port][vc] == packet) upcoming[port][vc] = -1;
+          spill_done[port][vc] = cycle;
+          last_progress = cycle;
+        end
+        if (current[port][vc] < 0 && upcoming[port][vc] >= 0 &&
+            live_q[port][vc].size() > 0 && live_q[port][vc][0] == upcoming[port][vc] &&
+            cycle >= spill_done[port][vc] + 2) begin
+          current[port][vc]  = upcoming[port][vc];
+          upcoming[port][vc] = -1;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit out_vc_free(input int port, input int out_vc, input int in_port,
+                                     input int in_vc);
+    if (!port_up[port] || !port_up_d[port] || xsch_conn_eep_full[port][out_vc]) return 1'b0;
+    if (owner[port][out_vc] == vc_id(in_port, in_vc)) return 1'b1;
+    return owner[port][out_vc] < 0 && free_since[port][out_vc] < cycle;
+  endfunction
+
+  function automatic bit try_connect(input int packet, input bit as_next);
+    logic [NUM_PORTS-1:0] route;
+    int                   in_port;
+    int                   in_vc;
+    in_port = packets[packet].port;
+    in_vc   = packets[packet].vc;
+    route   = packets[packet].route & port_up & port_up_d;
+    if (route == '0) begin
+      if (!as_next) begin
+        packets[packet].spill       = 1'b1;
+        packets[packet].spill_cycle = cycle;
+        last_cut[in_port][in_vc]    = cycle;
+      end
+      return 1'b0;
+    end
+    for (int j = 0; j < port_count; j++) begin
+      if (route[j] && !out_vc_free(j, int'(packets[packet].out_vc[j]), in_port, in_vc)) begin
+        return 1'b0;
+      end
+      // Only the current packet's own output VC passes straight
+      if (route[j] && !as_next && owner[j][packets[packet].out_vc[j]] >= 0) return 1'b0;
+    end
+    for (int j = 0; j < port_count; j++) begin
+      if (route[j]) owner[j][packets[packet].out_vc[j]] = vc_id(in_port, in_vc);
+    end
+    packets[packet].branches   = route;
+    packets[packet].granted    = 1'b1;
+    packets[packet].conn_cycle = cycle + 1;
+    return 1'b1;
+  endfunction
+
+  task automatic allocate();
+    alloc_turn = (alloc_turn + 1) % (NUM_PORTS * NUM_VCS);
+    for (int n = 0; n < port_count * vc_count; n++) begin
+      int port;
+      int vc;
+      int packet;
+      port = ((alloc_turn + n) % NUM_OUT_VCS) / NUM_VCS;
+      vc   = ((alloc_turn + n) % NUM_OUT_VCS) % NUM_VCS;
+      if (live_q[port][vc].size() == 0) continue;
+      packet = live_q[port][vc][0];
+      if (current[port][vc] < 0 && upcoming[port][vc] < 0 && !packets[packet].granted &&
+          !packets[packet].spill && cycle >= spill_done[port][vc] + 2 && chance(alloc_pct)) begin
+        if (try_connect(packet, 1'b0)) current[port][vc] = packet;
+      end
+      if (current[port][vc] == packet && upcoming[port][vc] < 0 &&
+          live_q[port][vc].size() > 1) begin
+        packet = live_q[port][vc][1];
+        if (!packets[packet].granted && !packets[packet].spill && chance(alloc_pct)) begin
+          if (try_connect(packet, 1'b1)) upcoming[port][vc] = packet;
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Buffer, codec, timer and link models
+  // ==========================================================================
+  task automatic arrive();
+    for (int port = in_lo; port <= in_hi; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        int packet;
+        int id;
+        int pick;
+        if (pause_left[port][vc] > 0) begin
+          pause_left[port][vc]--;
+          continue;
+        end
+        if (disturb && odds(pause_odds)) pause_left[port][vc] = $urandom_range(40, 5);
+        if (!chance(arrive_pct)) continue;
+        if (arriving[port][vc] < 0) begin
+          if (future_q[port][vc].size() == 0) continue;
+          arriving[port][vc] = future_q[port][vc].pop_front();
+        end
+        packet = arriving[port][vc];
+        id     = packets[packet].first + packets[packet].arrived;
+        if (packets[packet].discard) begin
+          count_spilled++;
+        end else begin
+          if (buffer_q[port][vc].size() >= BACKLOG || free_addr[port].size() == 0) continue;
+          pick = $urandom_range(free_addr[port].size() - 1);
+          words[id].addr = free_addr[port][pick];
+          free_addr[port].delete(pick);
+          buffer_q[port][vc].push_back(id);
+          if (words[id].head) live_q[port][vc].push_back(packet);
+        end
+        packets[packet].arrived++;
+        if (packets[packet].arrived == packets[packet].length) arriving[port][vc] = -1;
         last_progress = cycle;
       end
     end
+  endtask
 
-    // The second word went ahead of its close, or the close dropped it and
-    // ends its packet with an EEP
-    for (int q = 0; q < P; q++) begin
-      for (int w = 0; w < V; w++) begin
-        if (second_close[q][w] == -2 || cycle != second_cycle[q][w] + 1) continue;
-        if (second_owed[q][w]) begin
-          second_owed[q][w] = 1'b0;
-          eep_owed[q][w].push_back(-1);
-          cov_second_drop++;
-          if (second_close[q][w] >= 0) eep_owed[q][w].push_back(second_close[q][w]);
+  task automatic count_credits();
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        if (codec_xsch_credit[port][vc]) credits[port][vc]++;
+        if (txp_xsch_credit_return[port][vc]) credits[port][vc]++;
+      end
+    end
+  endtask
+
+  // A timer expires once per run of its condition; the expiry leaves at
+  // most one per port and cycle
+  task automatic run_timers();
+    for (int port = 0; port < port_count; port++) begin
+      close_d[port] = '0;
+      abort_d[port] = '0;
+      for (int vc = 0; vc < vc_count; vc++) begin
+        if (xsch_tmo_sink_run[port][vc] && port_up[port]) begin
+          sink_count[port][vc]++;
+          if (sink_limit > 0 && sink_count[port][vc] == sink_limit) sink_pending[port][vc] = 1;
         end else begin
-          eep_owed[q][w].push_back(second_close[q][w]);
+          sink_count[port][vc]   = 0;
+          sink_pending[port][vc] = 1'b0;
         end
-        second_close[q][w] = -2;
-      end
-    end
-
-    for (int i = 0; i < P; i++) begin
-      // A word whose last owed branches were closed is freed without output
-      if (prev_rd[i].valid && refs[i] == 0 &&
-          !(prev_rd[i].last && pk_closed[prev_rd[i].word.pkt] != '0)) begin
-        fail($sformatf("input %0d read a word that no output was granted", i));
-      end
-    end
-
-    // A freed word must have reached every branch
-    foreach (popped[k]) begin
-      logic [P-1:0] need;
-      // Branches closed in mid-packet may or may not have the word
-      need = required_branches(popped[k].pkt) & ~pk_closed[popped[k].pkt];
-      if (!wmask.exists(popped[k].wid) ||
-          (wmask[popped[k].wid] & ~pk_closed[popped[k].pkt]) != need) begin
-        fail($sformatf(
-             "word %0d of packet %0d freed before reaching every branch",
-             popped[k].idx,
-             popped[k].pkt
-             ));
-      end
-      wmask.delete(popped[k].wid);
-    end
-    popped.delete();
-  endfunction
-
-  // ==========================================================================
-  // Buffer reads
-  // ==========================================================================
-  function automatic void process_reads();
-    for (int i = 0; i < P; i++) begin
-      prev_rd[i].valid = 1'b0;
-      if (!rd[i].valid) continue;
-      begin
-        int        v;
-        word_rec_t wd;
-        v = int'(rd[i].vc);
-        if (arrived[i][v] == 0) fail($sformatf("input %0d VC %0d read with an empty window", i, v));
-        wd = vcq[i][v][0];
-        if (int'(rd[i].addr) != wd.addr) fail("read address is not the oldest word of the VC");
-        if (veto[i][wd.addr%2]) fail($sformatf("input %0d read from a vetoed bank", i));
-        prev_rd[i].valid = 1'b1;
-        prev_rd[i].vc    = v;
-        prev_rd[i].last  = rd[i].last;
-        prev_rd[i].word  = wd;
-        if (rd[i].last) begin
-          void'(vcq[i][v].pop_front());
-          arrived[i][v]--;
-          free_addr[i].push_back(wd.addr);
-          if (wd.head) head_pops[i][v]++;
-          popped.push_back(wd);
+        if (xsch_tmo_src_run[port][vc]) begin
+          src_count[port][vc]++;
+          if (src_limit > 0 && src_count[port][vc] == src_limit) src_pending[port][vc] = 1'b1;
+        end else begin
+          src_count[port][vc]   = 0;
+          src_pending[port][vc] = 1'b0;
         end
       end
-    end
-
-    // The buffer spills one word per port and cycle from the oldest word of
-    // a spilling VC up to its tail, never from the VC read in that cycle
-    for (int i = 0; i < P; i++) begin
-      for (int v = 0; v < V; v++) begin
-        word_rec_t wd;
-        if (!spilling[i][v] || arrived[i][v] == 0 || (rd[i].valid && int'(rd[i].vc) == v)) continue;
-        wd = vcq[i][v].pop_front();
-        arrived[i][v]--;
-        free_addr[i].push_back(wd.addr);
-        if (!pk_bad[wd.pkt] && !pk_cut_spill[wd.pkt]) begin
-          fail($sformatf("input %0d VC %0d spilled word %0d of routed packet %0d", i, v, wd.idx,
-                         wd.pkt));
+      for (int vc = 0; vc < vc_count; vc++) begin
+        if (sink_pending[port][vc] && !close_d[port].valid) begin
+          close_d[port]          = '{valid: 1'b1, out_vc: VC_W'(vc)};
+          sink_pending[port][vc] = 1'b0;
         end
-        if (wd.head) head_pops[i][v]++;
-        // A spilled word of a cut packet must have reached its other branches
-        if (pk_cut_spill[wd.pkt]) popped.push_back(wd);
-        if (wd.tail) begin
-          spilling[i][v]   = spill_next[i][v];
-          spill_next[i][v] = 1'b0;
-          // A cut packet is counted done by its branches
-          if (pk_bad[wd.pkt]) pkts_done++;
-          last_progress = cycle;
-        end
-        cov_spill++;
-        break;
-      end
-    end
-  endfunction
-
-  // ==========================================================================
-  // Lookups
-  // ==========================================================================
-  // The lookup of a packet is asked for once the head of the packet before it
-  // has left, so that the connection allocator holds at most one result per
-  // VC besides the current connection
-  task automatic process_lookups();
-    for (int p = 0; p < P; p++) begin
-      for (int v = 0; v < V; v++) begin
-        if (spill[p][v]) begin
-          int cur;
-          cur = arrived[p][v] > 0 ? vcq[p][v][0].pkt : -1;
-          // A cut packet whose other branches all have their tail spills the
-          // words still buffered for its closed branches
-          if (cur >= 0 && !spilling[p][v] && pk_closed[cur] != '0 && !pk_cut_spill[cur] &&
-              (required_branches(cur) & ~pk_closed[cur] & ~pk_tails[cur]) == '0) begin
-            pk_cut_spill[cur] = 1'b1;
-            spilling[p][v] = 1'b1;
-          end else begin
-            // A request during a spill names the packet after the one spilled
-            if (spill_next[p][v] || lk_state[p][v] != 2 || !pk_bad[vc_pkts[p][v][lk_ord[p][v]]])
-            begin
-              fail($sformatf("unexpected spill on input %0d VC %0d", p, v));
-            end
-            if (spilling[p][v]) spill_next[p][v] = 1'b1;
-            else spilling[p][v] = 1'b1;
-          end
-        end
-        if (relookup[p][v]) begin
-          if (lk_state[p][v] != 2) fail("lookup repeated for a VC without a held result");
-          lk_state[p][v] = 0;
-        end
-        if (lk_state[p][v] == 2 && head_pops[p][v] > lk_ord[p][v]) begin
-          lk_ord[p][v]++;
-          lk_state[p][v] = 0;
+        if (src_pending[port][vc] && !abort_d[port].valid) begin
+          abort_d[port]         = '{valid: 1'b1, vc: VC_W'(vc)};
+          src_pending[port][vc] = 1'b0;
         end
       end
-    end
-
-    for (int k = 0; k < NUM_LOOKUPS; k++) begin
-      lookup_res_t r;
-      r = '0;
-      if (lk_stage_valid[k] != 0) begin
-        int id;
-        id           = lk_stage_pkt[k];
-        r.valid      = 1'b1;
-        r.in_port    = PORT_W'(lk_stage_port[k]);
-        r.in_vc      = VC_W'(lk_stage_vc[k]);
-        r.vn         = VN_W'(vn_of[lk_stage_port[k]][lk_stage_vc[k]]);
-        r.mode       = pk_mode[id];
-        r.ports      = pk_ports[id];
-        r.del_mask   = pk_del[id];
-        r.err        = pk_bad[id] ? LKERR_BAD_PATH : LKERR_NONE;
-        r.commit_tag = commit_cnt;
-        for (int q = 0; q < P; q++) begin
-          r.out_vc[q] = VC_W'(ovc_of[q][vn_of[lk_stage_port[k]][lk_stage_vc[k]]]);
-        end
-        lk_state[lk_stage_port[k]][lk_stage_vc[k]] = 2;
-      end
-      hdr_conn_result[k] <= r;
-      lk_stage_valid[k] = 0;
-    end
-
-    begin
-      int issued;
-      issued = 0;
-      for (int n = 0; n < P * V && issued < NUM_LOOKUPS; n++) begin
-        int p;
-        int v;
-        int ord;
-        p   = ((lk_rotate + n) % (P * V)) / V;
-        v   = (lk_rotate + n) % V;
-        ord = lk_ord[p][v];
-        if (lk_state[p][v] == 0 && ord < vc_pkts[p][v].size() && head_pops[p][v] >= ord) begin
-          int first;
-          // Oldest words that are still buffered belong to packet ord or
-          // later, so find the head of packet ord among them
-          first = -1;
-          for (int k = 0; k < arrived[p][v]; k++) begin
-            if (vcq[p][v][k].pkt == vc_pkts[p][v][ord] && vcq[p][v][k].head) first = k;
-          end
-          if (first >= 0) begin
-            lk_stage_valid[issued] = 1;
-            lk_stage_port[issued]  = p;
-            lk_stage_vc[issued]    = v;
-            lk_stage_pkt[issued]   = vc_pkts[p][v][ord];
-            lk_state[p][v]         = 1;
-            issued++;
-          end
-        end
-      end
-      lk_rotate = (lk_rotate + 1 + rnd(7)) % (P * V);
+      if (!port_up_d[port]) close_d[port] = '0;
     end
   endtask
 
-  // ==========================================================================
-  // Codec credits
-  // ==========================================================================
-  task automatic process_credits();
-    logic [P-1:0][V-1:0] codec_pulse;
-    logic [P-1:0][V-1:0] txp_pulse;
-    codec_pulse = '0;
-    txp_pulse   = '0;
-    for (int q = 0; q < P; q++) begin
-      for (int w = 0; w < V; w++) begin
-        if (ov_stall[q][w]) begin
-          if (chance(5)) ov_stall[q][w] = 1'b0;
-        end else if (chance(cfg_stall_pct)) begin
-          ov_stall[q][w] = 1'b1;
+  task automatic choose_stimulus();
+    for (int port = 0; port < port_count; port++) begin
+      if (down_left[port] > 0) begin
+        down_left[port]--;
+      end else if (disturb && port >= out_lo && port <= out_hi && odds(drop_odds)) begin
+        down_left[port] = $urandom_range(20, 2);
+      end
+      port_up_d[port] = down_left[port] == 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (veto_left[port][bank] > 0) begin
+          veto_left[port][bank]--;
+        end else if (disturb && odds(veto_odds)) begin
+          veto_left[port][bank] = $urandom_range(6, 1);
         end
-
-        if (ov_announce[q][w] > 0) begin
-          ov_announce[q][w]--;
-          codec_pulse[q][w] = 1'b1;
+        veto_d[port][bank] = veto_left[port][bank] > 0;
+      end
+      for (int vc = 0; vc < vc_count; vc++) begin
+        if (starve_left[port][vc] > 0) begin
+          starve_left[port][vc]--;
+        end else if (disturb && odds(starve_odds)) begin
+          starve_left[port][vc] = $urandom_range(60, 5);
         end
-        // Returned credits come from the codec or from the egress side
-        if (ov_occ[q][w] > 0 && !ov_stall[q][w] && chance(ov_drain[q][w])) begin
-          ov_occ[q][w]--;
-          if (codec_pulse[q][w] || chance(30)) txp_pulse[q][w] = 1'b1;
-          else codec_pulse[q][w] = 1'b1;
+        credit_d[port][vc] = port_up_d[port] && port_up[port] && !hold[port][vc] &&
+            starve_left[port][vc] == 0 && credits[port][vc] < cap[port][vc] &&
+            chance(credit_pct);
+        return_d[port][vc] = 1'b0;
+        if (returnable[port][vc] > 0 && port_up_d[port] && port_up[port] && !hold[port][vc] &&
+            chance(return_pct)) begin
+          return_d[port][vc] = 1'b1;
+          returnable[port][vc]--;
+          count_returns++;
         end
       end
-    end
-    codec_credit <= codec_pulse;
-    txp_credit   <= txp_pulse;
-  endtask
-
-  // ==========================================================================
-  // Windows, vetoes and commits
-  // ==========================================================================
-  task automatic drive_inputs();
-    win_entry_t [P-1:0][V-1:0] w0;
-    win_entry_t [P-1:0][V-1:0] w1;
-    logic [P-1:0][NUM_BANKS-1:0] vt;
-    w0 = '0;
-    w1 = '0;
-    for (int p = 0; p < P; p++) begin
-      for (int v = 0; v < V; v++) begin
-        for (int k = 0; k < 2 && k < arrived[p][v]; k++) begin
-          win_entry_t e;
-          e.valid           = 1'b1;
-          e.desc.addr       = BUF_ADDR_W'(vcq[p][v][k].addr);
-          e.desc.head       = vcq[p][v][k].head;
-          e.desc.addr_byte  = 8'(32 + vcq[p][v][k].pkt % 200);
-          e.desc.tail       = vcq[p][v][k].tail;
-          e.desc.tail_past0 = vcq[p][v][k].past0;
-          if (k == 0) w0[p][v] = e;
-          else w1[p][v] = e;
-        end
-      end
-      for (int b = 0; b < NUM_BANKS; b++) vt[p][b] = chance(cfg_veto_pct);
-    end
-    win0 <= w0;
-    win1 <= w1;
-    veto <= vt;
-
-    if (cfg_commit_gap > 0 && cycle >= next_commit) begin
-      commit_cnt <= commit_cnt + 1'b1;
-      next_commit = cycle + 1 + rnd(cfg_commit_gap);
     end
   endtask
 
-  // ==========================================================================
-  // Coverage of the cases the phases are meant to reach
-  // ==========================================================================
-  function automatic void count_coverage();
-    for (int p = 0; p < P; p++) begin
-      cov_rsv += $countones(u_conn.rsv_award[p]);
-      if (rd[p].valid && !rd[p].last) cov_partial++;
-      if (grant[p].valid && grant[p].kind == SLOT_SECOND) cov_second++;
-      if (u_xsch.iter1_q[p].valid) begin
-        cov_cancel += $countones(u_xsch.iter1_q[p].outs & ~u_xsch.final_outs[p]);
-      end
-      for (int w = 0; w < V; w++) begin
-        if (u_conn.owner_q[p][w].shared && !shared_prev[p][w]) cov_handover++;
-        shared_prev[p][w] = u_conn.owner_q[p][w].shared;
-      end
-    end
-  endfunction
-
-  // ==========================================================================
-  // State dump on a hang
-  // ==========================================================================
-  function automatic void dump_state();
-    for (int p = 0; p < P; p++) begin
-      for (int v = 0; v < V; v++) begin
-        if (conn[p][v].valid || u_conn.req_q[p][v].valid) begin
-          $display("in (%0d,%0d) conn %0d br %b ovc %h  req %0d granted %0d ports %b ovc %h", p, v,
-                   conn[p][v].valid, conn[p][v].branches, conn[p][v].out_vc,
-                   u_conn.req_q[p][v].valid, u_conn.req_q[p][v].granted, u_conn.req_q[p][v].ports,
-                   u_conn.req_q[p][v].out_vc);
+  task automatic build_inputs();
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        conn_d[port][vc] = '0;
+        next_d[port][vc] = '0;
+        if (current[port][vc] >= 0) begin
+          packet_rec_t packet;
+          packet = packets[current[port][vc]];
+          conn_d[port][vc].valid    = 1'b1;
+          conn_d[port][vc].mcast    = packet.mcast;
+          conn_d[port][vc].branches = live_branches(current[port][vc]);
+          conn_d[port][vc].out_vc   = packet.out_vc;
+          conn_d[port][vc].del_mask = packet.del & packet.branches;
         end
-        if (vcq[p][v].size() == 0) continue;
-        $display(
-            "in (%0d,%0d) words %0d arrived %0d pkt %0d idx %0d lk ord %0d state %0d heads %0d", p,
-            v, vcq[p][v].size(), arrived[p][v], vcq[p][v][0].pkt, vcq[p][v][0].idx, lk_ord[p][v],
-            lk_state[p][v], head_pops[p][v]);
-        $display(
-            "   mode %0d ports %b  conn %0d br %b  next %0d br %b  req %0d granted %0d  served %b",
-            pk_mode[vcq[p][v][0].pkt], pk_ports[vcq[p][v][0].pkt], conn[p][v].valid,
-            conn[p][v].branches, conn_next[p][v].valid, conn_next[p][v].branches,
-            u_conn.req_q[p][v].valid, u_conn.req_q[p][v].granted, u_xsch.served_q[p][v]);
-      end
-    end
-    for (int q = 0; q < P; q++) begin
-      for (int w = 0; w < V; w++) begin
-        if (u_conn.owner_q[q][w].valid || ov_open[q][w] >= 0) begin
-          $display(
-              "out (%0d,%0d) owner %0d port %0d fresh %0d shared %0d open pkt %0d occ %0d/%0d stall %0d",
-              q, w, u_conn.owner_q[q][w].valid, u_conn.owner_q[q][w].port,
-              u_conn.owner_q[q][w].fresh, u_conn.owner_q[q][w].shared, ov_open[q][w], ov_occ[q][w],
-              ov_cap[q][w], ov_stall[q][w]);
-          if (ov_open[q][w] >= 0) begin
+        if (upcoming[port][vc] >= 0) begin
+          packet_rec_t packet;
+          packet = packets[upcoming[port][vc]];
+          next_d[port][vc].valid    = 1'b1;
+          next_d[port][vc].mcast    = packet.mcast;
+          next_d[port][vc].branches = live_branches(upcoming[port][vc]);
+          next_d[port][vc].out_vc   = packet.out_vc;
+          next_d[port][vc].del_mask = packet.del & packet.branches;
+        end
+        for (int k = 0; k < WIN_DEPTH; k++) begin
+          win_d[port][vc][k] = '0;
+          if (k < buffer_q[port][vc].size()) begin
             int id;
-            id = ov_open[q][w];
-            $display("   pkt %0d from (%0d,%0d) mode %0d ports %b len %0d got %0d next %0d", id,
-                     pk_port[id], pk_vc[id], pk_mode[id], pk_ports[id], pk_len[id], pk_got[id][q],
-                     ov_next[q][w]);
+            id = buffer_q[port][vc][k];
+            win_d[port][vc][k].valid           = 1'b1;
+            win_d[port][vc][k].desc.addr       = BUF_ADDR_W'(words[id].addr);
+            win_d[port][vc][k].desc.head       = words[id].head;
+            win_d[port][vc][k].desc.addr_byte  = words[id].addr_byte;
+            win_d[port][vc][k].desc.tail       = words[id].tail;
+            win_d[port][vc][k].desc.tail_past0 = words[id].tail_past0;
+            if (words[id].window_cycle < 0) words[id].window_cycle = cycle + 1;
           end
+        end
+        more_d[port][vc] = buffer_q[port][vc].size() > WIN_DEPTH;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // One cycle
+  // ==========================================================================
+  // Outputs are sampled at the falling edge, the models run the end of the
+  // cycle, and their flops take the new inputs at the next rising edge
+  function automatic string grant_text(input out_grant_t grant);
+    return $sformatf("%s from (%0d,%0d) to VC %0d head %0d tail %0d past0 %0d del %0d",
+                     grant.kind.name(), grant.in_port, grant.in_vc, grant.out_vc, grant.head,
+                     grant.tail, grant.tail_past0, grant.del);
+  endfunction
+
+  // Every valid output of a cycle, for reducing a failure to a short case
+  function automatic void trace_cycle();
+    for (int port = 0; port < port_count; port++) begin
+      if (xsch_ibuf_rd_s6[port].valid) begin
+        $display("%0d read    port %0d: VC %0d address %0d", cycle, port,
+                 xsch_ibuf_rd_s6[port].vc, xsch_ibuf_rd_s6[port].addr);
+      end
+      if (xsch_ibuf_commit_s7[port].valid) begin
+        $display("%0d commit  port %0d: VC %0d", cycle, port, xsch_ibuf_commit_s7[port].vc);
+      end
+      if (xsch_xbar_grant_s7[port].valid) begin
+        $display("%0d grant   port %0d: %s", cycle, port, grant_text(xsch_xbar_grant_s7[port]));
+      end
+      if (xsch_conn_release_s7[port].valid) begin
+        $display("%0d release port %0d: VC %0d", cycle, port, xsch_conn_release_s7[port].out_vc);
+      end
+      if (xsch_conn_done_s7[port].valid) begin
+        $display("%0d done    port %0d: VC %0d", cycle, port, xsch_conn_done_s7[port].vc);
+      end
+      if (tmo_xsch_close[port].valid) begin
+        $display("%0d close   port %0d: VC %0d", cycle, port, tmo_xsch_close[port].out_vc);
+      end
+      if (tmo_xsch_abort[port].valid) begin
+        $display("%0d abort   port %0d: VC %0d", cycle, port, tmo_xsch_abort[port].vc);
+      end
+      if (!port_up[port]) $display("%0d down    port %0d", cycle, port);
+      for (int vc = 0; vc < vc_count; vc++) begin
+        if (codec_xsch_credit[port][vc] || txp_xsch_credit_return[port][vc]) begin
+          $display("%0d credit  (%0d,%0d) codec %0d return %0d", cycle, port, vc,
+                   codec_xsch_credit[port][vc], txp_xsch_credit_return[port][vc]);
         end
       end
     end
   endfunction
 
-  // ==========================================================================
-  // Closes of idle output VCs
-  // ==========================================================================
-  // A close owes an EEP on the output VC, which must leave with a credit
-  // before any word of the next owner
-  task automatic drive_closes();
-    close_branch_t [P-1:0] c;
-    c = '0;
-    if (pkts_done < cfg_pkts && chance(cfg_close_pct)) begin
-      int q;
-      int w;
-      q = rnd(P);
-      w = rnd(V);
-      if (!u_conn.owner_q[q][w].valid && !u_conn.u_ovc.owner_d[q][w].valid && ov_open[q][w] < 0 &&
-          eep_owed[q][w].size() == 0 && !second_owed[q][w]) begin
-        c[q].valid = 1'b1;
-        c[q].out_vc = VC_W'(w);
-        eep_owed[q][w].push_back(-1);
-      end
+  task automatic model_cycle();
+    if (cycle >= trace_from && cycle <= trace_to) trace_cycle();
+    for (int port = 0; port < port_count; port++) check_read(port);
+    check_grants();
+    check_read_outcomes();
+    check_commits();
+    process_releases();
+    process_done();
+    process_commits();
+    process_cuts();
+    process_spills();
+    count_credits();
+    veto_prev = ibuf_xsch_bank_veto;
+    choose_stimulus();
+    run_timers();
+    arrive();
+    allocate();
+    build_inputs();
+    if (cycle - last_progress > STALL_CYCLES) begin
+      dump_state();
+      fail("no progress");
     end
-
-    // A branch of a multicast closed in mid-packet ends with the EEP, and
-    // the packet goes on on its other branches
-    if (c == '0 && pkts_done < cfg_pkts && chance(cfg_cut_pct)) begin
-      int q;
-      int w;
-      int id;
-      q  = rnd(P);
-      w  = rnd(V);
-      id = ov_open[q][w];
-      if (id >= 0 && pk_mode[id] == MODE_MCAST && eep_owed[q][w].size() == 0 &&
-          (pk_ports[id] & ~pk_closed[id] & ~pk_tails[id] & ~(P'(1) << q)) != '0) begin
-        c[q].valid      = 1'b1;
-        c[q].out_vc     = VC_W'(w);
-        eep_owed[q][w].push_back(id);
-        pk_closed[id][q] = 1'b1;
-        cut_cycle[q][w]  = cycle;
-        cov_cut++;
-      end
+    quiet_count = idle() && !any_activity() ? quiet_count + 1 : 0;
+    if (quiet_count >= QUIET_CYCLES && (xsch_tmo_src_run != '0 || xsch_tmo_sink_run != '0)) begin
+      fail("timer run on an idle matcher");
     end
-
-    // An output VC that still owes an EEP or a second word is closed again,
-    // cutting the new owner whose connection names it in the cycle the close
-    // arrives. A second word still owed then is dropped and its packet ends
-    // with an EEP.
-    if (c == '0 && pkts_done < cfg_pkts && chance(cfg_owner_cut_pct)) begin
-      int first;
-      first = rnd(P * V);
-      for (int n = 0; n < P * V && c == '0; n++) begin
-        int q;
-        int w;
-        int owner;
-        int in_port;
-        int in_vc;
-        q = ((first + n) % (P * V)) / V;
-        w = (first + n) % V;
-        if (ov_open[q][w] >= 0 || second_close[q][w] != -2 || eep_owed[q][w].size() >= 3 ||
-            (eep_owed[q][w].size() == 0 && !second_owed[q][w])) begin
-          continue;
-        end
-        owner = -2;
-        for (int i = 0; i < P; i++) begin
-          for (int v = 0; v < V; v++) begin
-            if (u_conn.cur_d[i][v].valid && u_conn.cur_d[i][v].branches[q] &&
-                int'(u_conn.cur_d[i][v].out_vc[q]) == w) begin
-              owner   = -1;
-              in_port = i;
-              in_vc   = v;
-            end
-          end
-        end
-        // The new owner is a multicast not yet started on this branch, with
-        // another branch left to finish it
-        if (owner == -1 && arrived[in_port][in_vc] > 0 && !spilling[in_port][in_vc] &&
-            vcq[in_port][in_vc][0].head) begin
-          int id;
-          id = vcq[in_port][in_vc][0].pkt;
-          if (pk_mode[id] == MODE_MCAST && pk_ports[id][q] && !pk_closed[id][q] &&
-              (pk_ports[id] & ~pk_closed[id] & ~pk_tails[id] & ~(P'(1) << q)) != '0) begin
-            owner = id;
-          end
-        end
-        if (owner == -1) continue;
-        if (owner == -2 && (!second_owed[q][w] || u_conn.owner_q[q][w].valid ||
-                            u_conn.u_ovc.owner_d[q][w].valid)) begin
-          continue;
-        end
-
-        c[q].valid  = 1'b1;
-        c[q].out_vc = VC_W'(w);
-        if (eep_owed[q][w].size() > 0) cov_eeps_queued++;
-        if (owner >= 0) begin
-          pk_closed[owner][q] = 1'b1;
-          cut_cycle[q][w]     = cycle;
-          cov_owner_cut++;
-        end
-        if (second_owed[q][w]) begin
-          second_close[q][w] = owner >= 0 ? owner : -1;
-          second_cycle[q][w] = cycle;
-        end else begin
-          eep_owed[q][w].push_back(owner);
-        end
-      end
-    end
-    close <= c;
+    cycle++;
   endtask
 
-  // ==========================================================================
-  // Main loop
-  // ==========================================================================
-  always @(posedge clk) begin
-    if (!rst_n || !tb_active) begin
-      hdr_conn_result <= '0;
-      commit_cnt      <= '0;
-      mcast_wait      <= MCAST_WAIT_W'(12);
-      win0            <= '0;
-      win1            <= '0;
-      veto            <= '0;
-      codec_credit    <= '0;
-      txp_credit      <= '0;
-      close           <= '0;
-    end else begin
-      cycle++;
-      count_coverage();
-      check_grants();
-      process_reads();
-      process_lookups();
-      process_credits();
-      generate_and_arrive();
-      drive_inputs();
-      drive_closes();
-      if (cycle == measure_start) begin
-        for (int q = 0; q < P; q++) begin
-          words_out[q] = 0;
-          in_words[q]  = 0;
+  always @(negedge clk) begin
+    if (model_on) model_cycle();
+  end
+
+  task automatic step();
+    @(posedge clk);
+  endtask
+
+  function automatic void dump_state();
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        if (live_q[port][vc].size() > 0 || buffer_q[port][vc].size() > 0 ||
+            future_q[port][vc].size() > 0) begin
+          $display("input VC (%0d,%0d): live %0d buffered %0d future %0d current %0d next %0d",
+                   port, vc, live_q[port][vc].size(), buffer_q[port][vc].size(),
+                   future_q[port][vc].size(), current[port][vc], upcoming[port][vc]);
+          if (current[port][vc] >= 0) begin
+            $display("  branches %b live %b", packets[current[port][vc]].branches,
+                     live_branches(current[port][vc]));
+          end
+        end
+        if (owner[port][vc] >= 0 || eep_owed[port][vc] > 0 || second_owed[port][vc] > 0) begin
+          $display("output VC (%0d,%0d): owner %0d credits %0d eep %0d second %0d", port, vc,
+                   owner[port][vc], credits[port][vc], eep_owed[port][vc],
+                   second_owed[port][vc]);
         end
       end
-      if (cycle - last_progress > WATCHDOG) begin
-        dump_state();
-        fail($sformatf(
-             "no progress for %0d cycles, %0d of %0d packets done", WATCHDOG, pkts_done, num_pkts));
+    end
+  endfunction
+
+  function automatic bit any_activity();
+    for (int port = 0; port < port_count; port++) begin
+      if (xsch_ibuf_rd_s6[port].valid || xsch_ibuf_commit_s7[port].valid ||
+          xsch_conn_release_s7[port].valid || xsch_conn_done_s7[port].valid ||
+          xsch_xbar_grant_s7[port].valid) begin
+        return 1'b1;
       end
     end
-  end
+    return 1'b0;
+  endfunction
+
+  function automatic bit idle();
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        if (future_q[port][vc].size() > 0 || live_q[port][vc].size() > 0 ||
+            buffer_q[port][vc].size() > 0 || arriving[port][vc] >= 0 ||
+            eep_owed[port][vc] > 0 || second_owed[port][vc] > 0) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // ==========================================================================
   // Phases
   // ==========================================================================
-  // The main loop may run at the same edge as this task, so it is stopped
-  // before any state is cleared
-  task automatic reset_phase();
-    tb_active = 1'b0;
-    rst_n <= 1'b0;
-
-    cycle         = 0;
-    num_pkts      = 0;
-    num_words     = 0;
-    pkts_done     = 0;
-    last_progress = 0;
-    lk_rotate     = 0;
-    next_commit   = 50;
-    wmask.delete();
-    popped.delete();
-    cov_rsv      = 0;
-    cov_handover = 0;
-    cov_cancel   = 0;
-    cov_partial  = 0;
-    cov_second   = 0;
-    cov_eep      = 0;
-    cov_spill    = 0;
-    cov_cut      = 0;
-    cov_owner_cut   = 0;
-    cov_second_drop = 0;
-    cov_eeps_queued = 0;
-    for (int k = 0; k < NUM_LOOKUPS; k++) lk_stage_valid[k] = 0;
-    for (int p = 0; p < P; p++) begin
-      int perm[V];
-      for (int v = 0; v < V; v++) perm[v] = v;
-      for (int v = V - 1; v > 0; v--) begin
-        int k;
-        int t;
-        k = rnd(v + 1);
-        t = perm[v];
-        perm[v] = perm[k];
-        perm[k] = t;
-      end
-      vn_inv[p] = '0;
-      for (int v = 0; v < V; v++) begin
-        vn_of[p][v]        = perm[v];
-        ovc_of[p][perm[v]] = v;
-        vn_inv[p][perm[v]].valid  = 1'b1;
-        vn_inv[p][perm[v]].vc     = VC_W'(v);
-        vn_inv[p][perm[v]].parity = ^{1'b1, VC_W'(v)};
-        vcq[p][v].delete();
-        vc_pkts[p][v].delete();
-        arrived[p][v]     = 0;
-        head_pops[p][v]   = 0;
-        lk_ord[p][v]      = 0;
-        lk_state[p][v]    = 0;
-        ov_open[p][v]     = -1;
-        ov_next[p][v]     = 0;
-        ov_cap[p][v]      = cfg_cap_min + rnd(cfg_cap_max - cfg_cap_min + 1);
-        ov_occ[p][v]      = 0;
-        ov_announce[p][v] = ov_cap[p][v];
-        ov_drain[p][v]    = cfg_drain_min + rnd(101 - cfg_drain_min);
-        ov_stall[p][v]    = 1'b0;
-      end
-      free_addr[p].delete();
-      for (int a = 0; a < BUF_WORDS; a++) free_addr[p].push_back(a);
-      for (int a = BUF_WORDS - 1; a > 0; a--) begin
-        int k;
-        int t;
-        k = rnd(a + 1);
-        t = free_addr[p][a];
-        free_addr[p][a] = free_addr[p][k];
-        free_addr[p][k] = t;
-      end
-      prev_rd[p].valid = 1'b0;
-      for (int v = 0; v < V; v++) spilling[p][v] = 1'b0;
-      for (int v = 0; v < V; v++) spill_next[p][v] = 1'b0;
-      for (int w = 0; w < V; w++) eep_owed[p][w].delete();
-      for (int w = 0; w < V; w++) second_close[p][w] = -2;
-      for (int w = 0; w < V; w++) second_owed[p][w] = 1'b0;
-      for (int w = 0; w < V; w++) shared_prev[p][w] = 1'b0;
-      words_out[p]  = 0;
-      in_words[p]   = 0;
+  task automatic set_defaults(input string name);
+    phase_name   = name;
+    in_lo        = 1;
+    in_hi        = NUM_PORTS - 1;
+    out_lo       = 1;
+    out_hi       = NUM_PORTS - 1;
+    vcs_used     = NUM_VCS;
+    out_vcs_used = NUM_VCS;
+    len_min      = 1;
+    len_max      = 12;
+    mcast_pct    = 0;
+    del_pct      = 0;
+    arrive_pct   = 100;
+    pause_odds   = 0;
+    credit_pct   = 100;
+    cap_min      = 4;
+    cap_max      = 8;
+    starve_odds  = 0;
+    return_pct   = 0;
+    veto_odds    = 0;
+    drop_odds    = 0;
+    alloc_pct    = 100;
+    sink_limit   = 0;
+    src_limit    = 0;
+    fixed_map    = 1'b0;
+    disturb      = 1'b0;
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) hold[port][vc] = 1'b0;
     end
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    tb_active = 1'b1;
   endtask
 
-  task automatic run_phase();
-    reset_phase();
-    while (pkts_done < cfg_pkts) begin
-      @(posedge clk);
-      if (cycle > PHASE_LIMIT) fail($sformatf("phase %s did not finish", phase_name));
+  task automatic set_caps();
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) cap[port][vc] = $urandom_range(cap_max, cap_min);
     end
-    // Owed EEPs wait for returned credits, which stalls can hold back
-    repeat (400) @(posedge clk);
-    for (int p = 0; p < P; p++) begin
-      for (int v = 0; v < V; v++) begin
-        if (vcq[p][v].size() != 0) fail("words left in the buffer after the phase");
-        if (conn[p][v].valid || conn_next[p][v].valid) fail("connection left open after the phase");
-        if (ov_open[p][v] >= 0) fail("output VC left inside a packet after the phase");
-        if (eep_owed[p][v].size() != 0) fail("owed EEP never sent");
-        if (second_owed[p][v]) fail("second word of a deleted tail never sent");
+  endtask
+
+  task automatic fill(input int per_vc);
+    for (int port = in_lo; port <= in_hi; port++) begin
+      for (int vc = 0; vc < vcs_used; vc++) begin
+        repeat (per_vc) random_packet(port, vc);
       end
     end
-    $display("phase %-10s %6d packets %7d words in %7d cycles", phase_name, num_pkts, num_words,
-             cycle);
-    $display("    reservations %0d, handovers %0d, cancelled grants %0d, partial reads %0d, %s %0d",
-             cov_rsv, cov_handover, cov_cancel, cov_partial, "second slots", cov_second);
-    $display("    owed EEPs sent %0d, words spilled %0d, branches cut %0d", cov_eep, cov_spill,
-             cov_cut);
-    $display("    new owners cut %0d, second words dropped %0d, closes behind an owed EEP %0d",
-             cov_owner_cut, cov_second_drop, cov_eeps_queued);
   endtask
 
-  // Output words per cycle over the measurement window, worst port
-  function automatic real rate_of(int first, int count, bit outputs);
-    real worst;
-    worst = 10.0;
-    for (int q = first; q < first + count; q++) begin
-      real r;
-      r = real'(outputs ? words_out[q] : in_words[q]) / real'(measure_end - measure_start);
-      if (r < worst) worst = r;
+  // Quiet the disturbances, return credits and wait for every packet,
+  // owed EEP and second word to leave
+  task automatic drain();
+    disturb    = 1'b0;
+    sink_limit = 0;
+    src_limit  = 0;
+    credit_pct = 100;
+    for (int port = 0; port < port_count; port++) begin
+      down_left[port] = 0;
+      for (int vc = 0; vc < vc_count; vc++) begin
+        hold[port][vc]        = 1'b0;
+        starve_left[port][vc] = 0;
+        pause_left[port][vc]  = 0;
+        if (cap[port][vc] < 2) cap[port][vc] = 2;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) veto_left[port][bank] = 0;
     end
-    return worst;
-  endfunction
-
-  task automatic run_rate(string name, int pattern, int len_min, int len_max, int ports,
-                          real floor);
-    real rate;
-    phase_name       = name;
-    cfg_pattern      = pattern;
-    cfg_active_ports = ports;
-    cfg_pkts         = MAX_PKTS;
-    cfg_len_min      = len_min;
-    cfg_len_max      = len_max;
-    cfg_del_pct      = 0;
-    cfg_arrive_pct   = 100;
-    cfg_cap_min      = 16;
-    cfg_cap_max      = 16;
-    cfg_drain_min    = 100;
-    cfg_stall_pct    = 0;
-    cfg_veto_pct     = 0;
-    cfg_commit_gap   = 0;
-    cfg_close_pct    = 0;
-    cfg_bad_pct      = 0;
-    cfg_cut_pct      = 0;
-    cfg_owner_cut_pct = 0;
-    measure_start    = 500;
-    measure_end      = 2500;
-    reset_phase();
-    while (cycle < measure_end) @(posedge clk);
-    rate = pattern == 1 ? rate_of(0, P, 1'b1) : rate_of(0, ports, 1'b0);
-    $display("phase %-10s packets of %0d to %0d words: %0.3f words per cycle", name, len_min,
-             len_max, rate);
-    if (floor > 0.0 && rate < floor)
-      fail($sformatf("phase %s below %0.2f words per cycle", name, floor));
+    for (int n = 0; quiet_count < QUIET_CYCLES; n++) begin
+      if (n > DRAIN_CYCLES) begin
+        dump_state();
+        fail("traffic did not drain");
+      end
+      step();
+    end
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        if (current[port][vc] >= 0 || upcoming[port][vc] >= 0 || owner[port][vc] >= 0) begin
+          fail($sformatf("connection or owner left after the drain at (%0d,%0d)", port, vc));
+        end
+      end
+    end
+    $display("tb_xsch: phase %s drained at cycle %0d", phase_name, cycle);
   endtask
 
+  task automatic run_traffic(input int per_vc);
+    set_caps();
+    fill(per_vc);
+    while (!idle()) begin
+      step();
+      if (cycle > WATCHDOG_CYCLES) fail("phase ran too long");
+    end
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Latency on an idle matcher
+  // --------------------------------------------------------------------------
+  task automatic directed_latency();
+    int     packet;
+    int     id;
+    longint seen;
+    longint read_at;
+    longint commit_at;
+    longint grant_at;
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    set_defaults("latency");
+    set_caps();
+    out_vc    = '0;
+    out_vc[5] = VC_W'(4);
+    repeat (10) step();
+    packet = new_packet(3, 2, 1, NUM_PORTS'(1 << 5), out_vc, '0, 1);
+    id     = packets[packet].first;
+    clear_marks();
+    repeat (20) step();
+    read_at   = first_read[3];
+    commit_at = first_commit[3];
+    grant_at  = first_grant[5];
+    seen = words[id].window_cycle;
+    if (packets[packet].conn_cycle != seen) fail("latency: connection and word not together");
+    $display("LATENCY word and connection in %0d, read %0d, commit %0d, grant %0d", seen,
+             read_at, commit_at, grant_at);
+    if (read_at != seen + 1 || commit_at != seen + 2 || grant_at != seen + 3) begin
+      fail("latency: expected read, commit and grant one, two and three cycles after");
+    end
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // One VC: long packets at one word per cycle, then short packets passing
+  // straight to one output VC and alternating between two
+  // --------------------------------------------------------------------------
+  task automatic measure_one_vc(input string name, input int length, input int count,
+                                input bit alternate, output real rate);
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    int     grants_before;
+    set_defaults(name);
+    cap_min = 8;
+    cap_max = 8;
+    set_caps();
+    out_vc = '0;
+    for (int n = 0; n < count; n++) begin
+      out_vc[6] = VC_W'((alternate && n % 2 == 1) ? 5 : 3);
+      void'(new_packet(2, 0, length, NUM_PORTS'(1 << 6), out_vc, '0, -1));
+    end
+    grants_before = slots_used[6];
+    clear_marks();
+    while (!idle()) step();
+    drain();
+    rate = real'(slots_used[6] - grants_before) / real'(last_grant[6] - first_grant[6] + 1);
+    $display("RATE one VC, %0s: %0d grants in %0d cycles, %0.3f words per cycle", name,
+             slots_used[6] - grants_before, last_grant[6] - first_grant[6] + 1, rate);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Owed EEP with credits withheld and returned
+  // --------------------------------------------------------------------------
+  // Input VC (4,1) owns output VC (7,2) and starves, its sink timer closes
+  // it, and input VC (8,2) waits for the same output VC. The EEP must wait
+  // for a credit and go ahead of the new owner, while other VCs of port 7
+  // keep flowing.
+  task automatic directed_owed_eep();
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    int     eeps_before;
+    int     others_before;
+    int     closes_before;
+    longint held_from;
+    set_defaults("owed_eep");
+    set_caps();
+    sink_limit = 10;
+    out_vc = '0;
+    out_vc[7] = VC_W'(2);
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) cap[port][vc] = 2;
+    end
+    void'(new_packet(4, 1, 40, NUM_PORTS'(1 << 7), out_vc, '0, -1));
+    repeat (12) step();
+    hold[7][2] = 1'b1;
+    void'(new_packet(8, 2, 6, NUM_PORTS'(1 << 7), out_vc, NUM_PORTS'(1 << 7), 1));
+    for (int vc = 0; vc < vc_count; vc++) begin
+      if (vc == 2) continue;
+      out_vc[7] = VC_W'(vc);
+      void'(new_packet(5, vc, 200, NUM_PORTS'(1 << 7), out_vc, '0, -1));
+    end
+    eeps_before   = count_eeps;
+    closes_before = count_closes;
+    others_before = slots_used[7];
+    held_from     = cycle;
+    repeat (150) step();
+    if (count_closes == closes_before) fail("owed EEP: the sink timer never closed (7,2)");
+    if (count_eeps != eeps_before) fail("owed EEP: EEP granted while credits were held");
+    if (eep_owed[7][2] == 0) fail("owed EEP: no EEP owed after the close");
+    if (slots_used[7] - others_before < 135) begin
+      fail($sformatf("owed EEP: port 7 gave only %0d slots to other VCs in 150 cycles",
+                     slots_used[7] - others_before));
+    end
+    $display("tb_xsch: owed EEP held %0d cycles, port 7 used %0d of 150 slots meanwhile",
+             cycle - held_from, slots_used[7] - others_before);
+    sink_limit = 0;
+    hold[7][2] = 1'b0;
+    drain();
+    if (count_eeps == eeps_before) fail("owed EEP: never granted");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Throughput: eight inputs to eight outputs, credits always there
+  // --------------------------------------------------------------------------
+  task automatic measure_throughput(input int cycles, output real used);
+    int start_slots [NUM_PORTS];
+    int total;
+    set_defaults("throughput");
+    in_lo     = 1;
+    in_hi     = 8;
+    out_lo    = 1;
+    out_hi    = 8;
+    len_min   = 2;
+    len_max   = 32;
+    fixed_map = 1'b1;
+    cap_min   = 8;
+    cap_max   = 8;
+    set_caps();
+    fill((cycles + 1000) / 8 / 17 + 4);
+    repeat (200) step();
+    for (int port = 0; port < port_count; port++) start_slots[port] = slots_used[port];
+    repeat (cycles) step();
+    total = 0;
+    for (int port = 1; port <= 8; port++) total += slots_used[port] - start_slots[port];
+    used = 100.0 * real'(total) / real'(8 * cycles);
+    $display("THROUGHPUT eight inputs to eight outputs: %0d of %0d slots used, %0.2f %%", total,
+             8 * cycles, used);
+    drain();
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
   initial begin
     int unsigned seed;
+    real         rate_long;
+    real         rate_same;
+    real         rate_alternate;
+    real         used;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = seed * 32'h9E37_79B9 + 32'h1234_5679;
-    if (rng_state == 0) rng_state = 1;
-    $display("tb_xsch seed %0d", seed);
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
+    void'($urandom(seed));
 
-    // Mixed traffic under contention
-    phase_name     = "mixed";
-    cfg_pattern    = 0;
-    cfg_pkts       = 3000;
-    cfg_single_pct = 55;
-    cfg_mcast_pct  = 30;
-    cfg_del_pct    = 30;
-    cfg_len_min    = 1;
-    cfg_len_max    = 8;
-    cfg_arrive_pct = 80;
-    // One credit per output VC is enough, also for a deleted tail past byte 0
-    cfg_cap_min    = 1;
-    cfg_cap_max    = 6;
-    cfg_drain_min  = 20;
-    cfg_stall_pct  = 1;
-    cfg_veto_pct   = 10;
-    cfg_commit_gap = 400;
-    cfg_close_pct  = 2;
-    cfg_bad_pct    = 0;
-    cfg_cut_pct    = 0;
-    cfg_owner_cut_pct = 0;
-    run_phase();
+    port_count    = NUM_PORTS;
+    vc_count      = NUM_VCS;
+    cycle         = 0;
+    model_on      = 1'b0;
+    quiet_count   = 0;
+    last_progress = 0;
+    alloc_turn    = 0;
+    num_words     = 0;
+    num_packets   = 0;
+    count_grants = 0;
+    count_words = 0;
+    count_seconds = 0;
+    count_eeps = 0;
+    count_del_heads = 0;
+    count_partial = 0;
+    count_pop_only = 0;
+    count_cancelled = 0;
+    count_port_cancel = 0;
+    count_second_drop = 0;
+    count_closes = 0;
+    count_aborts = 0;
+    count_drops = 0;
+    count_spilled = 0;
+    count_vetoed = 0;
+    count_returns = 0;
+    count_late_done = 0;
+    count_close_free = 0;
+    count_straight = 0;
+    count_del_tail = '{default: 0};
+    for (int port = 0; port < port_count; port++) begin
+      slots_used[port]   = 0;
+      commit_check[port] = -1;
+      down_left[port]    = 0;
+      port_was_up[port]  = 1'b1;
+      free_addr[port].delete();
+      for (int addr = 0; addr < BUF_WORDS; addr++) free_addr[port].push_back(addr);
+      for (int vc = 0; vc < vc_count; vc++) begin
+        arriving[port][vc]      = -1;
+        current[port][vc]       = -1;
+        upcoming[port][vc]      = -1;
+        last_cut[port][vc]      = -100;
+        last_port_cut[port]     = -100;
+        spill_done[port][vc]    = -100;
+        owner[port][vc]         = -1;
+        free_since[port][vc]    = -100;
+        credits[port][vc]       = 0;
+        returnable[port][vc]    = 0;
+        stream_open[port][vc]   = 1'b0;
+        stream_source[port][vc] = -1;
+        second_owed[port][vc]   = 0;
+        eep_owed[port][vc]      = 0;
+        sink_count[port][vc]    = 0;
+        sink_pending[port][vc]  = 1'b0;
+        src_count[port][vc]     = 0;
+        src_pending[port][vc]   = 1'b0;
+        starve_left[port][vc]   = 0;
+        pause_left[port][vc]    = 0;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) veto_left[port][bank] = 0;
+    end
+    for (int n = 0; n < 4; n++) begin
+      for (int port = 0; port < port_count; port++) begin
+        read_hist[n][port]   = '0;
+        commit_hist[n][port] = '0;
+      end
+    end
+    veto_prev = '0;
+    clear_marks();
+    set_defaults("reset");
+    set_caps();
 
-    // Unicast only, heavy deletion, scarce credit
-    phase_name     = "unicast";
-    cfg_pkts       = 2000;
-    cfg_single_pct = 100;
-    cfg_mcast_pct  = 0;
-    cfg_del_pct    = 60;
-    cfg_cap_min    = 1;
-    cfg_cap_max    = 3;
-    cfg_veto_pct   = 5;
-    run_phase();
+    // Reset with every input low
+    conn_d    = '0;
+    next_d    = '0;
+    win_d     = '0;
+    more_d    = '0;
+    veto_d    = '0;
+    credit_d  = '0;
+    return_d  = '0;
+    port_up_d = '1;
+    close_d   = '0;
+    abort_d   = '0;
+    rst_n     = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    if (any_activity()) fail("output active in reset");
+    rst_n = 1'b1;
+    @(posedge clk);
+    model_on = 1'b1;
+    repeat (4) step();
 
-    // Multicast only, overlapping sets
-    phase_name     = "multicast";
-    cfg_pkts       = 1500;
-    cfg_single_pct = 0;
-    cfg_mcast_pct  = 100;
-    cfg_del_pct    = 30;
-    cfg_cap_min    = 1;
-    cfg_cap_max    = 6;
-    run_phase();
+    directed_latency();
 
-    // Multicast branches closed in mid-packet by a sink timeout
-    phase_name     = "cut";
-    cfg_pkts       = 1500;
-    cfg_cut_pct    = 5;
-    run_phase();
-    if (cov_cut == 0) fail("no branch was closed in mid-packet");
-    cfg_cut_pct    = 0;
+    measure_one_vc("long packets", 200, 2, 1'b0, rate_long);
+    if (rate_long < 0.99) fail("one VC of long packets misses one word per cycle");
+    measure_one_vc("short packets to one output VC", 2, 100, 1'b0, rate_same);
+    measure_one_vc("short packets to two output VCs", 2, 100, 1'b1, rate_alternate);
 
-    // Output VCs closed again while they owe an EEP or a second word, with
-    // the new owner waiting behind them
-    phase_name        = "owner";
-    cfg_pkts          = 1500;
-    cfg_cut_pct       = 5;
-    cfg_owner_cut_pct = 20;
-    cfg_cap_min       = 1;
-    cfg_cap_max       = 2;
-    cfg_stall_pct     = 3;
-    run_phase();
-    if (cov_owner_cut == 0) fail("no new owner was closed behind an owed word");
-    if (cov_second_drop == 0) fail("no close dropped a second word");
-    if (cov_eeps_queued == 0) fail("no output VC owed two EEPs");
-    cfg_cut_pct       = 0;
-    cfg_owner_cut_pct = 0;
-    cfg_cap_max       = 6;
-    cfg_stall_pct     = 1;
+    // Unicast streams on every port at once
+    set_defaults("unicast");
+    run_traffic(12);
 
-    // Failed lookups of packets queued behind open ones, which the buffer
-    // spills only after the open packet has left
-    phase_name     = "spill";
-    cfg_pkts       = 1500;
-    cfg_single_pct = 60;
-    cfg_mcast_pct  = 30;
-    cfg_bad_pct    = 25;
-    cfg_len_min    = 1;
-    cfg_len_max    = 12;
-    run_phase();
-    if (cov_spill == 0) fail("no packet was spilled");
-    cfg_bad_pct    = 0;
+    // Multicast with credits starved down to one per output VC
+    set_defaults("multicast");
+    mcast_pct   = 70;
+    len_max     = 8;
+    cap_min     = 1;
+    cap_max     = 2;
+    credit_pct  = 30;
+    out_vcs_used = 3;
+    disturb     = 1'b1;
+    starve_odds = 300;
+    run_traffic(6);
+    if (count_partial == 0) fail("multicast: no partial delivery");
 
-    // Line rate
-    run_rate("permute", 1, 8, 8, P, 0.97);
-    run_rate("alternate", 2, 8, 8, P / 2, 0.97);
-    run_rate("short", 1, 2, 4, P, 0.0);
+    // Header deletion at every end-marker position
+    set_defaults("deletion");
+    del_pct      = 100;
+    mcast_pct    = 20;
+    len_max      = 4;
+    cap_min      = 1;
+    cap_max      = 3;
+    out_vcs_used = 2;
+    run_traffic(10);
+    for (int position = 0; position < 3; position++) begin
+      if (count_del_tail[position] == 0) fail("deletion: an end-marker position never seen");
+    end
+    if (count_seconds == 0 || count_del_heads == 0) fail("deletion: no second word granted");
 
+    directed_owed_eep();
+
+    // Closes, aborts, port loss and bank vetoes with the pipeline busy
+    for (int round = 0; round < 3; round++) begin
+      set_defaults("cuts");
+      mcast_pct    = 30;
+      del_pct      = 30;
+      len_max      = 16;
+      cap_min      = 1;
+      cap_max      = 4;
+      credit_pct   = 60;
+      out_vcs_used = 3;
+      disturb      = 1'b1;
+      pause_odds   = 400;
+      starve_odds  = 150;
+      return_pct   = 2;
+      veto_odds    = 20;
+      drop_odds    = 1500;
+      alloc_pct    = 60;
+      sink_limit   = $urandom_range(20, 6);
+      src_limit    = $urandom_range(30, 8);
+      run_traffic(8);
+    end
+    if (count_closes == 0 || count_aborts == 0 || count_drops == 0 || count_eeps == 0 ||
+        count_cancelled == 0 || count_vetoed == 0 || count_returns == 0) begin
+      fail("cuts: a case was never exercised");
+    end
+
+    measure_throughput(4000, used);
+    if (used < 95.0) fail("throughput below 95 % of slots");
+
+    $display("tb_xsch: %0d grants, %0d words, %0d second words, %0d EEPs, %0d deleted heads",
+             count_grants, count_words, count_seconds, count_eeps, count_del_heads);
+    $display("tb_xsch: deleted tails: %0d head and tail, %0d past byte 0, %0d at byte 0",
+             count_del_tail[0], count_del_tail[1], count_del_tail[2]);
+    $display("tb_xsch: %0d partial deliveries, %0d passes straight, %0d pop-only commits",
+             count_partial, count_straight, count_pop_only);
+    $display("tb_xsch: %0d closes (%0d of a free output VC), %0d aborts, %0d port losses",
+             count_closes, count_close_free, count_aborts, count_drops);
+    $display("tb_xsch: %0d cancelled reads, %0d more by a cut of another VC on the output port",
+             count_cancelled, count_port_cancel);
+    $display("tb_xsch: %0d late dones, %0d words spilled, %0d second words discarded by a close",
+             count_late_done, count_spilled, count_second_drop);
+    $display("tb_xsch: %0d reads under a veto, %0d credits returned, seed %0d", count_vetoed,
+             count_returns, seed);
+    $display("tb_xsch: one VC rates %0.3f, %0.3f, %0.3f; throughput %0.2f %%", rate_long,
+             rate_same, rate_alternate, used);
     $display("TEST PASSED");
     $finish;
+  end
+
+  initial begin
+    #(64'(WATCHDOG_CYCLES) * 10);
+    $fatal(1, "watchdog: test did not finish");
   end
 
 endmodule
