@@ -16,8 +16,11 @@ module tb_xsch;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int QUIET_CYCLES   = 8;
 
-  // Cycles before a launched read in which a cut may still cancel it
+  // Cycles before a launched read in which a cut of its input VC may still
+  // cancel it, and the wider reach in which a cut of its VC or of another
+  // VC on one of its output ports is only counted
   localparam int CUT_REACH = 2;
+  localparam int LATE_CUT_REACH = 8;
 
   // Cycles after a cut in which a late done of the cut packet is accepted
   localparam int DONE_REACH = 4;
@@ -153,6 +156,7 @@ module tb_xsch;
   int          upcoming      [NUM_PORTS][NUM_VCS];
   longint      last_cut      [NUM_PORTS][NUM_VCS];
   longint      last_port_cut [NUM_PORTS];
+  longint      cut_cycle     [64][NUM_PORTS];
   longint      spill_done    [NUM_PORTS][NUM_VCS];
   int          free_addr     [NUM_PORTS][$];
 
@@ -166,6 +170,7 @@ module tb_xsch;
   int          stream_source [NUM_PORTS][NUM_VCS];
   int          second_owed   [NUM_PORTS][NUM_VCS];
   int          eep_owed      [NUM_PORTS][NUM_VCS];
+  int          eep_optional  [NUM_PORTS][NUM_VCS];
 
   // Read launches and commits of the last cycles, by cycle modulo four
   rd_launch_t  read_hist     [4][NUM_PORTS];
@@ -241,6 +246,7 @@ module tb_xsch;
   int          count_pop_only;
   int          count_cancelled;
   int          count_port_cancel;
+  int          count_stray_cancel;
   int          count_closes;
   int          count_aborts;
   int          count_drops;
@@ -249,6 +255,7 @@ module tb_xsch;
   int          count_returns;
   int          count_late_done;
   int          count_second_drop;
+  int          count_optional_eeps;
   int          count_close_free;
   int          count_straight;
   int          count_del_tail     [3];
@@ -459,6 +466,7 @@ module tb_xsch;
       end
       stream_open[port][out_vc]   = 1'b1;
       stream_source[port][out_vc] = source;
+      eep_optional[port][out_vc]  = 0;
     end else if (!stream_open[port][out_vc] || stream_source[port][out_vc] != source) begin
       fail($sformatf("word %0d of (%0d,%0d) on output VC (%0d,%0d) interleaves another packet",
                      index, in_port, in_vc, port, out_vc));
@@ -508,13 +516,18 @@ module tb_xsch;
           count_seconds++;
         end
         SLOT_EEP: begin
-          if (eep_owed[port][out_vc] == 0) begin
+          if (eep_owed[port][out_vc] == 0 && eep_optional[port][out_vc] == 0) begin
             fail($sformatf("EEP on output VC (%0d,%0d), none owed", port, out_vc));
           end
           if (second_owed[port][out_vc] > 0) begin
             fail($sformatf("EEP on output VC (%0d,%0d) ahead of a second word", port, out_vc));
           end
-          eep_owed[port][out_vc]--;
+          if (eep_owed[port][out_vc] > 0) begin
+            eep_owed[port][out_vc]--;
+          end else begin
+            eep_optional[port][out_vc]--;
+            count_optional_eeps++;
+          end
           stream_open[port][out_vc] = 1'b0;
           take_credit(port, out_vc, 1, "EEP");
           count_eeps++;
@@ -525,6 +538,7 @@ module tb_xsch;
   endtask
 
   function automatic bit port_cut_near(input int port, input int vc, input int addr);
+    if (last_cut[port][vc] >= cycle - 2 - LATE_CUT_REACH) return 1'b1;
     foreach (buffer_q[port][vc][k]) begin
       int packet;
       packet = words[buffer_q[port][vc][k]].packet;
@@ -544,15 +558,20 @@ module tb_xsch;
       read   = read_hist[(cycle+2)%4][port];
       commit = commit_hist[(cycle+3)%4][port];
       if (cycle < 2 || !read.valid || grant_vc[port] >= 0) continue;
-      // A cut of another VC on one of the word's output ports also cancels
-      // the read. It costs a slot and no data, so it is counted and reported.
+      // A cut of another VC on one of the word's output ports, or a cut of
+      // its own VC some cycles before, also cancels reads. It costs slots
+      // and no data, so it is counted and reported.
       if (last_cut[port][read.vc] < cycle - 2 - CUT_REACH) begin
         if (port_cut_near(port, int'(read.vc), int'(read.addr))) begin
           count_port_cancel++;
           continue;
         end
-        fail($sformatf("read of port %0d VC %0d in cycle %0d has no grant and met no cut", port,
-                       read.vc, cycle - 2));
+        if (count_stray_cancel < 10) begin
+          $display("ERROR cycle %0d: read of port %0d VC %0d in cycle %0d has no grant and met no cut",
+                   cycle, port, read.vc, cycle - 2);
+        end
+        count_stray_cancel++;
+        continue;
       end
       if (!(commit.valid && commit.vc == read.vc)) count_cancelled++;
     end
@@ -607,6 +626,7 @@ module tb_xsch;
     in_vc   = packets[packet].vc;
     out_vc  = int'(packets[packet].out_vc[port]);
     packets[packet].cut[port] = 1'b1;
+    cut_cycle[packet%64][port] = cycle;
     last_cut[in_port][in_vc] = cycle;
     last_port_cut[port]      = cycle;
     if (owes_eep) eep_owed[port][out_vc]++;
@@ -724,30 +744,42 @@ module tb_xsch;
     for (int port = 0; port < port_count; port++) begin
       int out_vc;
       int holder;
+      bit second_closed;
       if (!tmo_xsch_close[port].valid) continue;
       out_vc = int'(tmo_xsch_close[port].out_vc);
       holder = owner[port][out_vc];
+      second_closed = 1'b0;
       count_closes++;
       last_port_cut[port] = cycle;
+      if (cycle >= trace_from && cycle <= trace_to) begin
+        $display("%0d close of (%0d,%0d) owned by %0d", cycle, port, out_vc, holder);
+      end
 
       // The output drops the residue of a deleted tail when its VC closes,
-      // so an owed second word is discarded and the EEP goes in its place
+      // so an owed second word is discarded and an EEP ends its packet, on
+      // top of the EEP that the close owes
       if (second_owed[port][out_vc] > 0) begin
+        eep_owed[port][out_vc] += second_owed[port][out_vc];
         second_owed[port][out_vc] = 0;
         count_second_drop++;
+        second_closed = 1'b1;
       end
+      // With no owner left, the close only ends the packet of a discarded
+      // second word
       if (holder < 0) begin
         count_close_free++;
-        eep_owed[port][out_vc]++;
         continue;
       end
+      // An owner that never started behind a discarded second word may get
+      // its own EEP or share the one that ends the second word's packet
       if (holds(current[holder/NUM_VCS][holder%NUM_VCS], port, out_vc)) begin
-        cut_branch(current[holder/NUM_VCS][holder%NUM_VCS], port, 1'b1);
+        cut_branch(current[holder/NUM_VCS][holder%NUM_VCS], port, !second_closed);
       end else if (holds(upcoming[holder/NUM_VCS][holder%NUM_VCS], port, out_vc)) begin
-        cut_branch(upcoming[holder/NUM_VCS][holder%NUM_VCS], port, 1'b1);
+        cut_branch(upcoming[holder/NUM_VCS][holder%NUM_VCS], port, !second_closed);
       end else begin
         fail($sformatf("output VC (%0d,%0d) owned by no connection of its owner", port, out_vc));
       end
+      if (second_closed) eep_optional[port][out_vc]++;
     end
 
     // Source-stall aborts close every live branch with an EEP
@@ -798,6 +830,7 @@ module tb_xsch;
         stream_open[port][vc]   = 1'b0;
         second_owed[port][vc]   = 0;
         eep_owed[port][vc]      = 0;
+        eep_optional[port][vc]  = 0;
         returnable[port][vc]    = 0;
       end
     end
@@ -1154,8 +1187,16 @@ module tb_xsch;
                    port, vc, live_q[port][vc].size(), buffer_q[port][vc].size(),
                    future_q[port][vc].size(), current[port][vc], upcoming[port][vc]);
           if (current[port][vc] >= 0) begin
-            $display("  branches %b live %b", packets[current[port][vc]].branches,
-                     live_branches(current[port][vc]));
+            $display("  branches %b cut %b released %b sent to port 0 up %0d of %0d words",
+                     packets[current[port][vc]].branches, packets[current[port][vc]].cut,
+                     packets[current[port][vc]].released, sent[current[port][vc]][0],
+                     packets[current[port][vc]].length);
+            for (int j = 0; j < port_count; j++) begin
+              if (packets[current[port][vc]].branches[j]) begin
+                $display("  port %0d: %0d words sent, cut in %0d", j, sent[current[port][vc]][j],
+                         cut_cycle[current[port][vc] % 64][j]);
+              end
+            end
           end
         end
         if (owner[port][vc] >= 0 || eep_owed[port][vc] > 0 || second_owed[port][vc] > 0) begin
@@ -1265,6 +1306,7 @@ module tb_xsch;
     end
     for (int port = 0; port < port_count; port++) begin
       for (int vc = 0; vc < vc_count; vc++) begin
+        eep_optional[port][vc] = 0;
         if (current[port][vc] >= 0 || upcoming[port][vc] >= 0 || owner[port][vc] >= 0) begin
           fail($sformatf("connection or owner left after the drain at (%0d,%0d)", port, vc));
         end
@@ -1453,6 +1495,8 @@ module tb_xsch;
     count_pop_only = 0;
     count_cancelled = 0;
     count_port_cancel = 0;
+    count_stray_cancel = 0;
+    count_optional_eeps = 0;
     count_second_drop = 0;
     count_closes = 0;
     count_aborts = 0;
@@ -1486,6 +1530,7 @@ module tb_xsch;
         stream_source[port][vc] = -1;
         second_owed[port][vc]   = 0;
         eep_owed[port][vc]      = 0;
+        eep_optional[port][vc]  = 0;
         sink_count[port][vc]    = 0;
         sink_pending[port][vc]  = 1'b0;
         src_count[port][vc]     = 0;
@@ -1603,14 +1648,19 @@ module tb_xsch;
              count_partial, count_straight, count_pop_only);
     $display("tb_xsch: %0d closes (%0d of a free output VC), %0d aborts, %0d port losses",
              count_closes, count_close_free, count_aborts, count_drops);
-    $display("tb_xsch: %0d cancelled reads, %0d more by a cut of another VC on the output port",
+    $display("tb_xsch: %0d cancelled reads, %0d more by a late cut or a cut of another VC",
              count_cancelled, count_port_cancel);
+    $display("tb_xsch: %0d reads cancelled with no cut near them, %0d EEPs of closed new owners",
+             count_stray_cancel, count_optional_eeps);
     $display("tb_xsch: %0d late dones, %0d words spilled, %0d second words discarded by a close",
              count_late_done, count_spilled, count_second_drop);
     $display("tb_xsch: %0d reads under a veto, %0d credits returned, seed %0d", count_vetoed,
              count_returns, seed);
     $display("tb_xsch: one VC rates %0.3f, %0.3f, %0.3f; throughput %0.2f %%", rate_long,
              rate_same, rate_alternate, used);
+    if (count_stray_cancel > 0) begin
+      fail($sformatf("%0d reads cancelled with no cut near them", count_stray_cancel));
+    end
     $display("TEST PASSED");
     $finish;
   end
