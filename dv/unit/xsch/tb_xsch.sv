@@ -156,7 +156,6 @@ module tb_xsch;
   int          upcoming      [NUM_PORTS][NUM_VCS];
   longint      last_cut      [NUM_PORTS][NUM_VCS];
   longint      last_port_cut [NUM_PORTS];
-  longint      cut_cycle     [64][NUM_PORTS];
   longint      spill_done    [NUM_PORTS][NUM_VCS];
   int          free_addr     [NUM_PORTS][$];
 
@@ -626,7 +625,6 @@ module tb_xsch;
     in_vc   = packets[packet].vc;
     out_vc  = int'(packets[packet].out_vc[port]);
     packets[packet].cut[port] = 1'b1;
-    cut_cycle[packet%64][port] = cycle;
     last_cut[in_port][in_vc] = cycle;
     last_port_cut[port]      = cycle;
     if (owes_eep) eep_owed[port][out_vc]++;
@@ -1187,14 +1185,12 @@ module tb_xsch;
                    port, vc, live_q[port][vc].size(), buffer_q[port][vc].size(),
                    future_q[port][vc].size(), current[port][vc], upcoming[port][vc]);
           if (current[port][vc] >= 0) begin
-            $display("  branches %b cut %b released %b sent to port 0 up %0d of %0d words",
+            $display("  branches %b cut %b released %b, %0d words",
                      packets[current[port][vc]].branches, packets[current[port][vc]].cut,
-                     packets[current[port][vc]].released, sent[current[port][vc]][0],
-                     packets[current[port][vc]].length);
+                     packets[current[port][vc]].released, packets[current[port][vc]].length);
             for (int j = 0; j < port_count; j++) begin
               if (packets[current[port][vc]].branches[j]) begin
-                $display("  port %0d: %0d words sent, cut in %0d", j, sent[current[port][vc]][j],
-                         cut_cycle[current[port][vc] % 64][j]);
+                $display("  port %0d: %0d words sent", j, sent[current[port][vc]][j]);
               end
             end
           end
