@@ -536,15 +536,17 @@ module tb_xsch;
     end
   endtask
 
+  // A cancelled grant of an older word also cancels the grants after it,
+  // so the output ports of every word up to the read one are looked at
   function automatic bit port_cut_near(input int port, input int vc, input int addr);
     if (last_cut[port][vc] >= cycle - 2 - LATE_CUT_REACH) return 1'b1;
     foreach (buffer_q[port][vc][k]) begin
       int packet;
       packet = words[buffer_q[port][vc][k]].packet;
-      if (words[buffer_q[port][vc][k]].addr != addr) continue;
       for (int j = 0; j < port_count; j++) begin
         if (packets[packet].route[j] && last_port_cut[j] >= cycle - 2 - CUT_REACH) return 1'b1;
       end
+      if (words[buffer_q[port][vc][k]].addr == addr) return 1'b0;
     end
     return 1'b0;
   endfunction
