@@ -1421,7 +1421,7 @@ module tb_xsch;
     if (count_eeps != eeps_before) fail("owed EEP: EEP granted while credits were held");
     if (eep_owed[7][2] == 0) fail("owed EEP: no EEP owed after the close");
     if (slots_used[7] - others_before < 135) begin
-      fail($sformatf("owed EEP: port 7 gave only %0d slots to other VCs in 150 cycles",
+      fail($sformatf("owed EEP: port 7 used only %0d of 150 slots",
                      slots_used[7] - others_before));
     end
     $display("tb_xsch: owed EEP held %0d cycles, port 7 used %0d of 150 slots meanwhile",
@@ -1609,6 +1609,9 @@ module tb_xsch;
 
     directed_owed_eep();
 
+    measure_throughput(4000, used);
+    if (used < 95.0) fail("throughput below 95 % of slots");
+
     // Closes, aborts, port loss and bank vetoes with the pipeline busy
     for (int round = 0; round < 3; round++) begin
       set_defaults("cuts");
@@ -1635,8 +1638,6 @@ module tb_xsch;
       fail("cuts: a case was never exercised");
     end
 
-    measure_throughput(4000, used);
-    if (used < 95.0) fail("throughput below 95 % of slots");
 
     $display("tb_xsch: %0d grants, %0d words, %0d second words, %0d EEPs, %0d deleted heads",
              count_grants, count_words, count_seconds, count_eeps, count_del_heads);
