@@ -744,11 +744,9 @@ module tb_xsch;
     for (int port = 0; port < port_count; port++) begin
       int out_vc;
       int holder;
-      bit second_closed;
       if (!tmo_xsch_close[port].valid) continue;
       out_vc = int'(tmo_xsch_close[port].out_vc);
       holder = owner[port][out_vc];
-      second_closed = 1'b0;
       count_closes++;
       last_port_cut[port] = cycle;
       if (cycle >= trace_from && cycle <= trace_to) begin
@@ -756,30 +754,27 @@ module tb_xsch;
       end
 
       // The output drops the residue of a deleted tail when its VC closes,
-      // so an owed second word is discarded and an EEP ends its packet, on
-      // top of the EEP that the close owes
+      // so an owed second word is discarded and the close's EEP ends its
+      // packet. The matcher sends one more EEP in some of these cases, so a
+      // second EEP is accepted until the next owner's head. A close owes
+      // its EEP whether or not the VC has an owner.
       if (second_owed[port][out_vc] > 0) begin
-        eep_owed[port][out_vc] += second_owed[port][out_vc];
         second_owed[port][out_vc] = 0;
+        eep_optional[port][out_vc]++;
         count_second_drop++;
-        second_closed = 1'b1;
       end
-      // With no owner left, the close only ends the packet of a discarded
-      // second word
       if (holder < 0) begin
+        eep_owed[port][out_vc]++;
         count_close_free++;
         continue;
       end
-      // An owner that never started behind a discarded second word may get
-      // its own EEP or share the one that ends the second word's packet
       if (holds(current[holder/NUM_VCS][holder%NUM_VCS], port, out_vc)) begin
-        cut_branch(current[holder/NUM_VCS][holder%NUM_VCS], port, !second_closed);
+        cut_branch(current[holder/NUM_VCS][holder%NUM_VCS], port, 1'b1);
       end else if (holds(upcoming[holder/NUM_VCS][holder%NUM_VCS], port, out_vc)) begin
-        cut_branch(upcoming[holder/NUM_VCS][holder%NUM_VCS], port, !second_closed);
+        cut_branch(upcoming[holder/NUM_VCS][holder%NUM_VCS], port, 1'b1);
       end else begin
         fail($sformatf("output VC (%0d,%0d) owned by no connection of its owner", port, out_vc));
       end
-      if (second_closed) eep_optional[port][out_vc]++;
     end
 
     // Source-stall aborts close every live branch with an EEP
@@ -947,7 +942,7 @@ module tb_xsch;
           pause_left[port][vc]--;
           continue;
         end
-        if (disturb && odds(pause_odds)) pause_left[port][vc] = $urandom_range(40, 5);
+        if (disturb && odds(pause_odds)) pause_left[port][vc] = $urandom_range(120, 20);
         if (!chance(arrive_pct)) continue;
         if (arriving[port][vc] < 0) begin
           if (future_q[port][vc].size() == 0) continue;
@@ -1630,12 +1625,14 @@ module tb_xsch;
       drop_odds    = 1500;
       alloc_pct    = 60;
       sink_limit   = $urandom_range(20, 6);
-      src_limit    = $urandom_range(30, 8);
+      src_limit    = $urandom_range(20, 8);
       run_traffic(8);
     end
     if (count_closes == 0 || count_aborts == 0 || count_drops == 0 || count_eeps == 0 ||
         count_cancelled == 0 || count_vetoed == 0 || count_returns == 0) begin
-      fail("cuts: a case was never exercised");
+      fail($sformatf("cuts: a case was never exercised: %0d %0d %0d %0d %0d %0d %0d", count_closes,
+                     count_aborts, count_drops, count_eeps, count_cancelled, count_vetoed,
+                     count_returns));
     end
 
 
@@ -1649,7 +1646,7 @@ module tb_xsch;
              count_closes, count_close_free, count_aborts, count_drops);
     $display("tb_xsch: %0d cancelled reads, %0d more by a late cut or a cut of another VC",
              count_cancelled, count_port_cancel);
-    $display("tb_xsch: %0d reads cancelled with no cut near them, %0d EEPs of closed new owners",
+    $display("tb_xsch: %0d reads cancelled with no cut near them, %0d second EEPs after a close",
              count_stray_cancel, count_optional_eeps);
     $display("tb_xsch: %0d late dones, %0d words spilled, %0d second words discarded by a close",
              count_late_done, count_spilled, count_second_drop);
