@@ -302,13 +302,13 @@ module grm_ibuf
   // ==========================================================================
   // Read path
   // ==========================================================================
-  logic                  rd_s7_valid_q;
-  logic                  rd_s7_bank_q;
-  logic [      VC_W-1:0] rd_s7_vc_q;
-  logic [BUF_ADDR_W-1:0] rd_s7_addr_q;
-  word_t rd_word;
-  logic  rd_corrected;
-  logic  rd_fatal;
+  logic                   rd_s7_valid_q;
+  logic                   rd_s7_bank_q;
+  logic  [      VC_W-1:0] rd_s7_vc_q;
+  logic  [BUF_ADDR_W-1:0] rd_s7_addr_q;
+  word_t                  rd_word;
+  logic                   rd_corrected;
+  logic                   rd_fatal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,16 +354,16 @@ module grm_ibuf
   // ==========================================================================
   // During a flush a launched read still reads its word, so the crossbar
   // sees the data it expects, but nothing is popped or freed.
-  desc_t                                     write_desc;
-  logic                                      chase_valid;
-  logic       [BUF_ADDR_W-1:0]               chase_addr;
-  logic                                      err_link;
-  logic       [   NUM_VCS-1:0]               spill_pop;
-  logic       [   NUM_VCS-1:0]               tail_pop;
-  logic       [   NUM_VCS-1:0]               list_more;
+  desc_t                                   write_desc;
+  logic                                    chase_valid;
+  logic  [BUF_ADDR_W-1:0]                  chase_addr;
+  logic                                    err_link;
+  logic  [   NUM_VCS-1:0]                  spill_pop;
+  logic  [   NUM_VCS-1:0]                  tail_pop;
+  logic  [   NUM_VCS-1:0]                  list_more;
   // Read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [   NUM_VCS-1:0][QUEUE_DEPTH-1:0] queue_valid;
+  logic  [   NUM_VCS-1:0][QUEUE_DEPTH-1:0] queue_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign write_desc.addr       = write_addr;

@@ -30,10 +30,10 @@ module grm_ibuf_descq
     output logic [7:0] req_addr_byte,
     output logic       spilling,
 
-    output win_entry_t [WIN_DEPTH-1:0]        win,
-    output desc_t                             front,
-    output logic       [    DEPTH-1:0]        entry_valid,
-    output logic       [$clog2(DEPTH+1)-1:0]  count,
+    output win_entry_t [      WIN_DEPTH-1:0] win,
+    output desc_t                            front,
+    output logic       [          DEPTH-1:0] entry_valid,
+    output logic       [$clog2(DEPTH+1)-1:0] count,
 
     // Packets claimed for lookup and looked up
     output logic [1:0] claims,
@@ -58,11 +58,11 @@ module grm_ibuf_descq
   // The entry behind the window takes a chased descriptor that arrives in
   // a cycle without a pop, so the chase of a VC committed every cycle can
   // be issued before the pop that makes room for it.
-  desc_t [DEPTH-1:0] entry_q;
-  count_t            count_q;
-  count_t            count_d;
-  count_t            kept;
-  desc_t [DEPTH-1:0] entry_d;
+  desc_t  [DEPTH-1:0] entry_q;
+  count_t             count_q;
+  count_t             count_d;
+  count_t             kept;
+  desc_t  [DEPTH-1:0] entry_d;
 
   assign kept    = count_q - count_t'(pop);
   assign count_d = kept + count_t'(push);
@@ -114,25 +114,25 @@ module grm_ibuf_descq
   // whose tail is still buffered, in order, up to the newest head captured.
   // The first looked_q of them are looked up. A relookup hands the newest
   // looked-up claim back, and a tail that leaves retires the oldest.
-  logic   [CLAIMS-1:0][7:0] claim_q;
-  claim_t                   claims_q;
-  claim_t                   looked_q;
-  logic                     fresh_q;
-  logic                     front_open_q;
-  logic   [BUF_CNT_W-1:0]   unclaimed_q;
-  logic                     head_left;
-  logic                     tail_left;
-  logic                     acked;
-  logic                     relooked;
-  claim_t                   claims_kept;
-  claim_t                   claims_d;
-  claim_t                   looked_d;
-  logic                     fresh_kept;
-  logic                     capture;
-  logic   [7:0]             capture_byte;
-  logic                     found;
-  logic   [7:0]             found_byte;
-  logic                     direct;
+  logic   [   CLAIMS-1:0][7:0] claim_q;
+  claim_t                      claims_q;
+  claim_t                      looked_q;
+  logic                        fresh_q;
+  logic                        front_open_q;
+  logic   [BUF_CNT_W-1:0]      unclaimed_q;
+  logic                        head_left;
+  logic                        tail_left;
+  logic                        acked;
+  logic                        relooked;
+  claim_t                      claims_kept;
+  claim_t                      claims_d;
+  claim_t                      looked_d;
+  logic                        fresh_kept;
+  logic                        capture;
+  logic   [          7:0]      capture_byte;
+  logic                        found;
+  logic   [          7:0]      found_byte;
+  logic                        direct;
 
   assign head_left   = pop && entry_valid[0] && front.head;
   assign tail_left   = pop && entry_valid[0] && front.tail;

@@ -198,10 +198,10 @@ module grm_ibuf_free
     end
   end
 
-  assign cand_valid = offer_valid;
-  assign cand_addr  = offer_addr;
+  assign cand_valid      = offer_valid;
+  assign cand_addr       = offer_addr;
   assign free_count      = free_count_q;
   assign free_count_base = count_base;
-  assign free_map   = free_map_q;
+  assign free_map        = free_map_q;
 
 endmodule

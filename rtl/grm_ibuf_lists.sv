@@ -15,9 +15,9 @@ module grm_ibuf_lists
     // Word written to its bank. The address in enq_desc is the candidate of
     // enq_bank, which follows the read launch late in the cycle.
     input logic                                  enq_valid,
-    input logic  [      VC_W-1:0]                enq_vc,
+    input logic  [     VC_W-1:0]                 enq_vc,
     input desc_t                                 enq_desc,
-    input logic  [ NUM_BANKS-1:0][BUF_ADDR_W-1:0] enq_cand,
+    input logic  [NUM_BANKS-1:0][BUF_ADDR_W-1:0] enq_cand,
     input logic                                  enq_bank,
 
     // Commit of window entry 0
@@ -226,10 +226,15 @@ module grm_ibuf_lists
   logic               spill_issue;
   logic [   VC_W-1:0] spill_vc;
 
-  // No commit comes for a VC being spilled, so the two never pop one VC
+  // No commit comes for a VC being spilled, so the two never pop one VC. A
+  // commit on an empty window is dropped, and the checker reports it.
+  logic               commit_ok;
+
+  assign commit_ok = commit_valid && !clear && (queued[commit_vc] != '0);
+
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      commit_pop[v] = commit_valid && !clear && (commit_vc == VC_W'(v));
+      commit_pop[v] = commit_ok && (commit_vc == VC_W'(v));
       spill_req[v]  = spilling[v] && (queued[v] != '0);
     end
   end
@@ -267,10 +272,10 @@ module grm_ibuf_lists
   // ==========================================================================
   // While a VC's whole list sits in its queue the descriptor goes straight
   // in; otherwise it is linked behind the VC's last word.
-  logic [       NUM_VCS-1:0] direct_ok;
-  logic                      enq_direct;
-  logic                      enq_link;
-  logic [       CHECK_W-1:0] enq_check_base;
+  logic [  NUM_VCS-1:0]              direct_ok;
+  logic                              enq_direct;
+  logic                              enq_link;
+  logic [  CHECK_W-1:0]              enq_check_base;
   logic [NUM_BANKS-1:0][CHECK_W-1:0] enq_check_addr;
 
   always_comb begin
@@ -287,8 +292,8 @@ module grm_ibuf_lists
   always_comb begin
     desc_t no_addr;
     desc_t only_addr;
-    no_addr      = enq_desc;
-    no_addr.addr = '0;
+    no_addr        = enq_desc;
+    no_addr.addr   = '0;
     enq_check_base = link_check(tail_q[enq_vc], no_addr);
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
       only_addr            = '0;
@@ -391,8 +396,8 @@ module grm_ibuf_lists
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       logic                 enq_here;
       logic [BUF_CNT_W-1:0] grown;
-      enq_here     = enq_valid && (enq_vc == VC_W'(v));
-      grown        = backlog_q[v] + BUF_CNT_W'(enq_link && enq_here);
+      enq_here = enq_valid && (enq_vc == VC_W'(v));
+      grown = backlog_q[v] + BUF_CNT_W'(enq_link && enq_here);
       backlog_d[v] = (chase_issue && chase_gnt[v]) ? grown - BUF_CNT_W'(1) : grown;
       more_next[v] = !clear && ((queued[v] + COUNT_W'(load[v]) - COUNT_W'(pop[v])
                                  > COUNT_W'(WIN_DEPTH))
@@ -445,7 +450,7 @@ module grm_ibuf_lists
       spill_addr_q   <= '0;
       spill_vc_q     <= '0;
     end else begin
-      retire_valid_q <= commit_valid && !retire_defer && !clear;
+      retire_valid_q <= commit_ok && !retire_defer;
       spill_free_q   <= spill_issue && !spill_defer;
       if (commit_valid) begin
         retire_addr_q <= retire_addr;
@@ -496,7 +501,7 @@ module grm_ibuf_lists
         end
 
         if (arrive[v]) defer_valid_q[v] <= 1'b0;
-        if (commit_valid && retire_defer && commit_vc == VC_W'(v)) begin
+        if (commit_ok && retire_defer && commit_vc == VC_W'(v)) begin
           defer_valid_q[v] <= 1'b1;
           defer_addr_q[v]  <= retire_addr;
         end

@@ -9,12 +9,12 @@ module grm_ibuf_chk
     parameter int unsigned SPILL_WAIT_W = 3,
     parameter int unsigned QUEUE_DEPTH  = WIN_DEPTH + 1
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic               clk,
+    input logic               rst_n,
     input logic               spill_issue,
     input logic [   VC_W-1:0] spill_vc,
     input logic [NUM_VCS-1:0] spilling,
-    input logic flush,
+    input logic               flush,
 
     // Write FIFO and banks
     input logic                        incoming_valid,
@@ -118,7 +118,8 @@ module grm_ibuf_chk
         a_window_distinct :
         assert property (@(posedge clk) disable iff (!rst_n)
           win[v][j].valid && win[v][k].valid |-> win[v][j].desc.addr != win[v][k].desc.addr)
-        else $error("VC %0d: window entries %0d and %0d name word %0d", v, j, k, win[v][k].desc.addr);
+        else
+          $error("VC %0d: window entries %0d and %0d name word %0d", v, j, k, win[v][k].desc.addr);
       end
     end
 
@@ -133,7 +134,8 @@ module grm_ibuf_chk
     a_lookups_ahead :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
       req_valid[v] |-> looked[v] < 2'd2 && looked[v] < claims[v])
-    else $error("VC %0d: lookup requested with %0d of %0d claims looked up", v, looked[v], claims[v]);
+    else
+      $error("VC %0d: lookup requested with %0d of %0d claims looked up", v, looked[v], claims[v]);
 
     a_relookup_of_lookup :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
