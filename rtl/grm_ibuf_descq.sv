@@ -11,11 +11,11 @@ module grm_ibuf_descq
     input logic rst_n,
     input logic clear,
 
-    // A chased descriptor is loaded before its check is known, and only a
-    // pushed one is counted
+    // A chased descriptor is loaded before its check is known, and one that
+    // fails the check is dropped from the count by the last multiplexer
     input logic  pop,
     input logic  load,
-    input logic  push,
+    input logic  drop,
     input desc_t push_desc,
 
     // Head written to the buffer in this cycle
@@ -65,7 +65,7 @@ module grm_ibuf_descq
   desc_t  [DEPTH-1:0] entry_d;
 
   assign kept    = count_q - count_t'(pop);
-  assign count_d = kept + count_t'(push);
+  assign count_d = drop ? kept : kept + count_t'(load);
 
   always_comb begin
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin

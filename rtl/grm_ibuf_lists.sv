@@ -119,7 +119,7 @@ module grm_ibuf_lists
   logic  [NUM_VCS-1:0][BUF_ADDR_W-1:0] defer_addr_q;
 
   logic  [NUM_VCS-1:0]                 load;
-  logic  [NUM_VCS-1:0]                 push;
+  logic  [NUM_VCS-1:0]                 drop;
   desc_t [NUM_VCS-1:0]                 push_desc;
   logic  [NUM_VCS-1:0]                 pop;
   logic  [NUM_VCS-1:0]                 enq_head;
@@ -146,7 +146,7 @@ module grm_ibuf_lists
         .clear             (clear),
         .pop               (pop[v]),
         .load              (load[v]),
-        .push              (push[v]),
+        .drop              (drop[v]),
         .push_desc         (push_desc[v]),
         .enq_head          (enq_head[v]),
         .enq_addr_byte     (enq_desc.addr_byte),
@@ -313,7 +313,7 @@ module grm_ibuf_lists
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       load[v]      = arrive[v] || (enq_direct && enq_vc == VC_W'(v));
-      push[v]      = !clear && ((arrive[v] && !link_bad) || (enq_direct && enq_vc == VC_W'(v)));
+      drop[v]      = arrive[v] && link_bad;
       push_desc[v] = arrive[v] ? arrive_desc : enq_desc;
     end
   end
