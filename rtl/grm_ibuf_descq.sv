@@ -211,9 +211,15 @@ module grm_ibuf_descq
   // The request goes to the oldest claim not looked up while fewer than
   // MAX_LOOKED packets are looked up with their tails still buffered, and
   // is registered so that the lookup sees a flop.
+  //
+  // A result that the allocator refuses is asked for again by a relookup,
+  // which reaches this queue two cycles after the acknowledge. No request
+  // is raised in those two cycles, so the claim handed back is always the
+  // one refused and results of one VC never pass each other.
   logic       req_valid_q;
   logic [7:0] req_addr_byte_q;
   logic [7:0] next_byte;
+  logic       guard_q;
 
   always_comb begin
     next_byte = '0;
@@ -234,11 +240,15 @@ module grm_ibuf_descq
     if (!rst_n) begin
       req_valid_q     <= 1'b0;
       req_addr_byte_q <= '0;
+      guard_q         <= 1'b0;
     end else if (clear) begin
       req_valid_q <= 1'b0;
+      guard_q     <= 1'b0;
     end else begin
-      req_valid_q     <= (looked_d < claims_d) && (looked_d < claim_t'(MAX_LOOKED));
+      req_valid_q     <= (looked_d < claims_d) && (looked_d < claim_t'(MAX_LOOKED)) &&
+                         !acked && !guard_q;
       req_addr_byte_q <= next_byte;
+      guard_q         <= acked;
     end
   end
 

@@ -210,7 +210,6 @@ package grm_pkg;
   // ibuf to xsch, one of the oldest WIN_DEPTH uncommitted words of an input
   // VC, entry 0 oldest
   localparam int unsigned WIN_DEPTH = 4;
-  localparam int unsigned WIN_W     = $clog2(WIN_DEPTH);
 
   typedef struct packed {
     logic  valid;

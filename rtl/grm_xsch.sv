@@ -81,13 +81,14 @@ module grm_xsch
   // Kills
   // ==========================================================================
   // A close, a source abort or a port going down cuts the grants in flight
-  // that it meets. Any grant of an input VC may have been formed on the
-  // assumption that its earlier grants stand, so every grant of a hit VC is
-  // killed, from the commit back to the grant being formed, and the
-  // requests that follow start again from the committed state. A sink close
-  // kills whatever the matcher has in flight on its whole port, which costs
-  // a few slots in a rare event.
+  // that it meets. Every later grant of an input VC was formed on the
+  // assumption that its earlier grants stand, so a hit kills the grant and
+  // all later grants of its VC, and the requests that follow start again
+  // from the committed state. A sink close kills whatever the matcher has in
+  // flight on its whole port, which costs a few slots in a rare event.
   logic [NUM_PORTS-1:0] port_hit;
+  logic [NUM_PORTS-1:0] port_hit_prev_q;
+  logic [  NUM_VCS-1:0] kill_final[NUM_PORTS];
   logic [  NUM_VCS-1:0] kill_vc  [NUM_PORTS];
   logic [  NUM_VCS-1:0] kill_prev_q[NUM_PORTS];
 
@@ -268,19 +269,20 @@ module grm_xsch
     end
   end
 
-  // A hit of a grant in flight kills every grant of its VC. The requests
-  // left over for iteration 2 were formed in the same cycle, so a VC killed
-  // now is also kept from winning there. The grant being formed is killed
-  // with its VC or by its own hit, which no earlier grant depends on.
+  // A hit of a grant in flight kills it and every later grant of its VC.
+  // The requests left over for iteration 2 were formed in the same cycle, so
+  // a VC killed now, and a branch cut now, are also kept from winning there.
+  // The grant being formed is killed with its VC or by its own hit.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      kill_vc[i] = '0;
+      kill_final[i] = '0;
       if (tmo_xsch_abort[i].valid) begin
-        kill_vc[i][tmo_xsch_abort[i].vc] = 1'b1;
+        kill_final[i][tmo_xsch_abort[i].vc] = 1'b1;
       end
       if (final_q[i].grant.valid && (final_q[i].grant.outs & port_hit) != '0) begin
-        kill_vc[i][final_q[i].grant.vc] = 1'b1;
+        kill_final[i][final_q[i].grant.vc] = 1'b1;
       end
+      kill_vc[i] = kill_final[i];
       if (first_q[i].valid && (first_q[i].outs & port_hit) != '0) begin
         kill_vc[i][first_q[i].vc] = 1'b1;
       end
@@ -372,7 +374,7 @@ module grm_xsch
         grant.outs     = match2[i].outs;
         grant.last     = last2[i];
         grant.killed   = kill_vc[i][match2[i].vc] || kill_prev_q[i][match2[i].vc] ||
-                         (match2[i].outs & port_hit) != '0;
+                         (match2[i].outs & (port_hit | port_hit_prev_q)) != '0;
       end
       rec = rec_q[i][grant.vc];
 
@@ -404,7 +406,7 @@ module grm_xsch
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       live[i] = final_q[i].grant.valid && !final_q[i].grant.killed &&
-                !kill_vc[i][final_q[i].grant.vc];
+                !kill_final[i][final_q[i].grant.vc];
 
       xsch_ibuf_commit_s7[i].valid = live[i] && final_q[i].grant.last;
       xsch_ibuf_commit_s7[i].vc    = final_q[i].grant.vc;
@@ -514,6 +516,7 @@ module grm_xsch
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      port_hit_prev_q <= '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           served_q[i][v] <= '0;
@@ -538,6 +541,7 @@ module grm_xsch
       served_q    <= served_d;
       open_q      <= open_d;
       kill_prev_q <= kill_vc;
+      port_hit_prev_q <= port_hit;
       vc_prio_q   <= vc_prio_d;
       out_prio_q  <= out_prio_d;
       rec_q       <= rec_d;

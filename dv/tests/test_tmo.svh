@@ -911,15 +911,15 @@ task automatic ecc_upset(input int unsigned bad_words, input string what);
   tmo_clog(ECC_OUT, 2);
   send(ECC_IN, ECC_VC, new_packet(ECC_LA, 90));
   repeat (300) @(posedge clk);
-  if (!dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win0[ECC_VC].valid ||
-      !dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win1[ECC_VC].valid) begin
+  if (!dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win[ECC_VC][0].valid ||
+      !dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win[ECC_VC][1].valid) begin
     sb.error($sformatf("%s: no words waiting in the input buffer", what));
     return;
   end
 
   @(negedge clk);
-  address[0] = dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win0[ECC_VC].desc.addr;
-  address[1] = dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win1[ECC_VC].desc.addr;
+  address[0] = dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win[ECC_VC][0].desc.addr;
+  address[1] = dut.g_port[ECC_IN].u_ibuf.ibuf_xsch_win[ECC_VC][1].desc.addr;
   for (int unsigned w = 0; w < bad_words; w++) begin
     foreach (bits[b]) begin
       if (address[w][0]) dut.g_port[ECC_IN].u_ibuf.g_bank[1].u_ram.flip_bit(address[w] >> 1, bits[b]);

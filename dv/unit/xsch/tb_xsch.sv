@@ -739,6 +739,26 @@ module tb_xsch;
     end
   endtask
 
+  // A packet that lost a branch and has none left, its other branches
+  // released by tails that were not its last delivery, is spilled by the
+  // allocator in the same way
+  task automatic process_lost();
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        int packet;
+        packet = current[port][vc];
+        if (packet < 0) continue;
+        if (packets[packet].cut != '0 && live_branches(packet) == '0 &&
+            !packets[packet].spill && !packets[packet].finished) begin
+          current[port][vc]           = -1;
+          packets[packet].spill       = 1'b1;
+          packets[packet].spill_cycle = cycle;
+          last_cut[port][vc]          = cycle;
+        end
+      end
+    end
+  endtask
+
   task automatic process_cuts();
     // Sink-stall closes
     for (int port = 0; port < port_count; port++) begin
@@ -1146,6 +1166,7 @@ module tb_xsch;
     process_done();
     process_commits();
     process_cuts();
+    process_lost();
     process_spills();
     count_credits();
     veto_prev = ibuf_xsch_bank_veto;
