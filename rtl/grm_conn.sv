@@ -20,11 +20,13 @@ module grm_conn
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_relookup,
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_spill,
     input  logic [NUM_PORTS-1:0][NUM_VCS-1:0] ibuf_conn_spilling,
+    input  logic [NUM_PORTS-1:0]              ibuf_conn_flush,
 
     output conn_t      [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_conn,
     output conn_t      [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_next,
-    input  release_t   [NUM_PORTS-1:0]              xsch_conn_release_s5,
-    input  conn_done_t [NUM_PORTS-1:0]              xsch_conn_done_s5,
+    input  release_t   [NUM_PORTS-1:0]              xsch_conn_release_s7,
+    input  conn_done_t [NUM_PORTS-1:0]              xsch_conn_done_s7,
+    input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_eep_full,
 
     input close_branch_t [NUM_PORTS-1:0] tmo_conn_close,
     input src_abort_t    [NUM_PORTS-1:0] tmo_conn_abort,
@@ -53,6 +55,8 @@ module grm_conn
   conn_pend_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   req_d;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][MCAST_WAIT_W-1:0] wait_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][MCAST_WAIT_W-1:0] wait_d;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   waited_q;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   waited_d;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   held_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   held_d;
 
@@ -60,14 +64,32 @@ module grm_conn
   ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                   owner_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][   NUM_PORTS-1:0] ovc_prio_q;
 
-  logic       [COMMIT_CNT_W-1:0]                             commit_cnt_q;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   relookup_d;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                   spill_d;
 
-  // Requests still waiting at a commit were looked up with the old tables
-  logic commit_event;
+  // ==========================================================================
+  // Commit and flush
+  // ==========================================================================
+  // Requests still waiting at a commit were looked up with the old tables.
+  // In the cycle the new count is seen (commit_now) they ask for nothing and
+  // are neither accepted, doomed nor reserved. They are cleared and looked
+  // up again in the cycle after, from a registered copy of the comparison
+  // (commit_q), which keeps the comparison off the wide request logic. Both
+  // are written per port so that each copy drives one port's VCs.
+  //
+  // A flush drops the port's waiting requests, lookup results and
+  // reservations in every cycle it lasts, so nothing looked up before or
+  // during it is granted. A granted next connection is kept and is closed
+  // by the aborts of the flush once it is current.
+  logic [COMMIT_CNT_W-1:0] commit_cnt_q;
+  logic [   NUM_PORTS-1:0] commit_now;
+  logic [   NUM_PORTS-1:0] commit_q;
+  logic [   NUM_PORTS-1:0] pend_stop;
 
-  assign commit_event = cfg_conn_commit_cnt != commit_cnt_q;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit
+    assign commit_now[p] = cfg_conn_commit_cnt != commit_cnt_q;
+    assign pend_stop[p]  = commit_q[p] || ibuf_conn_flush[p];
+  end
 
   // ==========================================================================
   // Lookup results and waiting requests (s3)
@@ -82,8 +104,8 @@ module grm_conn
   ovc_set_t [NUM_LOOKUPS-1:0]                             res_ask;
 
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pending;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pend_open;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] up_ports;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pend_live;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                pend_drop;
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] want;
@@ -91,14 +113,15 @@ module grm_conn
   // verilator lint_on UNUSEDSIGNAL
 
   ovc_set_t [NUM_PORTS-1:0] port_ask;
-  ovc_set_t [NUM_PORTS-1:0] port_pend;
   ovc_set_t [NUM_PORTS-1:0] port_rsv;
 
   grm_conn_req u_req (
       .hdr_conn_result    (hdr_conn_result),
       .cfg_conn_commit_cnt(cfg_conn_commit_cnt),
       .port_up            (port_up),
-      .commit_event       (commit_event),
+      .commit_now         (commit_now),
+      .pend_stop          (pend_stop),
+      .ibuf_conn_flush    (ibuf_conn_flush),
       .req_q              (req_q),
       .held_q             (held_q),
       .res_hit            (res_hit),
@@ -110,13 +133,12 @@ module grm_conn
       .res_route          (res_route),
       .res_ask            (res_ask),
       .pending            (pending),
+      .pend_open          (pend_open),
       .up_ports           (up_ports),
-      .pend_live          (pend_live),
       .pend_drop          (pend_drop),
       .want               (want),
       .asking             (asking),
       .port_ask_s3        (port_ask),
-      .port_pend_s3       (port_pend),
       .port_rsv_s3        (port_rsv)
   );
 
@@ -126,13 +148,14 @@ module grm_conn
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4;
 
   grm_conn_grant u_grant (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .port_ask_s3  (port_ask),
-      .port_rsv_s3  (port_rsv),
-      .ovc_state    (owner_q),
-      .ovc_prio     (ovc_prio_q),
-      .conn_grant_s4(grant_s4)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .port_ask_s3       (port_ask),
+      .port_rsv_s3       (port_rsv),
+      .ovc_state         (owner_q),
+      .ovc_prio          (ovc_prio_q),
+      .xsch_conn_eep_full(xsch_conn_eep_full),
+      .conn_grant_s4     (grant_s4)
   );
 
   // ==========================================================================
@@ -142,32 +165,34 @@ module grm_conn
   ovc_set_t [NUM_LOOKUPS-1:0]                             pass_set;
   // verilator lint_off UNUSEDSIGNAL
   logic     [  NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] got;
+  logic     [  NUM_PORTS-1:0][NUM_PORTS-1:0]              acc_take;
   // verilator lint_on UNUSEDSIGNAL
   logic     [  NUM_PORTS-1:0][NUM_VCS-1:0]                accept;
-  logic     [  NUM_PORTS-1:0][NUM_PORTS-1:0]              acc_take;
+  logic     [  NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] take_ports;
   ovc_set_t [  NUM_PORTS-1:0]                             acc_set;
 
   grm_conn_accept u_accept (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .commit_event   (commit_event),
-      .hdr_conn_result(hdr_conn_result),
-      .res_live       (res_live),
-      .res_want       (res_want),
-      .res_route      (res_route),
-      .res_ask        (res_ask),
-      .port_pend_s3   (port_pend),
-      .owner_q        (owner_q),
-      .grant_s4       (grant_s4),
-      .req_q          (req_q),
-      .held_q         (held_q),
-      .up_ports       (up_ports),
-      .res_pass       (res_pass),
-      .pass_set       (pass_set),
-      .got            (got),
-      .accept         (accept),
-      .acc_take       (acc_take),
-      .acc_set        (acc_set)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .xsch_conn_eep_full(xsch_conn_eep_full),
+      .hdr_conn_result   (hdr_conn_result),
+      .res_live          (res_live),
+      .res_want          (res_want),
+      .res_route         (res_route),
+      .res_ask           (res_ask),
+      .pend_open         (pend_open),
+      .owner_q           (owner_q),
+      .grant_s4          (grant_s4),
+      .req_q             (req_q),
+      .held_q            (held_q),
+      .up_ports          (up_ports),
+      .res_pass          (res_pass),
+      .pass_set          (pass_set),
+      .got               (got),
+      .accept            (accept),
+      .take_ports        (take_ports),
+      .acc_take          (acc_take),
+      .acc_set           (acc_set)
   );
 
   // ==========================================================================
@@ -177,15 +202,22 @@ module grm_conn
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][VN_W-1:0] req_vn;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]           rsv_award;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]           held_live;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]           held_keep;
 
+  // The MCAST_WAIT comparison is registered (waited_q), taken on the next
+  // wait count, so the 80 comparators stay off the arbiters. A waiting
+  // multicast names at least one port, so with all of its ports up it is
+  // not dead, and the dead test stays off the arbiters too.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        eligible[p][v] = pend_live[p][v] && req_q[p][v].mode == MODE_MCAST && !held_q[p][v] &&
-                         (req_q[p][v].ports & ~port_up) == '0 &&
-                         wait_q[p][v] >= cfg_conn_mcast_wait;
-        req_vn[p][v]   = req_q[p][v].vn;
-        held_live[p][v] = held_q[p][v] && !commit_event;
+        logic kept;
+        kept            = pend_open[p][v] && (req_q[p][v].ports & ~port_up) == '0;
+        eligible[p][v]  = kept && req_q[p][v].mode == MODE_MCAST && !held_q[p][v] &&
+                          waited_q[p][v];
+        held_keep[p][v] = kept && held_q[p][v];
+        req_vn[p][v]    = req_q[p][v].vn;
+        held_live[p][v] = held_q[p][v] && !pend_stop[p];
       end
     end
   end
@@ -209,12 +241,13 @@ module grm_conn
   grm_conn_ovc u_ovc (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .commit_event        (commit_event),
+      .commit_now          (commit_now),
       .port_up             (port_up),
       .pass_set            (pass_set),
       .acc_set             (acc_set),
+      .grant_s4            (grant_s4),
       .cur_q               (cur_q),
-      .xsch_conn_release_s5(xsch_conn_release_s5),
+      .xsch_conn_release_s7(xsch_conn_release_s7),
       .tmo_conn_close      (tmo_conn_close),
       .tmo_conn_abort      (tmo_conn_abort),
       .release_set         (release_set),
@@ -259,6 +292,7 @@ module grm_conn
         logic                 req_load;
         logic                 req_keep;
         logic                 req_doom;
+        logic                 req_drop;
         conn_t                new_conn;
         conn_t                next_conn;
 
@@ -268,7 +302,7 @@ module grm_conn
         pass_now   = (res_hit[0][p][v] && res_pass[0]) || (res_hit[1][p][v] && res_pass[1]);
         pass_want  = res_hit[1][p][v] ? res_want[1] : res_want[0];
 
-        done      = xsch_conn_done_s5[p].valid && xsch_conn_done_s5[p].vc == VC_W'(v);
+        done      = xsch_conn_done_s7[p].valid && xsch_conn_done_s7[p].vc == VC_W'(v);
         blocked   = block_q[p][v] != '0 || ibuf_conn_spilling[p][v];
         cur_open  = cur_q[p][v].valid && !done;
         abort_hit = tmo_conn_abort[p].valid && tmo_conn_abort[p].vc == VC_W'(v) &&
@@ -296,10 +330,15 @@ module grm_conn
         to_cur     = cur_empty && (accept[p][v] || pass_now);
 
         // Lookup failures and dead requests are spilled once the current
-        // packet has ended, so the spill does not reach the current packet
+        // packet has ended, so the spill does not reach the current packet.
+        // A flush drops every request that is not granted, doomed ones too,
+        // because their words are gone with the buffer.
         doom      = res_doomed || pend_drop[p][v];
-        spill_now = cur_spill || (cur_empty && !next_valid &&
-                                  (doom || (req_q[p][v].valid && req_q[p][v].doomed)));
+        req_drop  = (pending[p][v] && commit_q[p]) ||
+                    (req_q[p][v].valid && !req_q[p][v].granted && ibuf_conn_flush[p]);
+        spill_now = cur_spill ||
+                    (cur_empty && !next_valid &&
+                     (doom || (req_q[p][v].valid && req_q[p][v].doomed && !ibuf_conn_flush[p])));
 
         new_conn.valid = 1'b1;
         if (pass_now) begin
@@ -309,7 +348,7 @@ module grm_conn
           new_conn.del_mask = res.del_mask;
         end else begin
           new_conn.mcast    = req_q[p][v].mode == MODE_MCAST;
-          new_conn.branches = acc_take[p];
+          new_conn.branches = take_ports[p][v];
           new_conn.out_vc   = req_q[p][v].out_vc;
           new_conn.del_mask = req_q[p][v].del_mask;
         end
@@ -349,15 +388,17 @@ module grm_conn
         // by a VC without a request and an acceptance only by a VC with a
         // waiting one, so the wide fields are either loaded from the result,
         // kept or cleared, and the late terms select last.
+        //
+        // A VC that takes a result has no request, so it accepts nothing, and
+        // the hand-over at the result decides only where the result goes.
         take_live = take_now && !doom;
-        req_load  = take_live && !to_cur;
-        req_keep  = !take_live && (accept[p][v] ? !to_cur :
-                                   !(promote || (spill_now && !cur_spill) || doom ||
-                                     (pending[p][v] && commit_event)));
+        req_load  = take_live && !(pass_now && cur_empty);
+        req_keep  = !take_live && (accept[p][v] ? !cur_empty :
+                                   !(promote || (spill_now && !cur_spill) || doom || req_drop));
         req_doom  = doom && !(spill_now && !cur_spill);
 
         req_d[p][v].valid    = req_load || (req_keep && req_q[p][v].valid) || req_doom;
-        req_d[p][v].granted  = (req_load && pass_now) ||
+        req_d[p][v].granted  = (take_live && pass_now && !cur_empty) ||
                                (req_keep && (accept[p][v] || req_q[p][v].granted));
         req_d[p][v].doomed   = (req_keep && req_q[p][v].doomed) || req_doom;
         req_d[p][v].lost     = req_keep && (req_q[p][v].lost || next_cut != '0);
@@ -369,8 +410,8 @@ module grm_conn
         req_d[p][v].del_mask = ({NUM_PORTS{req_load}} & res.del_mask) |
                                ({NUM_PORTS{req_keep}} & req_q[p][v].del_mask);
         req_d[p][v].vn       = ({VN_W{req_load}} & res.vn) | ({VN_W{req_keep}} & req_q[p][v].vn);
-        req_d[p][v].branches = ({NUM_PORTS{req_load && pass_now}} & pass_want) |
-                               ({NUM_PORTS{req_keep && accept[p][v]}} & acc_take[p]) |
+        req_d[p][v].branches = ({NUM_PORTS{take_live && pass_now && !cur_empty}} & pass_want) |
+                               ({NUM_PORTS{req_keep && accept[p][v]}} & take_ports[p][v]) |
                                ({NUM_PORTS{req_keep && !accept[p][v]}} &
                                 req_q[p][v].branches & ~next_cut);
 
@@ -393,12 +434,12 @@ module grm_conn
         end else begin
           wait_d[p][v] = wait_q[p][v];
         end
+        waited_d[p][v] = wait_d[p][v] >= cfg_conn_mcast_wait;
 
-        held_d[p][v] = (held_q[p][v] || rsv_award[p][v]) && pend_live[p][v] &&
-                       !accept[p][v] && (req_q[p][v].ports & ~port_up) == '0;
+        held_d[p][v] = (held_keep[p][v] || rsv_award[p][v]) && !accept[p][v];
 
         relookup_d[p][v] = (res_hit[0][p][v] && res_redo[0]) || (res_hit[1][p][v] && res_redo[1]) ||
-                           (pending[p][v] && commit_event);
+                           (pending[p][v] && commit_q[p] && !ibuf_conn_flush[p]);
         spill_d[p][v]    = spill_now;
 
         // A result spilled for a failed lookup or a down port is a routing
@@ -445,9 +486,11 @@ module grm_conn
       block_q            <= '0;
       req_q              <= '0;
       wait_q             <= '0;
+      waited_q           <= '0;
       held_q             <= '0;
       route_cnt_q        <= '0;
       commit_cnt_q       <= '0;
+      commit_q           <= '0;
       conn_ibuf_relookup <= '0;
       conn_ibuf_spill    <= '0;
       conn_ibuf_cut      <= '0;
@@ -458,9 +501,11 @@ module grm_conn
       block_q            <= block_d;
       req_q              <= req_d;
       wait_q             <= wait_d;
+      waited_q           <= waited_d;
       held_q             <= held_d;
       route_cnt_q        <= route_cnt_d;
       commit_cnt_q       <= cfg_conn_commit_cnt;
+      commit_q           <= commit_now;
       conn_ibuf_relookup <= relookup_d;
       conn_ibuf_spill    <= spill_d;
       conn_ibuf_cut      <= cut_d;

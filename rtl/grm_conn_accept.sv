@@ -9,14 +9,15 @@ module grm_conn_accept
 (
     input logic clk,
     input logic rst_n,
-    input logic commit_event,
+
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_eep_full,
 
     input lookup_res_t [NUM_LOOKUPS-1:0]                             hdr_conn_result,
     input logic        [NUM_LOOKUPS-1:0]                             res_live,
     input logic        [NUM_LOOKUPS-1:0][NUM_PORTS-1:0]              res_want,
     input ovc_set_t    [NUM_LOOKUPS-1:0]                             res_route,
     input ovc_set_t    [NUM_LOOKUPS-1:0]                             res_ask,
-    input ovc_set_t    [  NUM_PORTS-1:0]                             port_pend_s3,
+    input logic        [  NUM_PORTS-1:0][  NUM_VCS-1:0]              pend_open,
     input ovc_state_t  [  NUM_PORTS-1:0][  NUM_VCS-1:0]              owner_q,
     input logic        [  NUM_PORTS-1:0][  NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4,
     input conn_pend_t  [  NUM_PORTS-1:0][  NUM_VCS-1:0]              req_q,
@@ -27,6 +28,7 @@ module grm_conn_accept
     output ovc_set_t [NUM_LOOKUPS-1:0]                             pass_set,
     output logic     [  NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] got,
     output logic     [  NUM_PORTS-1:0][NUM_VCS-1:0]                accept,
+    output logic     [  NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] take_ports,
     output logic     [  NUM_PORTS-1:0][NUM_PORTS-1:0]              acc_take,
     output ovc_set_t [  NUM_PORTS-1:0]                             acc_set
 );
@@ -42,23 +44,30 @@ module grm_conn_accept
   //
   // The test is split so that the long terms come from registers. An output
   // VC is solo when its owner port is the only port with a waiting request
-  // on it, and the results then only add their port match and the asks of
-  // the other results. A reservation is held by a waiting request, so it
-  // needs no term of its own, and a commit leaves no request waiting.
+  // on it and it may take a new owner (its owed EEPs are below the limit),
+  // and the results then only add their port match and the asks of the
+  // other results. A reservation is held by a waiting request, so it needs no term
+  // of its own.
+  //
+  // The other ports' waiting requests are taken from the request registers
+  // without the port state, so a request whose branch is down still counts.
+  // This only holds back a hand-over to the grant and accept stages.
   ovc_set_t solo;
 
   for (genvar q = 0; q < NUM_PORTS; q++) begin : g_solo_port
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_solo_vc
-      logic [NUM_PORTS-1:0] pend_ports;
-      logic [NUM_PORTS-1:0] owner_port;
+      logic [NUM_PORTS-1:0][NUM_VCS-1:0] others;
 
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
-        assign pend_ports[p] = port_pend_s3[p][q][w];
+        for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+          assign others[p][v] = pend_open[p][v] && req_q[p][v].ports[q] &&
+                                req_q[p][v].out_vc[q] == VC_W'(w) &&
+                                owner_q[q][w].port != PORT_W'(p);
+        end
       end
 
-      assign owner_port = port_onehot(owner_q[q][w].port);
       assign solo[q][w] = owner_q[q][w].valid && !owner_q[q][w].shared && owner_q[q][w].fresh &&
-                          ((pend_ports & ~owner_port) == '0 || commit_event);
+                          !xsch_conn_eep_full[q][w] && others == '0;
     end
   end
 
@@ -91,7 +100,8 @@ module grm_conn_accept
   // ==========================================================================
   // A grant counts only while its output VC is still free, or still held
   // alone by the asking port's VC, because the grant stage did not see the
-  // acceptances of the cycle before
+  // acceptances of the cycle before. It is dropped while the output VC owes
+  // too many EEPs for another close.
   ovc_set_t [NUM_PORTS-1:0] grant_ok;
 
   always_comb begin
@@ -100,7 +110,7 @@ module grm_conn_accept
         logic handable;
         handable = owner_q[q][w].valid && !owner_q[q][w].shared && owner_q[q][w].fresh;
         for (int p = 0; p < NUM_PORTS; p++) begin
-          grant_ok[p][q][w] = grant_s4[q][w][p] &&
+          grant_ok[p][q][w] = grant_s4[q][w][p] && !xsch_conn_eep_full[q][w] &&
                               (!owner_q[q][w].valid ||
                                (handable && owner_q[q][w].port == PORT_W'(p)));
         end
@@ -108,11 +118,8 @@ module grm_conn_accept
     end
   end
 
-  // Per input VC, all in parallel ahead of the choice of one VC per port.
-  // The commit is left out here and cancels the acceptance at the end,
-  // because it clears every waiting request in the same cycle.
+  // Per input VC, all in parallel ahead of the choice of one VC per port
   logic     [NUM_PORTS-1:0][NUM_VCS-1:0]                ready;
-  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] take_ports;
   ovc_set_t [NUM_PORTS-1:0][NUM_VCS-1:0]                take_set;
   logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] gar_pick;
   logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] gar_prio_q;
@@ -129,12 +136,9 @@ module grm_conn_accept
       // A multicast takes all of its ports that are up, and the others one
       assign got[p][v] = up_ports[p][v] & granted;
 
-      always_comb begin
-        unique case (req_q[p][v].mode)
-          MODE_MCAST: ready[p][v] = up_ports[p][v] != '0 && (up_ports[p][v] & ~granted) == '0;
-          default:    ready[p][v] = got[p][v] != '0;
-        endcase
-      end
+      assign ready[p][v] = (req_q[p][v].mode == MODE_MCAST) ?
+                           up_ports[p][v] != '0 && (up_ports[p][v] & ~granted) == '0 :
+                           got[p][v] != '0;
 
       assign gar_pick[p][v]   = port_pick(got[p][v], gar_prio_q[p][v]);
       assign take_ports[p][v] = (req_q[p][v].mode == MODE_GAR) ? gar_pick[p][v] : up_ports[p][v];
@@ -148,16 +152,24 @@ module grm_conn_accept
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] acc_prio_d;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_acc
-    logic [NUM_VCS-1:0] held_ready;
-    logic [NUM_VCS-1:0] held_pick;
-    logic [NUM_VCS-1:0] rr_pick;
-    logic               acc_any;
+    logic [3*NUM_VCS-1:0] ranked;
+    logic [3*NUM_VCS-1:0] seen;
+    logic [3*NUM_VCS-1:0] first;
+    logic                 acc_any;
 
-    assign held_ready = ready[p] & held_q[p];
-    assign held_pick  = held_ready & ~vc_above(held_ready);
-    assign rr_pick    = vc_pick(ready[p], acc_prio_q[p]);
-    assign acc_any    = ready[p] != '0 && !commit_event;
-    assign accept[p]  = !acc_any ? '0 : (held_ready != '0) ? held_pick : rr_pick;
+    // One priority chain: holders, then the VCs after the pointer, then all
+    always_comb begin
+      ranked = {ready[p], ready[p] & acc_prio_q[p], ready[p] & held_q[p]};
+      seen   = ranked;
+      for (int step = 1; step < 3 * NUM_VCS; step = step * 2) begin
+        seen = seen | (seen << step);
+      end
+      first = ranked & ~(seen << 1);
+    end
+
+    assign accept[p] = first[NUM_VCS-1:0] | first[2*NUM_VCS-1:NUM_VCS] |
+                       first[3*NUM_VCS-1:2*NUM_VCS];
+    assign acc_any   = ready[p] != '0;
 
     assign acc_prio_d[p] = acc_any ? vc_above(accept[p]) : acc_prio_q[p];
 

@@ -15,6 +15,7 @@ module grm_conn_grant
     input ovc_set_t   [NUM_PORTS-1:0]                             port_rsv_s3,
     input ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                ovc_state,
     input logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio,
+    input logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                xsch_conn_eep_full,
 
     output logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] conn_grant_s4
 );
@@ -51,7 +52,9 @@ module grm_conn_grant
                           ovc_state[q][w].fresh && req == owner_port &&
                           (rsv == '0 || rsv == owner_port);
 
-      assign grant_d[q][w] = !ovc_state[q][w].valid ? rr_gnt :
+      // An output VC that owes too many EEPs takes no new owner
+      assign grant_d[q][w] = xsch_conn_eep_full[q][w] ? '0 :
+                             !ovc_state[q][w].valid ? rr_gnt :
                              hand_over ? owner_port : '0;
     end
   end

@@ -9,13 +9,14 @@ module grm_conn_ovc
 (
     input logic clk,
     input logic rst_n,
-    input logic commit_event,
 
+    input logic          [  NUM_PORTS-1:0]              commit_now,
     input logic          [  NUM_PORTS-1:0]              port_up,
     input ovc_set_t      [NUM_LOOKUPS-1:0]              pass_set,
     input ovc_set_t      [  NUM_PORTS-1:0]              acc_set,
+    input logic          [  NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4,
     input conn_t         [  NUM_PORTS-1:0][NUM_VCS-1:0] cur_q,
-    input release_t      [  NUM_PORTS-1:0]              xsch_conn_release_s5,
+    input release_t      [  NUM_PORTS-1:0]              xsch_conn_release_s7,
     input close_branch_t [  NUM_PORTS-1:0]              tmo_conn_close,
     input src_abort_t    [  NUM_PORTS-1:0]              tmo_conn_abort,
 
@@ -34,7 +35,7 @@ module grm_conn_ovc
 
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
-      release_set[q] = xsch_conn_release_s5[q].valid ? vc_onehot(xsch_conn_release_s5[q].out_vc) :
+      release_set[q] = xsch_conn_release_s7[q].valid ? vc_onehot(xsch_conn_release_s7[q].out_vc) :
                        '0;
       close_set[q]   = tmo_conn_close[q].valid ? vc_onehot(tmo_conn_close[q].out_vc) : '0;
     end
@@ -58,8 +59,10 @@ module grm_conn_ovc
   // use of an output VC, and a port going down ends every use.
   //
   // A hand-over at the lookup result takes an output VC that its port
-  // already owns, so its owner port and pointer come from the registers and
-  // the late pass term only selects them.
+  // already owns, and an acceptance takes one granted to its port, so the
+  // new owner port and pointer come from registers and the late terms only
+  // select them. No port accepts an output VC that is handed over in the
+  // same cycle, because the owner's VC has no waiting request then.
   for (genvar q = 0; q < NUM_PORTS; q++) begin : g_port
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
       logic [NUM_PORTS-1:0]   acc_taker;
@@ -82,14 +85,14 @@ module grm_conn_ovc
       assign passed     = pass_by_res != '0;
       assign taken      = acc_taker != '0 || passed;
       assign ended      = release_set[q][w] || close_set[q][w] || aborter != '0;
-      assign taker_port = port_encode(acc_taker) | (passed ? owner_q[q][w].port : '0);
-      assign taker_prio = port_above(acc_taker) |
-                          (passed ? port_above(port_onehot(owner_q[q][w].port)) : '0);
+      assign taker_port = passed ? owner_q[q][w].port : port_encode(grant_s4[q][w]);
+      assign taker_prio = passed ? port_above(port_onehot(owner_q[q][w].port)) :
+                                   port_above(grant_s4[q][w]);
 
       always_comb begin
         owner_d[q][w]    = owner_q[q][w];
         ovc_prio_d[q][w] = ovc_prio_q[q][w];
-        if (commit_event) owner_d[q][w].fresh = 1'b0;
+        if (commit_now[q]) owner_d[q][w].fresh = 1'b0;
         if (taken) begin
           owner_d[q][w].valid  = 1'b1;
           owner_d[q][w].shared = owner_q[q][w].valid && !ended;

@@ -14,6 +14,15 @@ module grm_conn_chk
     input logic                                                       rst_n,
     input logic       [NUM_LOOKUPS-1:0]                               res_doom,
     input lookup_res_t [NUM_LOOKUPS-1:0]                              hdr_conn_result,
+    input logic       [NUM_PORTS-1:0]                                 commit_now,
+    input logic       [NUM_PORTS-1:0]                                 ibuf_conn_flush,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  xsch_conn_eep_full,
+    input logic       [NUM_LOOKUPS-1:0]                               res_pass,
+    input logic       [NUM_LOOKUPS-1:0]                               res_take,
+    input logic       [NUM_LOOKUPS-1:0]                               res_redo,
+    input ovc_set_t   [NUM_LOOKUPS-1:0]                               pass_set,
+    input ovc_set_t   [NUM_PORTS-1:0]                                 acc_set,
+    input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  conn_ibuf_relookup,
     input conn_t      [NUM_PORTS-1:0][  NUM_VCS-1:0]                  cur_q,
     input conn_pend_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  req_q,
     input ovc_state_t [NUM_PORTS-1:0][  NUM_VCS-1:0]                  owner_q,
@@ -45,6 +54,60 @@ module grm_conn_chk
   logic err_count_full;
   logic err_two_accepts;
   logic err_single_ports;
+  logic err_eep_owner;
+  logic err_commit_accept;
+  logic err_flush_take;
+  logic err_flush_kept;
+  logic err_flush_relookup;
+
+  // ==========================================================================
+  // Owed EEPs, commit and flush
+  // ==========================================================================
+  // No acceptance or hand-over takes an output VC that owes too many EEPs,
+  // no waiting request is accepted in the cycle a commit is seen, and a
+  // flushed port takes no lookup result and keeps no request that is not
+  // granted, nor a reservation, past a cycle of its flush.
+  logic [NUM_PORTS-1:0] flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= '0;
+    end else begin
+      flush_q <= ibuf_conn_flush;
+    end
+  end
+
+  always_comb begin
+    ovc_set_t taken;
+
+    taken = '0;
+    for (int p = 0; p < NUM_PORTS; p++) taken = taken | acc_set[p];
+    for (int k = 0; k < NUM_LOOKUPS; k++) taken = taken | pass_set[k];
+    err_eep_owner = (taken & xsch_conn_eep_full) != '0;
+
+    err_commit_accept  = 1'b0;
+    err_flush_take     = 1'b0;
+    err_flush_kept     = 1'b0;
+    err_flush_relookup = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (commit_now[p] && accept[p] != '0) err_commit_accept = 1'b1;
+      if (ibuf_conn_flush[p] && accept[p] != '0) err_flush_take = 1'b1;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (flush_q[p] && ((req_q[p][v].valid && !req_q[p][v].granted) || held_q[p][v])) begin
+          err_flush_kept = 1'b1;
+        end
+        if (flush_q[p] && conn_ibuf_relookup[p][v]) begin
+          err_flush_relookup = 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < NUM_LOOKUPS; k++) begin
+      if (hdr_conn_result[k].valid && ibuf_conn_flush[hdr_conn_result[k].in_port] &&
+          (res_pass[k] || res_take[k] || res_redo[k] || res_doom[k])) begin
+        err_flush_take = 1'b1;
+      end
+    end
+  end
 
   // A next connection alone is taken up in the cycle the spill wait ends
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_alone;
@@ -206,6 +269,21 @@ module grm_conn_chk
   a_single_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !err_single_ports)
   else $error("single-mode request with other than one port");
+  a_eep_no_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_eep_owner)
+  else $error("output VC given to a new owner while it owes too many EEPs");
+  a_commit_no_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_commit_accept)
+  else $error("waiting request accepted in the cycle of a commit");
+  a_flush_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_flush_take)
+  else $error("flushed port took a lookup result or an acceptance");
+  a_flush_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_flush_kept)
+  else $error("flushed port kept a waiting request or a reservation");
+  a_flush_no_relookup :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_flush_relookup)
+  else $error("flushed port asked for a lookup again");
   a_count_room :
   assert property (@(posedge clk) disable iff (!rst_n) !err_count_full)
   else $error("statistics event count full");
