@@ -24,8 +24,10 @@ module tb_conn;
   logic          [P-1:0][V-1:0]           cut;
   conn_t         [P-1:0][V-1:0]           conn;
   conn_t         [P-1:0][V-1:0]           conn_next;
-  release_t      [P-1:0]                  release_s5;
-  conn_done_t    [P-1:0]                  done_s5;
+  release_t      [P-1:0]                  release_s7;
+  conn_done_t    [P-1:0]                  done_s7;
+  logic          [P-1:0][V-1:0]           eep_full;
+  logic          [P-1:0]                  flush;
   close_branch_t [P-1:0]                  close;
   src_abort_t    [P-1:0]                  abort;
   port_events_t  [P-1:0]                  events;
@@ -42,10 +44,12 @@ module tb_conn;
       .conn_ibuf_relookup  (relookup),
       .conn_ibuf_spill     (spill),
       .ibuf_conn_spilling  (spilling),
+      .ibuf_conn_flush     (flush),
       .conn_xsch_conn      (conn),
       .conn_xsch_next      (conn_next),
-      .xsch_conn_release_s5(release_s5),
-      .xsch_conn_done_s5   (done_s5),
+      .xsch_conn_release_s7(release_s7),
+      .xsch_conn_done_s7   (done_s7),
+      .xsch_conn_eep_full  (eep_full),
       .tmo_conn_close      (close),
       .tmo_conn_abort      (abort),
       .conn_ibuf_cut       (cut),
@@ -67,6 +71,7 @@ module tb_conn;
     bit          err;
     bit          dead;
     bit          stale;
+    logic [COMMIT_CNT_W-1:0] tag;
     logic [P-1:0] ports_after;
     longint      born;
     longint      looked;
@@ -122,6 +127,16 @@ module tb_conn;
   int          spilled;
   int          handovers;
   bit          random_faults;
+  int          flushed;
+  int          commits;
+
+  // Inputs as the last clock edge saw them, against which the connections
+  // observed after that edge are judged
+  logic [COMMIT_CNT_W-1:0] commit_edge;
+  logic [P-1:0][V-1:0]     eep_edge;
+
+  // Cycles of flush left per port
+  int          flush_left [P];
 
   // Watched VCs of the directed cases
   int          watch_p;
@@ -215,6 +230,16 @@ module tb_conn;
     end
     if (cycle - k.born > MAX_AGE) begin
       fail($sformatf("packet %0d of %0d.%0d waited %0d cycles", k.id, p, v, cycle - k.born));
+    end
+    if (k.tag != commit_edge) begin
+      fail($sformatf("%s of %0d.%0d packet %0d from a lookup before the last commit", kind, p, v,
+                     k.id));
+    end
+    for (int q = 0; q < np; q++) begin
+      if (c.branches[q] && eep_edge[q][inv[q][vn_of[p][v]]]) begin
+        fail($sformatf("%s of %0d.%0d packet %0d took output VC %0d.%0d while it owed EEPs", kind,
+                       p, v, k.id, q, inv[q][vn_of[p][v]]));
+      end
     end
     for (int q = 0; q < np; q++) begin
       if (c.branches[q]) acquire(q, inv[q][vn_of[p][v]], p, v);
@@ -390,8 +415,8 @@ module tb_conn;
     logic [P-1:0] in_sent;
     int           start;
 
-    release_s5 = '0;
-    done_s5    = '0;
+    release_s7 = '0;
+    done_s7    = '0;
     close      = '0;
     abort      = '0;
     out_used   = '0;
@@ -399,7 +424,7 @@ module tb_conn;
     start      = $urandom % V;
 
     for (int p = 0; p < np; p++) begin
-      if ($urandom % 4 == 0) continue;
+      if ($urandom % 4 == 0 || flush[p]) continue;
       for (int i = 0; i < nv; i++) begin
         int           v;
         logic [P-1:0] sendable;
@@ -412,8 +437,8 @@ module tb_conn;
           out_used[q] = 1'b1;
           remaining[p][v][q]--;
           if (remaining[p][v][q] <= 0) begin
-            release_s5[q].valid  = 1'b1;
-            release_s5[q].out_vc = VC_W'(inv[q][vn_of[p][v]]);
+            release_s7[q].valid  = 1'b1;
+            release_s7[q].out_vc = VC_W'(inv[q][vn_of[p][v]]);
             cur_active[p][v][q]  = 1'b0;
             give_back(q, inv[q][vn_of[p][v]]);
             if (cycle - cur_time[p][v] > hold_max) hold_max = cycle - cur_time[p][v];
@@ -421,8 +446,8 @@ module tb_conn;
         end
         in_sent[p] = 1'b1;
         if (cur_active[p][v] == '0) begin
-          done_s5[p].valid = 1'b1;
-          done_s5[p].vc    = VC_W'(v);
+          done_s7[p].valid = 1'b1;
+          done_s7[p].vc    = VC_W'(v);
           done_sent[p][v]  = 1'b1;
           if (check_handover && p == watch_p && v == watch_v && waitq[p][v].size() > 0) begin
             if (next_id[p][v] == -1) fail("tail granted before the next packet was prepared");
@@ -430,6 +455,19 @@ module tb_conn;
           end
         end
         break;
+      end
+    end
+
+    // The stall timers abort the open packets of a flushed port in turn
+    for (int p = 0; p < np; p++) begin
+      if (!flush[p]) continue;
+      for (int v = 0; v < nv; v++) begin
+        if (cur_id[p][v] != -1 && !done_sent[p][v] && !expect_spill[p][v]) begin
+          abort[p].valid = 1'b1;
+          abort[p].vc    = VC_W'(v);
+          for (int q = 0; q < np; q++) if (cur_active[p][v][q]) cut_branch(p, v, q);
+          break;
+        end
       end
     end
 
@@ -459,7 +497,8 @@ module tb_conn;
       int v;
       p = $urandom % P;
       v = $urandom % V;
-      if (!in_sent[p] && cur_id[p][v] != -1 && !done_sent[p][v] && !expect_spill[p][v]) begin
+      if (!in_sent[p] && !flush[p] && cur_id[p][v] != -1 && !done_sent[p][v] &&
+          !expect_spill[p][v]) begin
         abort[p].valid = 1'b1;
         abort[p].vc    = VC_W'(v);
         for (int q = 0; q < np; q++) if (cur_active[p][v][q]) cut_branch(p, v, q);
@@ -512,7 +551,7 @@ module tb_conn;
       int v;
       p = ((lookup_start + i) / V) % P;
       v = (lookup_start + i) % V;
-      if (lk_busy[p][v] || waitq[p][v].size() == 0 || next_id[p][v] != -1) continue;
+      if (lk_busy[p][v] || waitq[p][v].size() == 0 || next_id[p][v] != -1 || flush[p]) continue;
       if (waitq[p][v][0].born > cycle) continue;
       if ($urandom % 4 == 0 && !(check_handover && p == watch_p && v == watch_v)) continue;
       issue(k, p, v);
@@ -532,6 +571,7 @@ module tb_conn;
     r.mode       = pk.mode;
     r.vn         = VN_W'(vn_of[p][v]);
     r.commit_tag = pk.stale ? commit_cnt - 1'b1 : commit_cnt;
+    waitq[p][v][0].tag = r.commit_tag;
     if (pk.err) begin
       r.err = LKERR_BAD_ROUTE;
     end else begin
@@ -570,6 +610,7 @@ module tb_conn;
     k.err         = 1'b0;
     k.dead        = 1'b0;
     k.stale       = 1'b0;
+    k.tag         = '0;
     k.ports_after = '0;
     k.born        = cycle;
     k.looked      = -1;
@@ -639,15 +680,59 @@ module tb_conn;
     end
   endtask
 
+  // Flush: the buffer is emptied, so every packet of the port that holds no
+  // connection is gone, the one at its lookup included
+  task automatic drop_flushed();
+    for (int p = 0; p < np; p++) begin
+      if (!flush[p]) continue;
+      for (int v = 0; v < nv; v++) begin
+        flushed += waitq[p][v].size();
+        waitq[p][v].delete();
+        lk_busy[p][v] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic drive_flush();
+    for (int p = 0; p < np; p++) begin
+      flush[p] = flush_left[p] > 0;
+      if (flush_left[p] > 0) flush_left[p]--;
+    end
+  endtask
+
+  // Owed EEPs of the output VCs and commits, at random
+  task automatic drive_random_inputs();
+    for (int q = 0; q < np; q++) begin
+      for (int w = 0; w < nv; w++) begin
+        if (eep_full[q][w]) eep_full[q][w] = ($urandom % 12) != 0;
+        else eep_full[q][w] = ($urandom % 600) == 0;
+      end
+    end
+    if ($urandom % 700 == 0) begin
+      commit_cnt = commit_cnt + 1'b1;
+      commits++;
+    end
+    if ($urandom % 1500 == 0) begin
+      int p;
+      p = $urandom % P;
+      if (flush_left[p] == 0) flush_left[p] = 10 + $urandom % 50;
+    end
+  endtask
+
   task automatic step();
+    commit_edge = commit_cnt;
+    eep_edge    = eep_full;
     @(negedge clk);
     cycle++;
     drive_spilling();
     observe();
     watch_holds = check_handover && watch_p >= 0 && cur_id[watch_p][watch_v] != -1 &&
                   cur_active[watch_p][watch_v] != '0;
+    drive_flush();
     drive_matcher();
     drive_lookups();
+    drop_flushed();
+    if (random_faults) drive_random_inputs();
   endtask
 
   task automatic run_until_idle(int limit, string phase);
@@ -696,6 +781,8 @@ module tb_conn;
     end
     run_until_idle(40000, "random traffic");
     random_faults = 1'b0;
+    eep_full      = '0;
+    repeat (5) step();
   endtask
 
   // Two multicasts with overlapping port sets in one VN arrive in the same
@@ -893,6 +980,119 @@ module tb_conn;
     watch_p = -1;
   endtask
 
+  // An output VC that owes too many EEPs takes no new owner, whether by a
+  // grant, by a hand-over to the next packet of its VC or by a reservation
+  task automatic case_eep();
+    int n;
+    int pa, va, pb, vb, pm, vm;
+    int wa, wb;
+    n  = 3;
+    pa = 1;
+    pb = 4;
+    pm = 2;
+    va = vc_of(pa, n);
+    vb = vc_of(pb, n);
+    vm = vc_of(pm, n);
+    wa = inv[5][n];
+    wb = inv[6][n];
+    mcast_wait = MCAST_WAIT_W'(16);
+
+    eep_full[5][wa] = 1'b1;
+    add(pa, n, MODE_SINGLE, 10'b0000100000, 2);
+    repeat (30) step();
+    if (cur_id[pa][va] != -1 || next_id[pa][va] != -1) begin
+      fail("unicast took an output VC that owed EEPs");
+    end
+    add(pm, n, MODE_MCAST, 10'b0010100000, 2);
+    repeat (60) step();
+    if (cur_id[pm][vm] != -1 || next_id[pm][vm] != -1) begin
+      fail("reserving multicast took an output VC that owed EEPs");
+    end
+    eep_full[5][wa] = 1'b0;
+    run_until_idle(2000, "grants after the owed EEPs");
+
+    // The next packet of a VC is not handed its predecessor's output VC
+    hold[pb][vb] = 1'b1;
+    add(pb, n, MODE_SINGLE, 10'b0001000000, 3);
+    wait_connected(pb, vb, 20, "first packet of the hand-over");
+    eep_full[6][wb] = 1'b1;
+    add(pb, n, MODE_SINGLE, 10'b0001000000, 3);
+    repeat (20) step();
+    if (next_id[pb][vb] != -1) fail("next packet handed an output VC that owed EEPs");
+    hold[pb][vb] = 1'b0;
+    repeat (20) step();
+    if (cur_id[pb][vb] != -1 || next_id[pb][vb] != -1) begin
+      fail("next packet took a released output VC that owed EEPs");
+    end
+    eep_full[6][wb] = 1'b0;
+    wait_connected(pb, vb, 10, "next packet after the owed EEPs");
+    run_until_idle(2000, "hand-over after the owed EEPs");
+  endtask
+
+  // A flush drops the port's waiting requests, its reservation and a lookup
+  // result that arrives during it. The port's packets after the flush leave
+  // on their own routes.
+  task automatic case_flush();
+    int n;
+    int nm;
+    int nl;
+    int pf, vf, vm, vl;
+    int pu, vu;
+    int ph, pr;
+    longint t0;
+    n  = 2;
+    nm = 5;
+    nl = 7;
+    pf = 7;
+    pu = 8;
+    ph = 2;
+    pr = 3;
+    vf = vc_of(pf, n);
+    vm = vc_of(pf, nm);
+    vl = vc_of(pf, nl);
+    vu = vc_of(pu, nm);
+    mcast_wait = MCAST_WAIT_W'(16);
+
+    // Output VCs held by packets that do not move
+    add(ph, n, MODE_SINGLE, 10'b0000010000, 2);
+    add(pr, nm, MODE_SINGLE, 10'b0000100000, 2);
+    hold[ph][vc_of(ph, n)]  = 1'b1;
+    hold[pr][vc_of(pr, nm)] = 1'b1;
+    repeat (10) step();
+
+    // A unicast and a reserving multicast of the flushed port wait for them
+    add(pf, n, MODE_SINGLE, 10'b0000010000, 3);
+    add(pf, nm, MODE_MCAST, 10'b0001100000, 3);
+    repeat (40) step();
+    if (!u_dut.held_q[pf][vm]) fail("setup: the multicast holds no reservation");
+    add(pu, nm, MODE_SINGLE, 10'b0001000000, 2);
+    repeat (20) step();
+    if (cur_id[pu][vu] != -1 || next_id[pu][vu] != -1) fail("unicast took a reserved output VC");
+
+    // A result for a free output VC arrives in the first cycle of the flush
+    waitq[pf][vl].push_back(make_pkt(MODE_SINGLE, 10'b0000001000, 2));
+    prio_p.push_back(pf);
+    prio_v.push_back(vl);
+    flush_left[pf] = 40;
+    t0 = cycle;
+    wait_connected(pu, vu, 12, "unicast after the flush dropped the reservation");
+    $display("flush: unicast connected %0d cycles after the flush began", cycle - t0);
+    while (flush_left[pf] > 0 || flush[pf]) step();
+    for (int v = 0; v < nv; v++) begin
+      if (cur_id[pf][v] != -1 || next_id[pf][v] != -1) begin
+        fail($sformatf("flushed port kept a connection on VC %0d", v));
+      end
+    end
+
+    // The held output VCs free while the port sends packets on other routes
+    hold[ph][vc_of(ph, n)]  = 1'b0;
+    hold[pr][vc_of(pr, nm)] = 1'b0;
+    add(pf, n, MODE_SINGLE, 10'b0100000000, 3);
+    add(pf, nm, MODE_SINGLE, 10'b1000000000, 3);
+    add(pf, nl, MODE_SINGLE, 10'b0000000100, 3);
+    run_until_idle(3000, "flush");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -925,6 +1125,7 @@ module tb_conn;
         cur_time[p][v]  = 0;
         next_time[p][v] = 0;
       end
+      flush_left[p] = 0;
       exp_route[p] = 0;
       obs_route[p] = 0;
     end
@@ -954,10 +1155,14 @@ module tb_conn;
     mcast_wait = MCAST_WAIT_W'(16);
     port_up    = '1;
     spilling   = '0;
-    release_s5 = '0;
-    done_s5    = '0;
+    release_s7 = '0;
+    done_s7    = '0;
     close      = '0;
     abort      = '0;
+    eep_full   = '0;
+    flush      = '0;
+    flushed    = 0;
+    commits    = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -967,6 +1172,8 @@ module tb_conn;
     case_reservation_bound();
     case_commit_reservation();
     case_port_down();
+    case_eep();
+    case_flush();
     case_random(3000);
 
     // Event counts drain one per port and cycle
@@ -984,8 +1191,8 @@ module tb_conn;
       end
     end
 
-    $display("connected %0d, spilled %0d, hand-overs %0d (%0d at the lookup result), cycles %0d",
-             connected, spilled, handovers, fast_handovers, cycle);
+    $display("connected %0d, spilled %0d, flushed %0d, commits %0d, hand-overs %0d (%0d at the lookup result), cycles %0d",
+             connected, spilled, flushed, commits, handovers, fast_handovers, cycle);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
