@@ -135,8 +135,11 @@ module tb_conn;
   logic [COMMIT_CNT_W-1:0] commit_edge;
   logic [P-1:0][V-1:0]     eep_edge;
 
-  // Cycles of flush left per port
+  // Cycles of flush left per port, and lookups judged failed before a
+  // flush, whose routing errors are counted although the flush drops them
   int          flush_left [P];
+  longint      lk_cycle   [P][V];
+  bit          lk_doomed  [P][V];
 
   // Watched VCs of the directed cases
   int          watch_p;
@@ -595,6 +598,8 @@ module tb_conn;
     waitq[p][v][0].stale = 1'b0;
     result[k]            = r;
     lk_busy[p][v]        = 1'b1;
+    lk_cycle[p][v]       = cycle;
+    lk_doomed[p][v]      = 1'b0;
   endtask
 
   // ==========================================================================
@@ -686,6 +691,7 @@ module tb_conn;
     for (int p = 0; p < np; p++) begin
       if (!flush[p]) continue;
       for (int v = 0; v < nv; v++) begin
+        if (lk_busy[p][v] && lk_doomed[p][v] && lk_cycle[p][v] < cycle) exp_route[p]++;
         flushed += waitq[p][v].size();
         waitq[p][v].delete();
         lk_busy[p][v] = 1'b0;
@@ -733,6 +739,16 @@ module tb_conn;
     drive_lookups();
     drop_flushed();
     if (random_faults) drive_random_inputs();
+
+    // A failed lookup issued in this cycle is judged with this commit count
+    for (int p = 0; p < np; p++) begin
+      for (int v = 0; v < nv; v++) begin
+        if (lk_busy[p][v] && lk_cycle[p][v] == cycle) begin
+          lk_doomed[p][v] = (waitq[p][v][0].err || waitq[p][v][0].dead) &&
+                            waitq[p][v][0].tag == commit_cnt;
+        end
+      end
+    end
   endtask
 
   task automatic run_until_idle(int limit, string phase);
@@ -1126,6 +1142,10 @@ module tb_conn;
         next_time[p][v] = 0;
       end
       flush_left[p] = 0;
+      for (int v = 0; v < nv; v++) begin
+        lk_cycle[p][v]  = 0;
+        lk_doomed[p][v] = 1'b0;
+      end
       exp_route[p] = 0;
       obs_route[p] = 0;
     end
