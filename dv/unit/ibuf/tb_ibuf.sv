@@ -11,7 +11,7 @@ module tb_ibuf;
   localparam int WATCHDOG = 400_000;
   localparam int STARVE_LIMIT = 40;
   localparam int CREDIT_LIMIT = 24;
-  localparam int RELOOKUP_LATENCY = 1;
+  localparam int RELOOKUP_LATENCY = 2;
 
   typedef struct {
     word_t      word;
