@@ -400,6 +400,59 @@ The top-level tests are listed in the following table.
        background traffic runs, and exactly these four branches must be
        cut. After each part every counter is read and compared with the
        model. Three seeds.
+   * - ``pipe_short_contention``
+     - One VC of back-to-back whole and deleted packets of one, two and
+       three words to a port that another input keeps busy, with a third
+       input on the same output VC, with and without backpressure. Order
+       and no interleave are checked by the model. Three seeds.
+   * - ``pipe_deleted_straight``
+     - Deleted packets of every end-marker position passing straight
+       between each other and whole packets of the same input VC on one
+       output VC, while another input keeps the port busy
+   * - ``pipe_deleted_heads``
+     - Path-addressed, deleting logical and deleting multicast packets from
+       three inputs to a port that a fourth keeps busy. Three seeds.
+   * - ``pipe_stall_rate``
+     - A sink-stall close on a VN whose credits the codec withholds while
+       six other VNs fill the port. No word and no EEP leaves on the closed
+       VC before a credit returns, exactly one EEP leaves after it, and the
+       other VNs carry at least 99 % of the words of the same run without
+       the stall
+   * - ``pipe_credit_stream``
+     - Four hundred address-only and one-word deleted packets from two
+       inputs through a codec that holds two and then one credit per VC.
+       The stream must complete, and a packet after it too. Three
+       seeds.
+   * - ``pipe_inflight_cut``
+     - A link loss of the output port at 16 offsets from a packet's first
+       word, a source pause swept from 8 cycles below to 16 above the source
+       limit, and a credit swept from 12 cycles before to 12 after the sink
+       limit. Each round must end with one EEP per cut branch, and the
+       packets behind it on the same output VC must arrive whole. A packet
+       whose words never lie further apart than the source limit is never
+       cut.
+   * - ``pipe_last_credit``
+     - Two inputs competing for one output VC through a codec that holds one
+       credit per VC, with whole and deleted packets, with and without
+       withheld credits. Three seeds.
+   * - ``pipe_flush_waiting``
+     - An integrity flush while a packet of the flushed port waits for an
+       output VC held without credit, then packets of the same input VC to
+       other ports, each checked by the model, before the output VC is
+       freed
+   * - ``pipe_repeated_close``
+     - Two, five and seven owners of one output VC closed one after another
+       by the sink timer while the codec withholds every credit of the VC.
+       Once credits return exactly one EEP per closed packet must leave.
+   * - ``pipe_many_closes``
+     - As ``pipe_repeated_close`` with twelve closed owners
+   * - ``pipe_spill_second_word``
+     - The second word of a deleted tail discarded by the sink timer while
+       a later packet of the same input VC finishes whole, is spilled at
+       its lookup, or both. Every SPILL counter is compared with the model.
+   * - ``pipe_source_limit``
+     - Source limits of 2 to 8 cycles, with the words of a packet spaced
+       from one cycle up to the limit on the pins. No packet may be cut.
 
 Every top-level test checks the receive credits of every port at the pins.
 No credit is pulsed from reset until the port is first ready, and at most

@@ -253,6 +253,7 @@ module grm_tb_top;
   `include "test_tmo.svh"
   `include "test_system.svh"
   `include "test_faults.svh"
+  `include "test_pipe.svh"
 
   initial begin
     string test_name;
@@ -281,6 +282,7 @@ module grm_tb_top;
     if (!handled) run_tmo_test(test_name, handled);
     if (!handled) run_system_test(test_name, handled);
     if (!handled) run_fault_test(test_name, handled);
+    if (!handled) run_pipe_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();

@@ -1,0 +1,700 @@
+// ============================================================================
+// test_pipe.svh : matcher pipeline tests at the top level
+// ============================================================================
+
+// Included in grm_tb_top.
+
+localparam int PIPE_LA_WHOLE   = 140;
+localparam int PIPE_LA_DELETED = 141;
+localparam int PIPE_LA_BUSY    = 142;
+
+// ============================================================================
+// Receive pin monitor
+// ============================================================================
+// Largest gap, in cycles, between two words of one input VC on the receive
+// pins since the last pipe_gap_clear
+longint pipe_rx_last [NUM_PORTS][NUM_VCS];
+longint pipe_rx_gap  [NUM_PORTS][NUM_VCS];
+
+always @(posedge clk) begin
+  for (int p = 1; p < NUM_PORTS; p++)
+    if (rx_valid[p] === 1'b1 && link_up[p] === 1'b1 && port_ready[p] === 1'b1) begin
+      int v;
+      v = int'(rx_vc[p]);
+      if (pipe_rx_last[p][v] >= 0 && longint'(tb_cycle) - pipe_rx_last[p][v] > pipe_rx_gap[p][v])
+        pipe_rx_gap[p][v] = longint'(tb_cycle) - pipe_rx_last[p][v];
+      pipe_rx_last[p][v] = longint'(tb_cycle);
+    end
+end
+
+function automatic void pipe_gap_clear(input int port, input int vc);
+  pipe_rx_last[port][vc] = -1;
+  pipe_rx_gap[port][vc] = 0;
+endfunction
+
+// ============================================================================
+// Helpers
+// ============================================================================
+// Sizes of one, two and three input words, by their end-marker position
+function automatic int pipe_short_size();
+  int words;
+  words = 1 + $urandom_range(2);
+  return words == 1 ? 1 + $urandom_range(6) : 8 * (words - 1) + $urandom_range(7);
+endfunction
+
+// Long whole packets on VCs 1 to 7 of one input to one output
+task automatic pipe_busy(input int port, input int address, input int packets,
+                         input int unsigned nbytes = 160);
+  for (int i = 0; i < packets; i++)
+    for (int v = 1; v < NUM_VCS; v++) send(port, v, new_packet(address, nbytes + 8 * v));
+endtask
+
+// The words of a packet one at a time, each about gap cycles after the last
+task automatic pipe_send_spaced(input int port, input int vc, input grm_packet pkt,
+                                input int unsigned gap);
+  for (int unsigned w = 0; w < pkt.words.size(); w++) begin
+    longint sent;
+    sent = port_ctl(port).words_sent;
+    send(port, vc, tmo_piece(pkt, w, 1));
+    for (int c = 0; c < 1000 && port_ctl(port).words_sent == sent; c++) @(posedge clk);
+    if (w + 1 < pkt.words.size()) repeat (gap - 1) @(posedge clk);
+  end
+endtask
+
+function automatic void pipe_check_eeps(input string what, input int port, input int vc,
+                                        input int eeps_before, input int cuts_before);
+  int eeps, cuts;
+  eeps = tmo_eeps[port][vc] - eeps_before;
+  cuts = model_cut_count() - cuts_before;
+  if (eeps != cuts)
+    sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> for %0d cut packets", what, eeps, port, vc,
+                       cuts));
+endfunction
+
+// ============================================================================
+// pipe_short_contention
+// ============================================================================
+// One VC of back-to-back one, two and three-word packets, whole and deleted,
+// to port 4. Port 2 keeps the port busy on the other VNs, and port 3 wants
+// the same output VC. The model checks order and content on every packet,
+// and an interleave shows as a content mismatch.
+task automatic test_pipe_short_contention();
+  localparam int SINK = 4;
+
+  cfg_route(PIPE_LA_WHOLE, 1 << SINK, MODE_SINGLE, 0);
+  cfg_route(PIPE_LA_DELETED, 1 << SINK, MODE_SINGLE, 1 << SINK);
+  cfg_commit();
+  port_ctl(1).pace = 1'b0;
+  port_ctl(3).pace = 1'b0;
+
+  for (int pass = 0; pass < 2; pass++) begin
+    port_ctl_h[SINK].withhold_pct = pass * 30;
+    pipe_busy(2, PIPE_LA_WHOLE, 4);
+    for (int i = 0; i < 150; i++) begin
+      send(1, 0, new_packet($urandom_range(1) != 0 ? PIPE_LA_DELETED : PIPE_LA_WHOLE,
+                            pipe_short_size()));
+      if (i % 3 == 0)
+        send(3, 0, new_packet($urandom_range(1) != 0 ? PIPE_LA_DELETED : PIPE_LA_WHOLE,
+                              pipe_short_size()));
+    end
+    expect_quiet($sformatf("pipe_short_contention, pass %0d", pass), 100000);
+  end
+  port_ctl_h[SINK].withhold_pct = 0;
+  set_pacing(1'b1);
+endtask
+
+// ============================================================================
+// pipe_deleted_straight
+// ============================================================================
+// Deleted packets of every end-marker position from one input VC pass
+// straight between each other on output VC 0 of port 5, mixed with whole
+// packets of the same VC, while port 2 keeps the port busy on other VNs.
+task automatic test_pipe_deleted_straight();
+  localparam int SINK = 5;
+  int sizes[$];
+
+  cfg_route(PIPE_LA_WHOLE, 1 << SINK, MODE_SINGLE, 0);
+  cfg_commit();
+  port_ctl(1).pace = 1'b0;
+
+  for (int pass = 0; pass < 4; pass++) begin
+    sizes.delete();
+    for (int nbytes = 1; nbytes <= 24; nbytes++) sizes.push_back(nbytes);
+    if (pass == 1) sizes.reverse();
+    if (pass >= 2) sizes.shuffle();
+    port_ctl_h[SINK].withhold_pct = pass == 3 ? 40 : 0;
+    pipe_busy(2, PIPE_LA_WHOLE, 2);
+    foreach (sizes[i]) begin
+      send(1, 0, new_packet(SINK, sizes[i]));
+      send(1, 0, new_packet(SINK, sizes[(i + 5) % sizes.size()]));
+      if (pass >= 2 && i % 4 == 3) send(1, 0, new_packet(PIPE_LA_WHOLE, sizes[i]));
+    end
+    expect_quiet($sformatf("pipe_deleted_straight, pass %0d", pass), 100000);
+  end
+  port_ctl_h[SINK].withhold_pct = 0;
+  set_pacing(1'b1);
+endtask
+
+// ============================================================================
+// pipe_deleted_heads
+// ============================================================================
+// Path-addressed and deleting logical packets from three inputs to port 7,
+// which port 8 keeps busy with whole packets. Every deleted head takes a
+// slot of the port, so a lost head or a lost word of the busy input shows
+// in the model.
+task automatic test_pipe_deleted_heads();
+  localparam int SINK = 7;
+
+  cfg_route(PIPE_LA_WHOLE, 1 << SINK, MODE_SINGLE, 0);
+  cfg_route(PIPE_LA_DELETED, 1 << SINK, MODE_SINGLE, 1 << SINK);
+  cfg_route(PIPE_LA_BUSY, (1 << SINK) | (1 << 9), MODE_MCAST, 1 << SINK);
+  cfg_commit();
+
+  for (int pass = 0; pass < 2; pass++) begin
+    port_ctl_h[SINK].withhold_pct = pass * 35;
+    pipe_busy(8, PIPE_LA_WHOLE, 3, 120);
+    for (int i = 0; i < 60; i++)
+      for (int p = 1; p <= 3; p++) begin
+        int pick, address;
+        pick = $urandom_range(9);
+        address = pick < 5 ? SINK : (pick < 9 ? PIPE_LA_DELETED : PIPE_LA_BUSY);
+        send(p, (p + i) % NUM_VCS, new_packet(address, 1 + $urandom_range(40)));
+      end
+    expect_quiet($sformatf("pipe_deleted_heads, pass %0d", pass), 100000);
+  end
+  port_ctl_h[SINK].withhold_pct = 0;
+endtask
+
+// ============================================================================
+// pipe_stall_rate
+// ============================================================================
+// Inputs 1 to 3 fill port 7 on VNs 1 to 7 from one schedule per phase. In
+// the stalled phase a packet on VN 0 finds no credit, its sink timer closes
+// the branch, and the owed EEP waits for the credits that the codec holds
+// back to the end of the window. Words of the other VNs in the window are
+// compared between the phases.
+localparam int unsigned PIPE_STALL_LIMIT  = 200;
+localparam int unsigned PIPE_STALL_WARMUP = 300;
+localparam int unsigned PIPE_STALL_WINDOW = 1500;
+
+task automatic pipe_stall_phase(input int unsigned seed, input bit stall,
+                                output longint words);
+  localparam int SINK = 7;
+  longint start[NUM_VCS];
+  int eeps, cuts;
+  grm_packet pkt;
+
+  process::self().srandom(seed);
+  port_ctl_h[SINK].starve[0] = stall;
+  codec_restart(SINK, 32);
+  eeps = tmo_eeps[SINK][0];
+  cuts = model_cut_count();
+
+  for (int i = 0; i < 4; i++)
+    for (int p = 1; p <= 3; p++)
+      for (int v = 1; v < NUM_VCS; v++) send(p, v, new_packet(SINK, 200 + $urandom_range(200)));
+  repeat (PIPE_STALL_WARMUP) @(posedge clk);
+
+  foreach (start[v]) start[v] = port_ctl(SINK).words_on_vc[v];
+  if (stall) begin
+    pkt = new_packet(PIPE_LA_WHOLE, 40);
+    send(1, 0, pkt);
+  end
+  repeat (PIPE_STALL_WINDOW) @(posedge clk);
+  words = 0;
+  for (int v = 1; v < NUM_VCS; v++) words += port_ctl(SINK).words_on_vc[v] - start[v];
+
+  if (stall) begin
+    if (tmo_eeps[SINK][0] != eeps)
+      sb.error("pipe_stall_rate: EEP on <7,0> before the codec returned a credit");
+    if (port_ctl(SINK).words_on_vc[0] != start[0])
+      sb.error("pipe_stall_rate: word on <7,0> before the codec returned a credit");
+    port_ctl_h[SINK].starve[0] = 1'b0;
+  end
+  expect_quiet(stall ? "pipe_stall_rate, stalled phase" : "pipe_stall_rate, free phase", 100000);
+  if (stall) begin
+    if (tmo_eeps[SINK][0] - eeps != 1)
+      sb.error($sformatf("pipe_stall_rate: %0d EEPs on <7,0>, expected 1",
+                         tmo_eeps[SINK][0] - eeps));
+    tmo_check_cuts("pipe_stall_rate", cuts, 1);
+  end
+endtask
+
+task automatic test_pipe_stall_rate();
+  longint free_words, stalled_words;
+  int unsigned seed;
+  real ratio;
+
+  cfg_route(PIPE_LA_WHOLE, 1 << 7, MODE_SINGLE, 0);
+  tmo_set(7, 0, PIPE_STALL_LIMIT);
+  cfg_commit();
+  set_pacing(1'b0);
+  seed = $urandom;
+
+  pipe_stall_phase(seed, 1'b0, free_words);
+  pipe_stall_phase(seed, 1'b1, stalled_words);
+  ratio = real'(stalled_words) / real'(free_words);
+  $display("PIPE STALL RATE: VNs 1 to 7 on port 7 carry %0d words free and %0d words with VN 0 closed and waiting for credit, %0.2f %% (%0d cycles)",
+           free_words, stalled_words, 100.0 * ratio, PIPE_STALL_WINDOW);
+  if (free_words < longint'(PIPE_STALL_WINDOW) * 8 / 10)
+    sb.error($sformatf("pipe_stall_rate: port 7 carried only %0d words in %0d cycles, not busy",
+                       free_words, PIPE_STALL_WINDOW));
+  if (ratio < 0.99)
+    sb.error($sformatf("pipe_stall_rate: other VNs fall to %0.2f %% of their rate during the stall",
+                       100.0 * ratio));
+  tmo_set(7, 0, 0);
+  cfg_commit();
+  set_pacing(1'b1);
+  tmo_check_spills("pipe_stall_rate");
+endtask
+
+// ============================================================================
+// pipe_credit_stream
+// ============================================================================
+// Address-only and one-word packets, deleted on port 8, from two inputs on
+// one VN, through a codec that holds two credits and then one per VC. A
+// wrong charge on any of them leaks a credit, and the stream stops.
+task automatic test_pipe_credit_stream();
+  localparam int SINK = 8;
+
+  cfg_route(PIPE_LA_DELETED, 1 << SINK, MODE_SINGLE, 1 << SINK);
+  cfg_commit();
+  port_ctl(1).pace = 1'b0;
+  port_ctl(2).pace = 1'b0;
+
+  for (int depth = 2; depth >= 1; depth--) begin
+    codec_restart(SINK, depth);
+    for (int i = 0; i < 200; i++) begin
+      send(1, 3, new_packet(i % 2 == 0 ? SINK : PIPE_LA_DELETED, i % 3 == 0 ? 1 : 1 + $urandom_range(6)));
+      send(2, 3, new_packet(SINK, i % 4 == 0 ? 1 : 2 + $urandom_range(5)));
+    end
+    expect_quiet($sformatf("pipe_credit_stream, %0d credits", depth), 100000);
+
+    // the output VC still has its credits after the stream
+    send(4, 3, new_packet(SINK, 40));
+    expect_quiet($sformatf("pipe_credit_stream, %0d credits, after the stream", depth));
+  end
+  codec_restart(SINK, 32);
+  set_pacing(1'b1);
+endtask
+
+// ============================================================================
+// pipe_inflight_cut
+// ============================================================================
+// Sink close: the codec of port 6 holds five credits, and the sixth arrives
+// at an offset from the sink limit, so that the grant of the waiting word
+// and the close meet. A packet from port 2 waits for the same output VC.
+task automatic pipe_sink_sweep();
+  localparam int SRC   = 1;
+  localparam int VC    = 5;
+  localparam int HELD  = 6;
+  localparam int LIMIT = 64;
+  localparam int HELD_WORDS = 5;
+  grm_port_ctl held_ctl;
+  int out_vc, whole, cut;
+
+  held_ctl = port_ctl(HELD);
+  cfg_route(PIPE_LA_WHOLE, 1 << HELD, MODE_SINGLE, 0);
+  tmo_set(HELD, 0, LIMIT);
+  cfg_commit();
+  out_vc = model_out_vc(SRC, VC, HELD);
+  whole = 0;
+  cut = 0;
+
+  for (int offset = -12; offset <= 12; offset++) begin
+    grm_packet pkt, next;
+    int cuts, eeps;
+    longint words, stall_start;
+    string what;
+
+    what = $sformatf("pipe_inflight_cut, credit %0d cycles from the sink limit", offset);
+    tmo_clog(HELD, HELD_WORDS);
+    held_ctl.rx_log.delete();
+    held_ctl.log_rx = 1'b1;
+    cuts = model_cut_count();
+    eeps = tmo_eeps[HELD][out_vc];
+    words = held_ctl.words_on_vc[out_vc];
+
+    pkt = new_packet(PIPE_LA_WHOLE, 80);
+    next = new_packet(offset % 2 == 0 ? HELD : PIPE_LA_WHOLE, 20);
+    send(SRC, VC, pkt);
+    for (int c = 0; c < 2000 && held_ctl.words_on_vc[out_vc] - words < HELD_WORDS; c++)
+      @(posedge clk);
+    send(2, VC, next);
+    stall_start = longint'(tb_cycle);
+    while (longint'(tb_cycle) < stall_start + LIMIT + offset) @(posedge clk);
+    held_ctl.depth[out_vc] = held_ctl.depth[out_vc] + 1;
+    repeat (16) @(posedge clk);
+    tmo_unclog(HELD);
+    expect_quiet(what);
+
+    cuts = model_cut_count() - cuts;
+    if (cuts > 1) sb.error($sformatf("%s: %0d packets cut, expected at most one", what, cuts));
+    pipe_check_eeps(what, HELD, out_vc, eeps, model_cut_count() - cuts);
+    if (find_received(held_ctl, next, offset % 2 == 0) == null)
+      sb.error($sformatf("%s: the waiting packet from port 2 did not arrive whole", what));
+    held_ctl.log_rx = 1'b0;
+    if (cuts == 0) whole++;
+    else cut++;
+  end
+  if (whole == 0 || cut == 0)
+    sb.error($sformatf("pipe_inflight_cut, sink: %0d rounds whole and %0d cut, expected both",
+                       whole, cut));
+  $display("PIPE INFLIGHT sink close: %0d rounds whole, %0d cut", whole, cut);
+  codec_restart(HELD, 32);
+  tmo_set(HELD, 0, 0);
+  cfg_commit();
+endtask
+
+// Source abort: the source pauses for a swept number of cycles around its
+// limit before the rest of the packet, so that the next word arrives as the
+// timer expires. Port 3 waits for the same output VC. A gap within the
+// limit must never cut the packet.
+task automatic pipe_source_sweep();
+  localparam int SRC   = 1;
+  localparam int VC    = 6;
+  localparam int SINK  = 4;
+  localparam int LIMIT = 48;
+  int out_vc, whole, cut;
+
+  tmo_set(SRC, LIMIT, 0);
+  cfg_commit();
+  port_ctl_h[SRC].pace = 1'b0;
+  out_vc = model_out_vc(SRC, VC, SINK);
+  whole = 0;
+  cut = 0;
+
+  for (int pause = LIMIT - 8; pause <= LIMIT + 16; pause++) begin
+    grm_packet pkt;
+    int cuts, eeps;
+    string what;
+
+    what = $sformatf("pipe_inflight_cut, source pause of %0d cycles", pause);
+    cuts = model_cut_count();
+    eeps = tmo_eeps[SINK][out_vc];
+    pipe_gap_clear(SRC, VC);
+    pkt = new_packet(SINK, 90);
+    send(SRC, VC, tmo_piece(pkt, 0, 5));
+    tmo_wait_sent(SRC);
+    send(3, VC, new_packet(SINK, 30));
+    repeat (pause - 1) @(posedge clk);
+    send(SRC, VC, tmo_piece(pkt, 5, pkt.words.size() - 5));
+    send(SRC, VC, new_packet(SINK, 17));
+    expect_quiet(what);
+
+    cuts = model_cut_count() - cuts;
+    pipe_check_eeps(what, SINK, out_vc, eeps, model_cut_count() - cuts);
+    if (cuts != 0 && pipe_rx_gap[SRC][VC] <= LIMIT)
+      sb.error($sformatf("%s: packet cut although no gap between its words exceeded %0d cycles (largest %0d)",
+                         what, LIMIT, pipe_rx_gap[SRC][VC]));
+    if (cuts == 0) whole++;
+    else cut++;
+  end
+  if (whole == 0 || cut == 0)
+    sb.error($sformatf("pipe_inflight_cut, source: %0d rounds whole and %0d cut, expected both",
+                       whole, cut));
+  $display("PIPE INFLIGHT source abort: %0d rounds whole, %0d cut", whole, cut);
+  tmo_set(SRC, 0, 0);
+  cfg_commit();
+  port_ctl_h[SRC].pace = 1'b1;
+endtask
+
+// Port down: the link of port 5 falls at a swept cycle from the first word
+// of a packet to it, so that grants to the port are in flight. After the
+// link returns, packets from both inputs on the same output VC must arrive
+// whole, with nothing of the cut packet among them.
+task automatic pipe_down_sweep();
+  localparam int SRC  = 1;
+  localparam int VC   = 7;
+  localparam int SINK = 5;
+  grm_port_ctl sink_ctl;
+
+  sink_ctl = port_ctl(SINK);
+  port_ctl_h[SRC].pace = 1'b0;
+  sink_ctl.loosen_on_down = 1'b1;
+
+  for (int offset = 0; offset < 16; offset++) begin
+    grm_packet pkt;
+    string what;
+
+    what = $sformatf("pipe_inflight_cut, port %0d down %0d cycles after the first word", SINK,
+                     offset + 4);
+    pkt = new_packet(offset % 2 == 0 ? SINK : PIPE_LA_WHOLE, 200);
+    send(SRC, VC, pkt);
+    send(2, VC, new_packet(SINK, 40));
+    for (int c = 0; c < 2000 && pkt.first_cycle < 0; c++) @(posedge clk);
+    while (longint'(tb_cycle) < pkt.first_cycle + 4 + offset) @(posedge clk);
+    model_set_uncertain(SINK, 1);
+    sink_ctl.link_req = 1'b0;
+    repeat (30) @(posedge clk);
+    sink_ctl.link_req = 1'b1;
+    wait_port_up(SINK);
+    model_set_uncertain(SINK, 0);
+    wait_quiet(20000);
+
+    send(SRC, VC, new_packet(SINK, 33));
+    send(2, VC, new_packet(PIPE_LA_WHOLE, 45));
+    send(3, VC, new_packet(SINK, 9));
+    expect_quiet(what);
+  end
+  sink_ctl.loosen_on_down = 1'b0;
+  port_ctl_h[SRC].pace = 1'b1;
+endtask
+
+task automatic test_pipe_inflight_cut();
+  cfg_route(PIPE_LA_WHOLE, 1 << 5, MODE_SINGLE, 0);
+  cfg_commit();
+  pipe_down_sweep();
+  pipe_source_sweep();
+  pipe_sink_sweep();
+  tmo_check_spills("pipe_inflight_cut");
+endtask
+
+// ============================================================================
+// pipe_last_credit
+// ============================================================================
+// The codec of port 6 holds one credit per VC, so every word takes the last
+// credit of its output VC. Ports 1 and 2 compete for output VC 2 with whole
+// and deleted packets, and port 3 keeps other VCs of the port busy. A credit
+// taken twice shows at the codec as a word without credit.
+task automatic test_pipe_last_credit();
+  localparam int SINK = 6;
+
+  cfg_route(PIPE_LA_WHOLE, 1 << SINK, MODE_SINGLE, 0);
+  cfg_route(PIPE_LA_DELETED, 1 << SINK, MODE_SINGLE, 1 << SINK);
+  cfg_commit();
+  port_ctl(1).pace = 1'b0;
+  port_ctl(2).pace = 1'b0;
+
+  for (int pass = 0; pass < 2; pass++) begin
+    port_ctl_h[SINK].withhold_pct = pass * 40;
+    codec_restart(SINK, 1);
+    for (int i = 0; i < 80; i++) begin
+      send(1, 2, new_packet($urandom_range(1) != 0 ? PIPE_LA_DELETED : PIPE_LA_WHOLE,
+                            1 + $urandom_range(30)));
+      send(2, 2, new_packet($urandom_range(1) != 0 ? SINK : PIPE_LA_WHOLE,
+                            1 + $urandom_range(30)));
+      if (i % 8 == 0) begin
+        send(3, 0, new_packet(PIPE_LA_WHOLE, 60));
+        send(3, 1, new_packet(SINK, 61));
+      end
+    end
+    expect_quiet($sformatf("pipe_last_credit, pass %0d", pass), 200000);
+  end
+  port_ctl_h[SINK].withhold_pct = 0;
+  codec_restart(SINK, 32);
+  set_pacing(1'b1);
+endtask
+
+// ============================================================================
+// pipe_flush_waiting
+// ============================================================================
+// A packet of port 2 waits for output VC 0 of port 3, which a packet of
+// port 4 holds without credit, when port 2 is flushed. After the flush the
+// same input VC sends packets to other ports, and only then is the output VC
+// of port 3 freed. The flushed packet must leave nothing behind that sends
+// the later packets its way.
+task automatic test_pipe_flush_waiting();
+  localparam int PORT = 2;
+  localparam int HELD = 3;
+  localparam int SLOW = 5;
+  int destinations[4] = '{6, 7, 8, 6};
+
+  // output VC 0 of port 3 owned by port 4 and given no credit
+  port_ctl_h[HELD].starve[0] = 1'b1;
+  codec_restart(HELD, 32);
+  send(4, 0, new_packet(HELD, 64));
+  repeat (100) @(posedge clk);
+
+  // the waiting packet, and a stream to a slow port that reads links
+  send(PORT, 0, new_packet(HELD, 40));
+  port_ctl_h[SLOW].drain_pct = 20;
+  codec_restart(SLOW, 4);
+  send(PORT, 1, new_packet(SLOW, 760));
+  tmo_wait_sent(PORT);
+  repeat (100) @(posedge clk);
+
+  model_allow_cut(PORT, 1);
+  @(negedge clk);
+  for (int unsigned address = 0; address < BUF_WORDS; address++)
+    dut.g_port[PORT].u_ibuf.u_lists.u_link_ram.flip_bit(address, 3);
+  port_ctl_h[SLOW].drain_pct = 100;
+  tmo_wait_ready(PORT, 1'b0, 2000, "pipe_flush_waiting");
+  tmo_wait_ready(PORT, 1'b1, 5000, "pipe_flush_waiting");
+  apb_write(REG_ERROR, 32'(1) << ERR_INTEGRITY);
+  repeat (500) @(posedge clk);
+  model_drop_input(PORT);
+  model_allow_cut(PORT, 0);
+
+  // later packets of the same input VC, then the held output VC freed
+  foreach (destinations[i]) send(PORT, 0, new_packet(destinations[i], 30 + 8 * i));
+  repeat (400) @(posedge clk);
+  port_ctl_h[HELD].starve[0] = 1'b0;
+  expect_quiet("pipe_flush_waiting");
+
+  // and the input VC to the port of the flushed packet
+  send(PORT, 0, new_packet(HELD, 50));
+  send(PORT, 0, new_packet(7, 21));
+  expect_quiet("pipe_flush_waiting, to port 3 again");
+  codec_restart(SLOW, 32);
+endtask
+
+// ============================================================================
+// pipe_repeated_close
+// ============================================================================
+// Owners of output VC 3 of port 6 are closed one after another by the sink
+// timer while the codec holds back every credit of that VC, so EEPs pile up
+// owed. Once credits return, every closed packet must end with its own EEP.
+task automatic pipe_closes(input int packets, input string what);
+  localparam int HELD  = 6;
+  localparam int VC    = 3;
+  localparam int LIMIT = 40;
+  int sources[8] = '{1, 2, 3, 4, 5, 7, 8, 9};
+  int eeps, cuts;
+
+  cfg_route(PIPE_LA_WHOLE, 1 << HELD, MODE_SINGLE, 0);
+  tmo_set(HELD, 0, LIMIT);
+  cfg_commit();
+  port_ctl_h[HELD].starve[VC] = 1'b1;
+  codec_restart(HELD, 32);
+  eeps = tmo_eeps[HELD][VC];
+  cuts = model_cut_count();
+
+  for (int i = 0; i < packets; i++)
+    send(sources[i % 8], VC, new_packet(i % 2 == 0 ? PIPE_LA_WHOLE : HELD, 24 + 8 * i));
+
+  // other VCs of the port keep moving meanwhile
+  for (int v = 0; v < NUM_VCS; v++)
+    if (v != VC) send(1, v, new_packet(PIPE_LA_WHOLE, 40 + 8 * v));
+  repeat (packets * (LIMIT + TMO_BOUND + 24) + 200) @(posedge clk);
+  if (tmo_eeps[HELD][VC] != eeps)
+    sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> before any credit", what,
+                       tmo_eeps[HELD][VC] - eeps, HELD, VC));
+
+  port_ctl_h[HELD].starve[VC] = 1'b0;
+  expect_quiet(what);
+  if (tmo_eeps[HELD][VC] - eeps != packets)
+    sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> for %0d closed packets", what,
+                       tmo_eeps[HELD][VC] - eeps, HELD, VC, packets));
+  tmo_check_cuts(what, cuts, packets);
+
+  // the output VC carries whole packets again
+  send(2, VC, new_packet(HELD, 50));
+  expect_quiet({what, ", next packet"});
+  tmo_set(HELD, 0, 0);
+  cfg_commit();
+  tmo_check_spills(what);
+endtask
+
+task automatic test_pipe_repeated_close();
+  pipe_closes(2, "pipe_repeated_close, two closes");
+  pipe_closes(5, "pipe_repeated_close, five closes");
+  pipe_closes(7, "pipe_repeated_close, seven closes");
+endtask
+
+task automatic test_pipe_many_closes();
+  pipe_closes(12, "pipe_many_closes, twelve closes");
+endtask
+
+// ============================================================================
+// pipe_spill_second_word
+// ============================================================================
+// A deleted packet of 20 bytes to port 6 leaves two of its three output
+// words, and the second word of its tail waits for a credit that comes only
+// after the sink timer has discarded it. Meanwhile the same input VC
+// finishes a later packet, delivered whole, spilled at its lookup, or both.
+// The SPILL counters of every input VC must agree with the model.
+task automatic pipe_second_word(input int later[$], input string what);
+  localparam int SRC   = 1;
+  localparam int VC    = 2;
+  localparam int HELD  = 6;
+  localparam int LIMIT = 120;
+  int cuts, spilled;
+
+  tmo_clog(HELD, 2);
+  cuts = model_cut_count();
+  spilled = model_spill_count(SRC, VC);
+  send(SRC, VC, new_packet(HELD, 20));
+  foreach (later[i]) send(SRC, VC, new_packet(later[i], 30));
+  repeat (LIMIT + 200) @(posedge clk);
+  tmo_unclog(HELD);
+  expect_quiet(what);
+  tmo_check_cuts(what, cuts, 1);
+  $display("PIPE SPILL %s: model counts %0d spilled packets on <%0d,%0d>", what,
+           model_spill_count(SRC, VC) - spilled, SRC, VC);
+  tmo_check_spills(what);
+  codec_restart(HELD, 32);
+endtask
+
+task automatic test_pipe_spill_second_word();
+  tmo_set(6, 0, 120);
+  cfg_commit();
+  sb.max_errors += 8;
+  pipe_second_word('{4}, "pipe_spill_second_word, later packet whole");
+  pipe_second_word('{15}, "pipe_spill_second_word, later packet spilled at its lookup");
+  pipe_second_word('{4, 15}, "pipe_spill_second_word, one whole and one spilled");
+  tmo_set(6, 0, 0);
+  cfg_commit();
+endtask
+
+// ============================================================================
+// pipe_source_limit
+// ============================================================================
+// Source limits of a few cycles, with the words of each packet spaced at
+// most that far apart on the pins to a free output. A word still in the
+// write path when the timer looks must keep the packet open.
+task automatic test_pipe_source_limit();
+  localparam int SRC  = 1;
+  localparam int VC   = 4;
+  localparam int SINK = 3;
+  int limits[6] = '{2, 3, 4, 5, 6, 8};
+
+  cfg_route(PIPE_LA_WHOLE, 1 << SINK, MODE_SINGLE, 0);
+  cfg_commit();
+  port_ctl_h[SRC].pace = 1'b0;
+  foreach (limits[i]) begin
+    int limit;
+    limit = limits[i];
+    tmo_set(SRC, limit, 0);
+    cfg_commit();
+    for (int gap = 1; gap <= limit; gap++) begin
+      int cuts;
+      string what;
+      what = $sformatf("pipe_source_limit, limit %0d, gap %0d", limit, gap);
+      cuts = model_cut_count();
+      pipe_gap_clear(SRC, VC);
+      pipe_send_spaced(SRC, VC, new_packet(gap % 2 == 0 ? SINK : PIPE_LA_WHOLE, 70), gap);
+      expect_quiet(what);
+      if (model_cut_count() != cuts)
+        sb.error($sformatf("%s: packet cut with its largest gap at %0d cycles", what,
+                           pipe_rx_gap[SRC][VC]));
+      if (pipe_rx_gap[SRC][VC] > limit)
+        $display("%s: largest gap %0d cycles on the pins", what, pipe_rx_gap[SRC][VC]);
+    end
+  end
+  tmo_set(SRC, 0, 0);
+  cfg_commit();
+  port_ctl_h[SRC].pace = 1'b1;
+endtask
+
+// ============================================================================
+// Dispatcher
+// ============================================================================
+task automatic run_pipe_test(input string name, output bit handled);
+  handled = 1'b1;
+  case (name)
+    "pipe_short_contention":  test_pipe_short_contention();
+    "pipe_deleted_straight":  test_pipe_deleted_straight();
+    "pipe_deleted_heads":     test_pipe_deleted_heads();
+    "pipe_stall_rate":        test_pipe_stall_rate();
+    "pipe_credit_stream":     test_pipe_credit_stream();
+    "pipe_inflight_cut":      test_pipe_inflight_cut();
+    "pipe_last_credit":       test_pipe_last_credit();
+    "pipe_flush_waiting":     test_pipe_flush_waiting();
+    "pipe_repeated_close":    test_pipe_repeated_close();
+    "pipe_many_closes":       test_pipe_many_closes();
+    "pipe_spill_second_word": test_pipe_spill_second_word();
+    "pipe_source_limit":      test_pipe_source_limit();
+    default:                  handled = 1'b0;
+  endcase
+endtask
