@@ -253,7 +253,9 @@ endtask
 // ============================================================================
 // Address-only and one-word packets, deleted on port 8, from two inputs on
 // one VN, through a codec that holds two credits and then one per VC. A
-// wrong charge on any of them leaks a credit, and the stream stops.
+// wrong charge on any of them leaks a credit, and the stream stops. Only
+// port 1 sends address-only packets, because their empty deliveries carry
+// no tag to tell the inputs apart.
 task automatic test_pipe_credit_stream();
   localparam int SINK = 8;
 
@@ -266,7 +268,7 @@ task automatic test_pipe_credit_stream();
     codec_restart(SINK, depth);
     for (int i = 0; i < 200; i++) begin
       send(1, 3, new_packet(i % 2 == 0 ? SINK : PIPE_LA_DELETED, i % 3 == 0 ? 1 : 1 + $urandom_range(6)));
-      send(2, 3, new_packet(SINK, i % 4 == 0 ? 1 : 2 + $urandom_range(5)));
+      send(2, 3, new_packet(SINK, 2 + $urandom_range(5)));
     end
     expect_quiet($sformatf("pipe_credit_stream, %0d credits", depth), 100000);
 
@@ -444,10 +446,15 @@ endtask
 task automatic test_pipe_inflight_cut();
   cfg_route(PIPE_LA_WHOLE, 1 << 5, MODE_SINGLE, 0);
   cfg_commit();
-  pipe_down_sweep();
   pipe_source_sweep();
   pipe_sink_sweep();
   tmo_check_spills("pipe_inflight_cut");
+
+  // The model cannot tell which packets a link loss cut, so the spill
+  // counters are not compared after it.
+  cfg_route(PIPE_LA_WHOLE, 1 << 5, MODE_SINGLE, 0);
+  cfg_commit();
+  pipe_down_sweep();
 endtask
 
 // ============================================================================
@@ -510,9 +517,8 @@ task automatic test_pipe_flush_waiting();
   send(PORT, 0, new_packet(HELD, 40));
   port_ctl_h[SLOW].drain_pct = 20;
   codec_restart(SLOW, 4);
-  send(PORT, 1, new_packet(SLOW, 760));
-  tmo_wait_sent(PORT);
-  repeat (100) @(posedge clk);
+  send(PORT, 1, new_packet(SLOW, 900));
+  for (int c = 0; c < 4000 && port_ctl(PORT).words_sent < 50; c++) @(posedge clk);
 
   model_allow_cut(PORT, 1);
   @(negedge clk);
@@ -550,7 +556,9 @@ task automatic pipe_closes(input int packets, input string what);
   localparam int VC    = 3;
   localparam int LIMIT = 40;
   int sources[8] = '{1, 2, 3, 4, 5, 7, 8, 9};
-  int eeps, cuts;
+  int spilled_before[8];
+  int eeps, cuts, spilled;
+  longint start;
 
   cfg_route(PIPE_LA_WHOLE, 1 << HELD, MODE_SINGLE, 0);
   tmo_set(HELD, 0, LIMIT);
@@ -560,13 +568,37 @@ task automatic pipe_closes(input int packets, input string what);
   eeps = tmo_eeps[HELD][VC];
   cuts = model_cut_count();
 
+  for (int i = 0; i < 8; i++) begin
+    logic [31:0] value;
+    tmo_read_counter(320 + 8 * sources[i] + VC, value);
+    spilled_before[i] = int'(value);
+  end
   for (int i = 0; i < packets; i++)
     send(sources[i % 8], VC, new_packet(i % 2 == 0 ? PIPE_LA_WHOLE : HELD, 24 + 8 * i));
 
   // other VCs of the port keep moving meanwhile
   for (int v = 0; v < NUM_VCS; v++)
     if (v != VC) send(1, v, new_packet(PIPE_LA_WHOLE, 40 + 8 * v));
-  repeat (packets * (LIMIT + TMO_BOUND + 24) + 200) @(posedge clk);
+
+  // each close shows as a spilled packet at its input
+  spilled = 0;
+  start = longint'(tb_cycle);
+  while (longint'(tb_cycle) < start + longint'(packets * (LIMIT + TMO_BOUND + 24) + 200)) begin
+    int total;
+    total = 0;
+    for (int i = 0; i < 8; i++) begin
+      logic [31:0] value;
+      tmo_read_counter(320 + 8 * sources[i] + VC, value);
+      total += int'(value) - spilled_before[i];
+    end
+    if (total != spilled) begin
+      $display("%s: %0d of %0d owners closed by cycle %0d", what, total, packets, tb_cycle);
+      spilled = total;
+    end
+  end
+  if (spilled != packets)
+    sb.error($sformatf("%s: %0d of %0d owners closed after %0d cycles without credit, limit %0d",
+                       what, spilled, packets, tb_cycle - start, LIMIT));
   if (tmo_eeps[HELD][VC] != eeps)
     sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> before any credit", what,
                        tmo_eeps[HELD][VC] - eeps, HELD, VC));
