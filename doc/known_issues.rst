@@ -64,6 +64,26 @@ list stays current. A name without a seed covers every seed of the test.
        words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
        and 0.801 words per cycle on seed 1), where the hand-over between
        packets must cost no slot. See the missed targets.
+   * - ``known-fail:pipe_spill_second_word``
+     - The second word of a deleted tail, discarded by the sink timer while
+       a later packet of the same input VC is spilled at its lookup, leaves
+       the older packet uncounted. The SPILL counter of <1,2> reads 2 where
+       3 are due on seed 1. See the open design gaps.
+   * - ``known-fail:pipe_flush_waiting``
+     - A packet sent on <2,0> after the flush of port 2, addressed to port
+       6, leaves on <3,0>, the output VC that the flushed packet was waiting
+       for (seed 1, sent in cycle 822, seen in cycle 1242). See the open
+       design gaps.
+   * - ``known-fail:pipe_repeated_close``
+     - After a sink-stall close on <6,3>, the next owner waiting behind the
+       owed EEP is never closed by its sink timer. With a limit of 40
+       cycles, one of two owners is closed by cycle 631 and the second is
+       still open in cycle 919, 384 cycles after the packets were sent
+       (seed 1).
+   * - ``known-fail:pipe_many_closes``
+     - Fails as ``pipe_repeated_close`` does, one of twelve owners closed
+       after 1,200 cycles without credit. Past seven closes the owed EEPs
+       of the open design gaps would also be lost.
 
 Cover Points Never Hit
 ======================

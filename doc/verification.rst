@@ -419,18 +419,19 @@ The top-level tests are listed in the following table.
        other VNs carry at least 99 % of the words of the same run without
        the stall
    * - ``pipe_credit_stream``
-     - Four hundred address-only and one-word deleted packets from two
-       inputs through a codec that holds two and then one credit per VC.
-       The stream must complete, and a packet after it too. Three
-       seeds.
+     - Four hundred one-word deleted packets from two inputs on one output
+       VC, a third of one input's packets address-only, through a codec that
+       holds two and then one credit per VC. The stream must complete, and a
+       packet after it too. Three seeds.
    * - ``pipe_inflight_cut``
-     - A link loss of the output port at 16 offsets from a packet's first
-       word, a source pause swept from 8 cycles below to 16 above the source
-       limit, and a credit swept from 12 cycles before to 12 after the sink
-       limit. Each round must end with one EEP per cut branch, and the
-       packets behind it on the same output VC must arrive whole. A packet
-       whose words never lie further apart than the source limit is never
-       cut.
+     - A source pause swept from 8 cycles below to 16 above the source
+       limit, a credit swept from 12 cycles before to 12 after the sink
+       limit, and a link loss of the output port at 16 offsets from a
+       packet's first word. Each round must end with one EEP per cut branch,
+       and the packets behind it on the same output VC must arrive whole. A
+       packet whose words never lie further apart than the source limit is
+       never cut. The SPILL counters are compared before the link losses,
+       whose cut packets the model cannot tell.
    * - ``pipe_last_credit``
      - Two inputs competing for one output VC through a codec that holds one
        credit per VC, with whole and deleted packets, with and without
@@ -443,7 +444,9 @@ The top-level tests are listed in the following table.
    * - ``pipe_repeated_close``
      - Two, five and seven owners of one output VC closed one after another
        by the sink timer while the codec withholds every credit of the VC.
-       Once credits return exactly one EEP per closed packet must leave.
+       Each close is seen on the SPILL counters before any credit returns,
+       and once credits return exactly one EEP per closed packet must
+       leave.
    * - ``pipe_many_closes``
      - As ``pipe_repeated_close`` with twelve closed owners
    * - ``pipe_spill_second_word``
