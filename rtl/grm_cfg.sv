@@ -209,8 +209,13 @@ module grm_cfg
   // ==========================================================================
   // Register port
   // ==========================================================================
-  // APB and the in-band engine share one access path. An APB access phase
-  // takes it, so an in-band access meeting one waits for the next cycle.
+  // APB and the in-band engine share one access path. Its owner, decode,
+  // address and data for a cycle are chosen and registered in the cycle
+  // before, so the tables see flops only. APB holds PADDR, PWRITE, PWDATA and
+  // PSTRB from the setup phase on, and an access phase follows every setup
+  // phase and every access phase that waits, so the APB's claim on the next
+  // cycle is known from PSEL, PENABLE and PREADY. An APB access phase takes
+  // the path, so an in-band access meeting one waits for the next cycle.
   logic                  inband_cfg_req;
   logic                  inband_cfg_write;
   logic [APB_ADDR_W-1:0] inband_cfg_addr;
@@ -218,63 +223,124 @@ module grm_cfg
   logic                  cfg_inband_ack;
   logic                  inband_stat_q;
   logic                  inband_decoded_q;
-  logic                  apb_access;
+  logic                  apb_access_q;
   logic                  inband_turn;
 
-  access_decode_t        apb_decode_q;
-  logic                  apb_write_q;
-  logic [APB_ADDR_W-1:0] apb_addr_q;
-  logic [          31:0] apb_wdata_q;
-  logic [           3:0] apb_strb_q;
-  access_decode_t        inband_decode_q;
+  logic                  apb_next;
+  logic                  inband_pending;
+  logic                  inband_stat_next;
+  logic                  inband_next;
+  logic                  port_next;
+  logic [APB_ADDR_W-1:0] next_addr;
+  logic                  next_write;
+  logic [          31:0] next_wdata;
+  logic [           3:0] next_strb;
+  access_decode_t        next_decode;
 
+  // The entry selects and the commit act through the strobes decoded a
+  // cycle ahead, so only the outcome fields are read from this copy
+  /* verilator lint_off UNUSEDSIGNAL */
   access_decode_t        access_decode;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [APB_ADDR_W-1:0] reg_addr;
   logic                  reg_write;
   logic [          31:0] reg_wdata;
   logic [           3:0] reg_strb;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_decode_q <= '0;
-      apb_write_q  <= 1'b0;
-      apb_addr_q   <= '0;
-      apb_wdata_q  <= '0;
-      apb_strb_q   <= '0;
-    end else if (psel) begin
-      apb_decode_q <= decode_access(paddr, pwrite, pstrb, pwdata);
-      apb_write_q  <= pwrite;
-      apb_addr_q   <= paddr;
-      apb_wdata_q  <= pwdata;
-      apb_strb_q   <= pstrb;
-    end
-  end
+  logic                  pready_int;
+  logic                  stat_start;
+  logic                  inband_stat_start;
+
+  // Owner of the next cycle
+  assign apb_next         = psel && (!penable || !pready_int);
+  assign inband_pending   = inband_cfg_req && !cfg_inband_ack;
+  assign inband_stat_next = (stat_start || stat_cfg_ready) ? inband_stat_start : inband_stat_q;
+  assign inband_next      = inband_pending && !apb_next && !inband_stat_next;
+  assign port_next        = apb_next || inband_next;
+
+  assign next_addr        = inband_next ? inband_cfg_addr : paddr;
+  assign next_write       = inband_next ? inband_cfg_write : pwrite;
+  assign next_wdata       = inband_next ? inband_cfg_wdata : pwdata;
+  assign next_strb        = inband_next ? 4'hF : pstrb;
+  assign next_decode      = decode_access(next_addr, next_write, next_strb, next_wdata);
 
   // An in-band command takes its turn from the cycle after it is raised
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      apb_access_q     <= 1'b0;
       inband_decoded_q <= 1'b0;
     end else begin
-      inband_decoded_q <= inband_cfg_req && !cfg_inband_ack;
+      apb_access_q     <= apb_next;
+      inband_decoded_q <= inband_pending;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inband_decode_q <= '0;
-    end else if (inband_cfg_req) begin
-      inband_decode_q <= decode_access(inband_cfg_addr, inband_cfg_write, 4'hF, inband_cfg_wdata);
+      access_decode <= '0;
+      reg_addr      <= '0;
+      reg_write     <= 1'b0;
+      reg_wdata     <= '0;
+      reg_strb      <= '0;
+    end else if (port_next) begin
+      access_decode <= next_decode;
+      reg_addr      <= next_addr;
+      reg_write     <= next_write;
+      reg_wdata     <= next_wdata;
+      reg_strb      <= next_strb;
     end
   end
 
-  assign apb_access  = psel && penable;
-  assign inband_turn = inband_decoded_q && !apb_access && !inband_stat_q;
+  assign inband_turn = inband_decoded_q && !apb_access_q && !inband_stat_q;
 
-  assign access_decode = inband_turn ? inband_decode_q : apb_decode_q;
-  assign reg_addr      = inband_turn ? inband_cfg_addr : apb_addr_q;
-  assign reg_write     = inband_turn ? inband_cfg_write : apb_write_q;
-  assign reg_wdata     = inband_turn ? inband_cfg_wdata : apb_wdata_q;
-  assign reg_strb      = inband_turn ? 4'hF : apb_strb_q;
+  // ==========================================================================
+  // Strobes of the next access
+  // ==========================================================================
+  // A local access completes in the cycle it owns the path, so its table and
+  // register writes are decoded into strobes a cycle ahead. Only a VN_MAP
+  // write is checked again in its own cycle, against the shadow table.
+  logic                  next_local;
+  logic                  next_accept;
+  logic [APB_ADDR_W-1:0] next_word_addr;
+
+  assign next_local     = port_next && !next_decode.forward;
+  assign next_accept    = next_local && next_write && !next_decode.reject_addr &&
+                          !next_decode.reject_strobe && !next_decode.reject_value;
+  assign next_word_addr = {next_addr[APB_ADDR_W-1:2], 2'b00};
+
+  logic commit;
+  logic mcast_wait_write_q;
+  logic time_chan_write_q;
+  logic bc_quiet_write_q;
+  logic bc_tx0_write_q;
+  logic bc_tx1_write_q;
+  logic bc_tx2_write_q;
+  logic babble_write_q;
+  logic error_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit             <= 1'b0;
+      mcast_wait_write_q <= 1'b0;
+      time_chan_write_q  <= 1'b0;
+      bc_quiet_write_q   <= 1'b0;
+      bc_tx0_write_q     <= 1'b0;
+      bc_tx1_write_q     <= 1'b0;
+      bc_tx2_write_q     <= 1'b0;
+      babble_write_q     <= 1'b0;
+      error_write_q      <= 1'b0;
+    end else begin
+      commit             <= next_local && next_decode.commit;
+      mcast_wait_write_q <= next_accept && next_word_addr == REG_MCAST_WAIT;
+      time_chan_write_q  <= next_accept && next_word_addr == REG_TIME_CHAN;
+      bc_quiet_write_q   <= next_accept && next_word_addr == REG_BC_QUIET;
+      bc_tx0_write_q     <= next_accept && next_word_addr == REG_BC_TX0;
+      bc_tx1_write_q     <= next_accept && next_word_addr == REG_BC_TX1;
+      bc_tx2_write_q     <= next_accept && next_word_addr == REG_BC_TX2;
+      babble_write_q     <= next_accept && next_word_addr == REG_BABBLE;
+      error_write_q      <= next_accept && next_word_addr == REG_ERROR && next_strb[0];
+    end
+  end
 
   // ==========================================================================
   // Control register read
@@ -358,12 +424,9 @@ module grm_cfg
   logic        apb_done;
   logic        apb_stat_start;
   logic        apb_stat_done;
-  logic        inband_stat_start;
   logic        inband_stat_done;
   logic        stat_busy_q;
-  logic        stat_start;
   logic        local_done;
-  logic        local_write;
   logic        stat_reject;
   logic        inband_stat_reject;
   logic [31:0] local_rdata;
@@ -379,23 +442,23 @@ module grm_cfg
   // The counter unit serves one requester at a time, from a registered
   // request that is held until its answer. An in-band request keeps it until
   // answered, and an APB access to it waits meanwhile.
-  assign apb_stat_start    = apb_access && forward && !stat_busy_q;
+  assign apb_stat_start    = apb_access_q && forward && !stat_busy_q;
   assign inband_stat_start = inband_turn && forward && !stat_busy_q;
   assign stat_start        = apb_stat_start || inband_stat_start;
   assign apb_stat_done     = stat_busy_q && !inband_stat_q && stat_cfg_ready;
   assign inband_stat_done  = stat_busy_q && inband_stat_q && stat_cfg_ready;
 
-  assign pready = apb_ready_q && !(apb_access && forward && !apb_stat_done);
-  assign apb_done = apb_access && pready;
+  assign pready_int = apb_ready_q && !(apb_access_q && forward && !apb_stat_done);
+  assign apb_done = apb_access_q && pready_int;
   assign local_done = (apb_done && !forward) || (inband_turn && !forward);
-  assign local_write = local_done && reg_write && !reject;
   assign stat_reject = apb_done && forward && stat_cfg_error;
   assign inband_stat_reject = inband_stat_done && stat_cfg_error;
   assign local_rdata = (access_decode.table_window || access_decode.sel_vn_inv) ?
                        table_rdata : ctrl_rdata;
 
+  assign pready  = pready_int;
   assign pslverr = apb_done && (forward ? stat_cfg_error : reject);
-  assign prdata = forward ? stat_cfg_rdata : local_rdata;
+  assign prdata  = forward ? stat_cfg_rdata : local_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,11 +491,9 @@ module grm_cfg
   // ==========================================================================
   logic [31:0] lane_mask;
   logic [31:0] ctrl_wdata;
-  logic        commit;
 
   assign lane_mask  = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
   assign ctrl_wdata = (ctrl_rdata & ~lane_mask) | (reg_wdata & lane_mask);
-  assign commit     = local_done && access_decode.commit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,7 +506,7 @@ module grm_cfg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mcast_wait <= MCAST_WAIT_RESET;
-    end else if (local_write && word_addr == REG_MCAST_WAIT) begin
+    end else if (mcast_wait_write_q) begin
       mcast_wait <= ctrl_wdata[MCAST_WAIT_W-1:0];
     end
   end
@@ -454,7 +515,7 @@ module grm_cfg
     if (!rst_n) begin
       time_chan   <= '0;
       time_enable <= 1'b0;
-    end else if (local_write && word_addr == REG_TIME_CHAN) begin
+    end else if (time_chan_write_q) begin
       time_chan   <= ctrl_wdata[4:0];
       time_enable <= ctrl_wdata[8];
     end
@@ -463,7 +524,7 @@ module grm_cfg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bc_quiet <= '0;
-    end else if (local_write && word_addr == REG_BC_QUIET) begin
+    end else if (bc_quiet_write_q) begin
       bc_quiet <= ctrl_wdata[BC_QUIET_W-1:0];
     end
   end
@@ -473,25 +534,24 @@ module grm_cfg
       bc_tx0 <= '0;
       bc_tx1 <= '0;
       bc_tx2 <= '0;
-    end else if (local_write) begin
-      if (word_addr == REG_BC_TX0) bc_tx0 <= ctrl_wdata;
-      if (word_addr == REG_BC_TX1) bc_tx1 <= ctrl_wdata;
-      if (word_addr == REG_BC_TX2) bc_tx2 <= ctrl_wdata[15:0];
+    end else begin
+      if (bc_tx0_write_q) bc_tx0 <= ctrl_wdata;
+      if (bc_tx1_write_q) bc_tx1 <= ctrl_wdata;
+      if (bc_tx2_write_q) bc_tx2 <= ctrl_wdata[15:0];
     end
   end
 
   // A write to BC_TX2 sends the message, which the broadcast unit reads from
   // these registers in the next cycle
-  assign cfg_bcst_send     = local_write && word_addr == REG_BC_TX2;
+  assign cfg_bcst_send     = bc_tx2_write_q;
   assign cfg_bcst_send_msg = {bc_tx2, bc_tx1, bc_tx0};
 
   // BABBLE bits clear by writing 1. The clear reaches the broadcast unit a
-  // cycle after the write to keep the access decode off its flops, which is
-  // before any later access can read BABBLE.
+  // cycle after the write, which is before any later access can read BABBLE.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_bcst_babble_clear <= '0;
-    end else if (local_write && word_addr == REG_BABBLE) begin
+    end else if (babble_write_q) begin
       cfg_bcst_babble_clear <= reg_wdata[NUM_PORTS-1:0] & lane_mask[NUM_PORTS-1:0];
     end else begin
       cfg_bcst_babble_clear <= '0;
@@ -514,10 +574,7 @@ module grm_cfg
     error_set[ERR_SCRUB]         = scrub_error;
     error_set[ERR_INBAND]        = inband_refused;
 
-    error_clear                  = '0;
-    if (local_write && word_addr == REG_ERROR && reg_strb[0]) begin
-      error_clear = reg_wdata[NUM_ERR_BITS-1:0];
-    end
+    error_clear                  = error_write_q ? reg_wdata[NUM_ERR_BITS-1:0] : '0;
   end
 
   // A new error wins over a clear in the same cycle
@@ -555,29 +612,30 @@ module grm_cfg
   // Tables
   // ==========================================================================
   grm_cfg_tables u_tables (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .sel_port_ctrl  (access_decode.sel_port_ctrl),
-      .sel_timeout    (access_decode.sel_timeout),
-      .sel_bcast      (access_decode.sel_bcast),
-      .sel_vn_map     (access_decode.sel_vn_map),
-      .sel_route      (access_decode.sel_route),
-      .sel_vn_inv     (access_decode.sel_vn_inv),
-      .word_addr      (reg_addr[11:2]),
-      .write_data     (reg_wdata),
-      .write_en       (local_write),
-      .commit         (commit),
-      .read_data      (table_rdata),
-      .vn_map_conflict(vn_map_conflict),
-      .dirty_any      (dirty_any),
-      .scrub_error    (scrub_error),
-      .scrub_info     (scrub_info),
-      .cfg_vn_table   (cfg_vn_table),
-      .cfg_vn_inv     (cfg_vn_inv),
-      .cfg_route      (cfg_route),
-      .cfg_timeout    (cfg_timeout),
-      .cfg_port_ctrl  (cfg_port_ctrl),
-      .cfg_bcast      (cfg_bcast)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .next_sel_port_ctrl(port_next && next_decode.sel_port_ctrl),
+      .next_sel_timeout  (port_next && next_decode.sel_timeout),
+      .next_sel_bcast    (port_next && next_decode.sel_bcast),
+      .next_sel_vn_map   (port_next && next_decode.sel_vn_map),
+      .next_sel_route    (port_next && next_decode.sel_route),
+      .next_sel_vn_inv   (port_next && next_decode.sel_vn_inv),
+      .next_word_addr    (next_addr[11:2]),
+      .next_write_data   (next_wdata),
+      .next_write        (next_accept),
+      .next_commit       (next_local && next_decode.commit),
+      .commit            (commit),
+      .read_data         (table_rdata),
+      .vn_map_conflict   (vn_map_conflict),
+      .dirty_any         (dirty_any),
+      .scrub_error       (scrub_error),
+      .scrub_info        (scrub_info),
+      .cfg_vn_table      (cfg_vn_table),
+      .cfg_vn_inv        (cfg_vn_inv),
+      .cfg_route         (cfg_route),
+      .cfg_timeout       (cfg_timeout),
+      .cfg_port_ctrl     (cfg_port_ctrl),
+      .cfg_bcast         (cfg_bcast)
   );
 
   // ==========================================================================

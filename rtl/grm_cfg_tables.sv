@@ -8,16 +8,19 @@ module grm_cfg_tables
     input logic clk,
     input logic rst_n,
 
-    // Entry access, word address bits of the APB map
-    input  logic        sel_port_ctrl,
-    input  logic        sel_timeout,
-    input  logic        sel_bcast,
-    input  logic        sel_vn_map,
-    input  logic        sel_route,
-    input  logic        sel_vn_inv,
-    input  logic [11:2] word_addr,
-    input  logic [31:0] write_data,
-    input  logic        write_en,
+    // Access of the next cycle, word address bits of the APB map
+    input logic        next_sel_port_ctrl,
+    input logic        next_sel_timeout,
+    input logic        next_sel_bcast,
+    input logic        next_sel_vn_map,
+    input logic        next_sel_route,
+    input logic        next_sel_vn_inv,
+    input logic [11:2] next_word_addr,
+    input logic [31:0] next_write_data,
+    input logic        next_write,
+    input logic        next_commit,
+
+    // Access of this cycle
     input  logic        commit,
     output logic [31:0] read_data,
     output logic        vn_map_conflict,
@@ -48,6 +51,17 @@ module grm_cfg_tables
   localparam int unsigned ROUTE_INDEX_W = 8;
   localparam int unsigned INV_PORT_FIELD_W = 4;
   localparam int unsigned INV_VN_FIELD_W = 6;
+
+  // The routing table is read and committed in groups of entries
+  localparam int unsigned ROUTE_GROUP_W = 5;
+  localparam int unsigned ROUTE_GROUP_SIZE = 2 ** ROUTE_GROUP_W;
+  localparam int unsigned ROUTE_GROUPS = NUM_LOG_ADDRS / ROUTE_GROUP_SIZE;
+  localparam int unsigned FIRST_ROUTE_GROUP = FIRST_LOG_ADDR / ROUTE_GROUP_SIZE;
+
+  if (FIRST_LOG_ADDR % ROUTE_GROUP_SIZE != 0 || NUM_LOG_ADDRS % ROUTE_GROUP_SIZE != 0)
+  begin : g_route_group_check
+    $error("grm_cfg_tables: routing table not a whole number of groups");
+  end
 
   // ==========================================================================
   // Register layouts and parity
@@ -223,23 +237,170 @@ module grm_cfg_tables
     return ok;
   endfunction
 
-  index_t    access;
-  in_range_t access_ok;
+  // ==========================================================================
+  // Strobes of the next access
+  // ==========================================================================
+  // The register port decodes each access in the cycle before it, and every
+  // entry gets its own registered write strobe. The write data, indexes and
+  // read selects are registered per table, and per group of entries where a
+  // table is large, so that no flop drives a whole table.
+  index_t next;
 
-  assign access    = index_of(word_addr);
-  assign access_ok = in_range_of(word_addr);
+  assign next = index_of(next_word_addr);
 
-  logic write_port_ctrl;
-  logic write_timeout;
-  logic write_bcast;
-  logic write_vn;
-  logic write_route;
+  logic [                 NUM_PORTS-1:0]              write_port_ctrl_q;
+  logic [                 NUM_PORTS-1:0]              write_src_q;
+  logic [                 NUM_PORTS-1:0]              write_sink_q;
+  logic [              NUM_BC_CHANS-1:0]              write_bcast_q;
+  logic [                 NUM_PORTS-1:0][NUM_VCS-1:0] write_vn_q;
+  logic [NUM_LOG_ADDRS-1:FIRST_LOG_ADDR]              write_route_q;
 
-  assign write_port_ctrl = write_en && sel_port_ctrl && access_ok.port_ctrl;
-  assign write_timeout   = write_en && sel_timeout && access_ok.timeout;
-  assign write_bcast     = write_en && sel_bcast && access_ok.bcast;
-  assign write_vn        = write_en && sel_vn_map && access_ok.vn;
-  assign write_route     = write_en && sel_route && access_ok.route;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_port_ctrl_q <= '0;
+      write_src_q       <= '0;
+      write_sink_q      <= '0;
+      write_bcast_q     <= '0;
+      write_vn_q        <= '0;
+      write_route_q     <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        write_port_ctrl_q[p] <= next_write && next_sel_port_ctrl && next.port_ctrl == PORT_W'(p);
+        write_src_q[p]  <= next_write && next_sel_timeout && !next.sink && next.timeout == PORT_W'(p);
+        write_sink_q[p] <= next_write && next_sel_timeout && next.sink && next.timeout == PORT_W'(p);
+        for (int v = 0; v < NUM_VCS; v++) begin
+          write_vn_q[p][v] <= next_write && next_sel_vn_map && next.vn_port == PORT_W'(p) &&
+                              next.vn_vc == VC_W'(v);
+        end
+      end
+      for (int c = 0; c < NUM_BC_CHANS; c++) begin
+        write_bcast_q[c] <= next_write && next_sel_bcast && next.bcast == BC_CHAN_W'(c);
+      end
+      for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
+        write_route_q[a] <= next_write && next_sel_route && next.route == ROUTE_INDEX_W'(a);
+      end
+    end
+  end
+
+  // Read selects
+  logic                                                  read_port_ctrl_q;
+  logic                                                  read_timeout_q;
+  logic                                                  read_bcast_q;
+  logic [         NUM_PORTS-1:0]                         read_vn_q;
+  logic [      ROUTE_GROUPS-1:FIRST_ROUTE_GROUP]         read_route_q;
+  logic [         NUM_PORTS-1:0]                         read_inv_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_port_ctrl_q <= 1'b0;
+      read_timeout_q   <= 1'b0;
+      read_bcast_q     <= 1'b0;
+      read_vn_q        <= '0;
+      read_route_q     <= '0;
+      read_inv_q       <= '0;
+    end else begin
+      read_port_ctrl_q <= next_sel_port_ctrl;
+      read_timeout_q   <= next_sel_timeout;
+      read_bcast_q     <= next_sel_bcast;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        read_vn_q[p]  <= next_sel_vn_map && next.vn_port == PORT_W'(p);
+        read_inv_q[p] <= next_sel_vn_inv && next.inv_port == PORT_W'(p);
+      end
+      for (int g = FIRST_ROUTE_GROUP; g < ROUTE_GROUPS; g++) begin
+        read_route_q[g] <= next_sel_route &&
+                           next.route[ROUTE_INDEX_W-1:ROUTE_GROUP_W] ==
+                           (ROUTE_INDEX_W - ROUTE_GROUP_W)'(g);
+      end
+    end
+  end
+
+  // Indexes and write data, each loaded only for its own table or group
+  logic           [PORT_W-1:0]                                      port_ctrl_index_q;
+  port_ctrl_t                                                       port_ctrl_new_q;
+  logic           [PORT_W-1:0]                                      timeout_index_q;
+  logic                                                             timeout_sink_q;
+  logic           [TIMEOUT_W-1:0]                                   timeout_new_q;
+  logic           [BC_CHAN_W-1:0]                                   bcast_index_q;
+  bcast_entry_t                                                     bcast_new_q;
+  logic           [VC_W-1:0]                                        vn_vc_q;
+  vn_entry_t                                                        vn_new_q;
+  logic           [NUM_VNS-1:0]                                     vn_new_hot_q;
+  route_entry_t                                                     route_new_q;
+  logic           [ROUTE_GROUPS-1:FIRST_ROUTE_GROUP][ROUTE_GROUP_W-1:0] route_index_q;
+  logic           [NUM_PORTS-1:0][VN_W-1:0]                         inv_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ctrl_index_q <= '0;
+      port_ctrl_new_q   <= '0;
+    end else if (next_sel_port_ctrl) begin
+      port_ctrl_index_q <= next.port_ctrl;
+      port_ctrl_new_q   <= port_ctrl_from_word(next_write_data);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_index_q <= '0;
+      timeout_sink_q  <= 1'b0;
+      timeout_new_q   <= '0;
+    end else if (next_sel_timeout) begin
+      timeout_index_q <= next.timeout;
+      timeout_sink_q  <= next.sink;
+      timeout_new_q   <= next_write_data[TIMEOUT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcast_index_q <= '0;
+      bcast_new_q   <= '0;
+    end else if (next_sel_bcast) begin
+      bcast_index_q <= next.bcast;
+      bcast_new_q   <= bcast_from_word(next_write_data);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vn_vc_q      <= '0;
+      vn_new_q     <= '0;
+      vn_new_hot_q <= '0;
+    end else if (next_sel_vn_map) begin
+      vn_vc_q      <= next.vn_vc;
+      vn_new_q     <= vn_from_word(next_write_data);
+      vn_new_hot_q <= NUM_VNS'(next_write_data[8]) << next_write_data[VN_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_new_q <= '0;
+    end else if (next_sel_route) begin
+      route_new_q <= route_from_word(next_write_data);
+    end
+  end
+
+  for (genvar g = FIRST_ROUTE_GROUP; g < ROUTE_GROUPS; g++) begin : g_route_index
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        route_index_q[g] <= '0;
+      end else if (next_sel_route && next.route[ROUTE_INDEX_W-1:ROUTE_GROUP_W] ==
+                   (ROUTE_INDEX_W - ROUTE_GROUP_W)'(g)) begin
+        route_index_q[g] <= next.route[ROUTE_GROUP_W-1:0];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_inv_index
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inv_index_q[p] <= '0;
+      end else if (next_sel_vn_inv && next.inv_port == PORT_W'(p)) begin
+        inv_index_q[p] <= next.inv_vn;
+      end
+    end
+  end
 
   // ==========================================================================
   // Shadow tables and dirty bits
@@ -262,29 +423,62 @@ module grm_cfg_tables
   assign dirty_any = |{dirty_vn, dirty_vn_inv, dirty_route, dirty_src_stall, dirty_sink_stall,
                        dirty_port_ctrl, dirty_bcast};
 
-  // VN_MAP check against the other VCs of the addressed port
-  vn_entry_t [NUM_VCS-1:0] vn_row;
-  vn_entry_t               vn_old;
-  vn_entry_t               vn_new;
-  logic      [NUM_VCS-1:0] vn_clash;
+  // A commit loads the written entries of every group that may hold one.
+  // The loads are registered per group from the commit decoded a cycle
+  // ahead, and a group with nothing written keeps its load low.
+  logic                                          load_port_ctrl_q;
+  logic                                          load_timeout_q;
+  logic                                          load_bcast_q;
+  logic [         NUM_PORTS-1:0]                 load_vn_q;
+  logic [      ROUTE_GROUPS-1:FIRST_ROUTE_GROUP] load_route_q;
 
-  assign vn_new = vn_from_word(write_data);
-  assign vn_row = access_ok.vn ? shadow_vn[access.vn_port] : '0;
-  assign vn_old = vn_row[access.vn_vc];
-
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vn_clash
-    assign vn_clash[v] = (access.vn_vc != VC_W'(v)) && vn_new.valid && vn_row[v].valid &&
-                         (vn_row[v].vn == vn_new.vn);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_port_ctrl_q <= 1'b0;
+      load_timeout_q   <= 1'b0;
+      load_bcast_q     <= 1'b0;
+      load_vn_q        <= '0;
+      load_route_q     <= '0;
+    end else begin
+      load_port_ctrl_q <= next_commit && |{dirty_port_ctrl, write_port_ctrl_q};
+      load_timeout_q   <= next_commit &&
+                          |{dirty_src_stall, dirty_sink_stall, write_src_q, write_sink_q};
+      load_bcast_q     <= next_commit && |{dirty_bcast, write_bcast_q};
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        load_vn_q[p] <= next_commit && |{dirty_vn[p], dirty_vn_inv[p], write_vn_q[p]};
+      end
+      for (int g = FIRST_ROUTE_GROUP; g < ROUTE_GROUPS; g++) begin
+        load_route_q[g] <= next_commit &&
+                           |{dirty_route[g*ROUTE_GROUP_SIZE+:ROUTE_GROUP_SIZE],
+                             write_route_q[g*ROUTE_GROUP_SIZE+:ROUTE_GROUP_SIZE]};
+      end
+    end
   end
 
-  assign vn_map_conflict = sel_vn_map && |vn_clash;
+  // VN_MAP check against the other VCs of each port, and the entry it
+  // replaces. The check reads the shadow table of this cycle, because the
+  // access before may have changed it.
+  vn_entry_t [NUM_PORTS-1:0]              vn_old;
+  logic      [NUM_PORTS-1:0]              vn_clash;
+  logic      [NUM_PORTS-1:0]              vn_write;
+  logic      [NUM_PORTS-1:0][NUM_VNS-1:0] vn_old_hot;
 
-  // New entries, checked for legality by the register port
-  route_entry_t route_new;
-  port_ctrl_t   port_ctrl_new;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_vn_check
+    logic [NUM_VCS-1:0] clash;
 
-  assign route_new     = route_from_word(write_data);
-  assign port_ctrl_new = port_ctrl_from_word(write_data);
+    assign vn_old[p] = shadow_vn[p][vn_vc_q];
+
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      assign clash[v] = (vn_vc_q != VC_W'(v)) && vn_new_q.valid && shadow_vn[p][v].valid &&
+                        (shadow_vn[p][v].vn == vn_new_q.vn);
+    end
+
+    assign vn_clash[p]   = |clash;
+    assign vn_write[p]   = |write_vn_q[p] && !vn_clash[p];
+    assign vn_old_hot[p] = NUM_VNS'(vn_old[p].valid) << vn_old[p].vn;
+  end
+
+  assign vn_map_conflict = |(read_vn_q & vn_clash);
 
   // VN table and its inverse
   always_ff @(posedge clk or negedge rst_n) begin
@@ -294,18 +488,25 @@ module grm_cfg_tables
           shadow_vn[p][v] <= vn_reset(VC_W'(v));
         end
       end
-    end else if (write_vn) begin
-      shadow_vn[access.vn_port][access.vn_vc] <= vn_new;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (write_vn_q[p][v] && !vn_clash[p]) shadow_vn[p][v] <= vn_new_q;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_vn <= '0;
-    end else if (commit) begin
-      dirty_vn <= '0;
-    end else if (write_vn) begin
-      dirty_vn[access.vn_port][access.vn_vc] <= 1'b1;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (load_vn_q[p]) dirty_vn[p][v] <= 1'b0;
+          else if (write_vn_q[p][v] && !vn_clash[p]) dirty_vn[p][v] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -316,7 +517,7 @@ module grm_cfg_tables
   always_comb begin
     vn_inv_new       = '0;
     vn_inv_new.valid = 1'b1;
-    vn_inv_new.vc    = access.vn_vc;
+    vn_inv_new.vc    = vn_vc_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,20 +527,27 @@ module grm_cfg_tables
           shadow_vn_inv[p][n] <= vn_inv_reset(n);
         end
       end
-    end else if (write_vn) begin
-      if (vn_old.valid) shadow_vn_inv[access.vn_port][vn_old.vn] <= '0;
-      if (vn_new.valid) shadow_vn_inv[access.vn_port][vn_new.vn] <= vn_inv_new;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int n = 0; n < NUM_VNS; n++) begin
+          if (vn_write[p] && vn_new_hot_q[n]) shadow_vn_inv[p][n] <= vn_inv_new;
+          else if (vn_write[p] && vn_old_hot[p][n]) shadow_vn_inv[p][n] <= '0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_vn_inv <= '0;
-    end else if (commit) begin
-      dirty_vn_inv <= '0;
-    end else if (write_vn) begin
-      if (vn_old.valid) dirty_vn_inv[access.vn_port][vn_old.vn] <= 1'b1;
-      if (vn_new.valid) dirty_vn_inv[access.vn_port][vn_new.vn] <= 1'b1;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int n = 0; n < NUM_VNS; n++) begin
+          if (load_vn_q[p]) dirty_vn_inv[p][n] <= 1'b0;
+          else if (vn_write[p] && (vn_new_hot_q[n] || vn_old_hot[p][n]))
+            dirty_vn_inv[p][n] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -347,18 +555,21 @@ module grm_cfg_tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_route <= '0;
-    end else if (write_route) begin
-      shadow_route[access.route] <= route_new;
+    end else begin
+      for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
+        if (write_route_q[a]) shadow_route[a] <= route_new_q;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_route <= '0;
-    end else if (commit) begin
-      dirty_route <= '0;
-    end else if (write_route) begin
-      dirty_route[access.route] <= 1'b1;
+    end else begin
+      for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
+        if (load_route_q[a/ROUTE_GROUP_SIZE]) dirty_route[a] <= 1'b0;
+        else if (write_route_q[a]) dirty_route[a] <= 1'b1;
+      end
     end
   end
 
@@ -366,9 +577,11 @@ module grm_cfg_tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_timeout <= '0;
-    end else if (write_timeout) begin
-      if (access.sink) shadow_timeout[access.timeout].sink_stall <= write_data[TIMEOUT_W-1:0];
-      else shadow_timeout[access.timeout].src_stall <= write_data[TIMEOUT_W-1:0];
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (write_src_q[p]) shadow_timeout[p].src_stall <= timeout_new_q;
+        if (write_sink_q[p]) shadow_timeout[p].sink_stall <= timeout_new_q;
+      end
     end
   end
 
@@ -376,12 +589,12 @@ module grm_cfg_tables
     if (!rst_n) begin
       dirty_src_stall  <= '0;
       dirty_sink_stall <= '0;
-    end else if (commit) begin
+    end else if (load_timeout_q) begin
       dirty_src_stall  <= '0;
       dirty_sink_stall <= '0;
-    end else if (write_timeout) begin
-      if (access.sink) dirty_sink_stall[access.timeout] <= 1'b1;
-      else dirty_src_stall[access.timeout] <= 1'b1;
+    end else begin
+      dirty_src_stall  <= dirty_src_stall | write_src_q;
+      dirty_sink_stall <= dirty_sink_stall | write_sink_q;
     end
   end
 
@@ -391,59 +604,86 @@ module grm_cfg_tables
         shadow_port_ctrl[p].enable      <= 1'b1;
         shadow_port_ctrl[p].share_limit <= SHARE_W'(MAX_SHARE);
       end
-    end else if (write_port_ctrl) begin
-      shadow_port_ctrl[access.port_ctrl] <= port_ctrl_new;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (write_port_ctrl_q[p]) shadow_port_ctrl[p] <= port_ctrl_new_q;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_port_ctrl <= '0;
-    end else if (commit) begin
+    end else if (load_port_ctrl_q) begin
       dirty_port_ctrl <= '0;
-    end else if (write_port_ctrl) begin
-      dirty_port_ctrl[access.port_ctrl] <= 1'b1;
+    end else begin
+      dirty_port_ctrl <= dirty_port_ctrl | write_port_ctrl_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_bcast <= '0;
-    end else if (write_bcast) begin
-      shadow_bcast[access.bcast] <= bcast_from_word(write_data);
+    end else begin
+      for (int c = 0; c < NUM_BC_CHANS; c++) begin
+        if (write_bcast_q[c]) shadow_bcast[c] <= bcast_new_q;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_bcast <= '0;
-    end else if (commit) begin
+    end else if (load_bcast_q) begin
       dirty_bcast <= '0;
-    end else if (write_bcast) begin
-      dirty_bcast[access.bcast] <= 1'b1;
+    end else begin
+      dirty_bcast <= dirty_bcast | write_bcast_q;
     end
   end
 
   // ==========================================================================
   // Shadow read
   // ==========================================================================
+  // At most one select is high, so the tables and groups are combined by OR
+  logic [31:0] port_ctrl_word;
+  logic [31:0] timeout_word;
+  logic [31:0] bcast_word;
+  logic [31:0] vn_word;
+  logic [31:0] route_word;
+  logic [31:0] inv_word;
+
   always_comb begin
-    read_data = '0;
-    if (sel_port_ctrl && access_ok.port_ctrl) begin
-      read_data = port_ctrl_to_word(shadow_port_ctrl[access.port_ctrl]);
-    end else if (sel_timeout && access_ok.timeout) begin
-      read_data = access.sink ? 32'(shadow_timeout[access.timeout].sink_stall) :
-                                32'(shadow_timeout[access.timeout].src_stall);
-    end else if (sel_bcast && access_ok.bcast) begin
-      read_data = bcast_to_word(shadow_bcast[access.bcast]);
-    end else if (sel_vn_map && access_ok.vn) begin
-      read_data = vn_to_word(vn_old);
-    end else if (sel_route && access_ok.route) begin
-      read_data = route_to_word(shadow_route[access.route]);
-    end else if (sel_vn_inv && access_ok.inv) begin
-      read_data = vn_inv_to_word(shadow_vn_inv[access.inv_port][access.inv_vn]);
+    port_ctrl_word = '0;
+    timeout_word   = '0;
+    bcast_word     = '0;
+    vn_word        = '0;
+    route_word     = '0;
+    inv_word       = '0;
+
+    if (read_port_ctrl_q) begin
+      port_ctrl_word = port_ctrl_to_word(shadow_port_ctrl[port_ctrl_index_q]);
+    end
+    if (read_timeout_q) begin
+      timeout_word = timeout_sink_q ? 32'(shadow_timeout[timeout_index_q].sink_stall) :
+                                      32'(shadow_timeout[timeout_index_q].src_stall);
+    end
+    if (read_bcast_q) begin
+      bcast_word = bcast_to_word(shadow_bcast[bcast_index_q]);
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (read_vn_q[p]) vn_word |= vn_to_word(vn_old[p]);
+      if (read_inv_q[p]) inv_word |= vn_inv_to_word(shadow_vn_inv[p][inv_index_q[p]]);
+    end
+
+    for (int g = FIRST_ROUTE_GROUP; g < ROUTE_GROUPS; g++) begin
+      if (read_route_q[g]) begin
+        route_word |= route_to_word(shadow_route[g*ROUTE_GROUP_SIZE+int'(route_index_q[g])]);
+      end
     end
   end
+
+  assign read_data = port_ctrl_word | timeout_word | bcast_word | vn_word | route_word | inv_word;
 
   // ==========================================================================
   // Scrubber
@@ -591,8 +831,8 @@ module grm_cfg_tables
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          if (commit ? dirty_vn[p][v] : fix_vn_hit[p][v]) begin
-            live_vn[p][v] <= (fix_clear && !commit) ? '0 : sealed_vn[p][v];
+          if ((load_vn_q[p] && dirty_vn[p][v]) || fix_vn_hit[p][v]) begin
+            live_vn[p][v] <= (fix_vn_hit[p][v] && fix_clear) ? '0 : sealed_vn[p][v];
           end
         end
       end
@@ -609,8 +849,8 @@ module grm_cfg_tables
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int n = 0; n < NUM_VNS; n++) begin
-          if (commit ? dirty_vn_inv[p][n] : fix_vn_inv_hit[p][n]) begin
-            live_vn_inv[p][n] <= (fix_clear && !commit) ? '0 : sealed_vn_inv[p][n];
+          if ((load_vn_q[p] && dirty_vn_inv[p][n]) || fix_vn_inv_hit[p][n]) begin
+            live_vn_inv[p][n] <= (fix_vn_inv_hit[p][n] && fix_clear) ? '0 : sealed_vn_inv[p][n];
           end
         end
       end
@@ -624,8 +864,8 @@ module grm_cfg_tables
     end else begin
       live_route[FIRST_LOG_ADDR-1:0] <= '0;
       for (int a = FIRST_LOG_ADDR; a < NUM_LOG_ADDRS; a++) begin
-        if (commit ? dirty_route[a] : fix_route_hit[a]) begin
-          live_route[a] <= (fix_clear && !commit) ? '0 : sealed_route[a];
+        if ((load_route_q[a/ROUTE_GROUP_SIZE] && dirty_route[a]) || fix_route_hit[a]) begin
+          live_route[a] <= (fix_route_hit[a] && fix_clear) ? '0 : sealed_route[a];
         end
       end
     end
@@ -636,15 +876,17 @@ module grm_cfg_tables
       live_timeout <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (commit ? dirty_src_stall[p] : fix_src_hit[p]) begin
+        if ((load_timeout_q && dirty_src_stall[p]) || fix_src_hit[p]) begin
           live_timeout[p].limits.src_stall <=
-              (fix_clear && !commit) ? '0 : sealed_timeout[p].limits.src_stall;
-          live_timeout[p].src_parity <= !(fix_clear && !commit) && sealed_timeout[p].src_parity;
+              (fix_src_hit[p] && fix_clear) ? '0 : sealed_timeout[p].limits.src_stall;
+          live_timeout[p].src_parity <= !(fix_src_hit[p] && fix_clear) &&
+                                        sealed_timeout[p].src_parity;
         end
-        if (commit ? dirty_sink_stall[p] : fix_sink_hit[p]) begin
+        if ((load_timeout_q && dirty_sink_stall[p]) || fix_sink_hit[p]) begin
           live_timeout[p].limits.sink_stall <=
-              (fix_clear && !commit) ? '0 : sealed_timeout[p].limits.sink_stall;
-          live_timeout[p].sink_parity <= !(fix_clear && !commit) && sealed_timeout[p].sink_parity;
+              (fix_sink_hit[p] && fix_clear) ? '0 : sealed_timeout[p].limits.sink_stall;
+          live_timeout[p].sink_parity <= !(fix_sink_hit[p] && fix_clear) &&
+                                         sealed_timeout[p].sink_parity;
         end
       end
     end
@@ -657,8 +899,8 @@ module grm_cfg_tables
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (commit ? dirty_port_ctrl[p] : fix_port_ctrl_hit[p]) begin
-          live_port_ctrl[p] <= (fix_clear && !commit) ? '0 : sealed_port_ctrl[p];
+        if ((load_port_ctrl_q && dirty_port_ctrl[p]) || fix_port_ctrl_hit[p]) begin
+          live_port_ctrl[p] <= (fix_port_ctrl_hit[p] && fix_clear) ? '0 : sealed_port_ctrl[p];
         end
       end
     end
@@ -669,8 +911,8 @@ module grm_cfg_tables
       live_bcast <= '0;
     end else begin
       for (int c = 0; c < NUM_BC_CHANS; c++) begin
-        if (commit ? dirty_bcast[c] : fix_bcast_hit[c]) begin
-          live_bcast[c] <= (fix_clear && !commit) ? '0 : sealed_bcast[c];
+        if ((load_bcast_q && dirty_bcast[c]) || fix_bcast_hit[c]) begin
+          live_bcast[c] <= (fix_bcast_hit[c] && fix_clear) ? '0 : sealed_bcast[c];
         end
       end
     end
