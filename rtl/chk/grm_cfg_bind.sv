@@ -15,6 +15,14 @@ bind grm_cfg grm_cfg_chk u_cfg_chk (
     .pready             (pready),
     .pslverr            (pslverr),
     .forward            (forward),
+    .apb_access_q       (apb_access_q),
+    .inband_turn        (inband_turn),
+    .local_done         (local_done),
+    .reg_write          (reg_write),
+    .table_write_count  ($countones(
+        {u_tables.write_port_ctrl_q, u_tables.write_src_q, u_tables.write_sink_q,
+         u_tables.write_bcast_q, u_tables.write_vn_q, u_tables.write_route_q}
+    )),
     .shadow_vn          (u_tables.shadow_vn),
     .shadow_vn_inv      (u_tables.shadow_vn_inv),
     .cfg_vn_table       (cfg_vn_table),

@@ -20,6 +20,13 @@ module grm_cfg_chk
     input logic                  pslverr,
     input logic                  forward,
 
+    // Register port claims and strobes, registered a cycle ahead
+    input logic              apb_access_q,
+    input logic              inband_turn,
+    input logic              local_done,
+    input logic              reg_write,
+    input logic [31:0]       table_write_count,
+
     // VN tables
     input vn_entry_t     [    NUM_PORTS-1:0][NUM_VCS-1:0] shadow_vn,
     input vn_inv_entry_t [    NUM_PORTS-1:0][NUM_VNS-1:0] shadow_vn_inv,
@@ -130,6 +137,23 @@ module grm_cfg_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    psel && penable && psel_seen_q && !forward |-> pready)
   else $error("wait state on a local register");
+
+  // The claim of the path registered in the cycle before is the APB phase
+  // itself, once a cycle after reset has been seen
+  a_apb_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_access_q == (psel && penable) || (psel && penable && !psel_seen_q))
+  else $error("registered APB claim differs from the access phase");
+
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(apb_access_q && inband_turn))
+  else $error("APB and in-band access own the register path together");
+
+  // Every entry strobe belongs to a local write that completes in its cycle
+  a_table_write_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   table_write_count <= 1 && (table_write_count == 0 || (local_done && reg_write)))
+  else $error("table write strobe outside a completing local write");
 
   a_inband_decoded_held :
   assert property (@(posedge clk) disable iff (!rst_n) inband_decoded |-> inband_cfg_req)
