@@ -52,11 +52,14 @@ module grm_cfg_tables
   localparam int unsigned INV_PORT_FIELD_W = 4;
   localparam int unsigned INV_VN_FIELD_W = 6;
 
-  // The routing table is read and committed in groups of entries
-  localparam int unsigned ROUTE_GROUP_W = 5;
+  // The routing and broadcast tables are read in groups of entries, each
+  // with its own copy of the index
+  localparam int unsigned ROUTE_GROUP_W = 4;
   localparam int unsigned ROUTE_GROUP_SIZE = 2 ** ROUTE_GROUP_W;
   localparam int unsigned ROUTE_GROUPS = NUM_LOG_ADDRS / ROUTE_GROUP_SIZE;
   localparam int unsigned FIRST_ROUTE_GROUP = FIRST_LOG_ADDR / ROUTE_GROUP_SIZE;
+  localparam int unsigned BCAST_GROUP_W = 4;
+  localparam int unsigned BCAST_GROUPS = NUM_BC_CHANS / 2 ** BCAST_GROUP_W;
 
   if (FIRST_LOG_ADDR % ROUTE_GROUP_SIZE != 0 || NUM_LOG_ADDRS % ROUTE_GROUP_SIZE != 0)
   begin : g_route_group_check
@@ -285,7 +288,7 @@ module grm_cfg_tables
   // Read selects
   logic                                                  read_port_ctrl_q;
   logic                                                  read_timeout_q;
-  logic                                                  read_bcast_q;
+  logic [      BCAST_GROUPS-1:0]                         read_bcast_q;
   logic [         NUM_PORTS-1:0]                         read_vn_q;
   logic [      ROUTE_GROUPS-1:FIRST_ROUTE_GROUP]         read_route_q;
   logic [         NUM_PORTS-1:0]                         read_inv_q;
@@ -294,14 +297,17 @@ module grm_cfg_tables
     if (!rst_n) begin
       read_port_ctrl_q <= 1'b0;
       read_timeout_q   <= 1'b0;
-      read_bcast_q     <= 1'b0;
+      read_bcast_q     <= '0;
       read_vn_q        <= '0;
       read_route_q     <= '0;
       read_inv_q       <= '0;
     end else begin
       read_port_ctrl_q <= next_sel_port_ctrl;
       read_timeout_q   <= next_sel_timeout;
-      read_bcast_q     <= next_sel_bcast;
+      for (int g = 0; g < BCAST_GROUPS; g++) begin
+        read_bcast_q[g] <= next_sel_bcast &&
+                           next.bcast[BC_CHAN_W-1:BCAST_GROUP_W] == (BC_CHAN_W - BCAST_GROUP_W)'(g);
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         read_vn_q[p]  <= next_sel_vn_map && next.vn_port == PORT_W'(p);
         read_inv_q[p] <= next_sel_vn_inv && next.inv_port == PORT_W'(p);
@@ -320,9 +326,9 @@ module grm_cfg_tables
   logic           [PORT_W-1:0]                                      timeout_index_q;
   logic                                                             timeout_sink_q;
   logic           [TIMEOUT_W-1:0]                                   timeout_new_q;
-  logic           [BC_CHAN_W-1:0]                                   bcast_index_q;
+  logic           [BCAST_GROUPS-1:0][BCAST_GROUP_W-1:0]             bcast_index_q;
   bcast_entry_t                                                     bcast_new_q;
-  logic           [VC_W-1:0]                                        vn_vc_q;
+  logic           [NUM_PORTS-1:0][VC_W-1:0]                         vn_vc_q;
   vn_entry_t                                                        vn_new_q;
   logic           [NUM_VNS-1:0]                                     vn_new_hot_q;
   route_entry_t                                                     route_new_q;
@@ -353,21 +359,40 @@ module grm_cfg_tables
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bcast_index_q <= '0;
-      bcast_new_q   <= '0;
+      bcast_new_q <= '0;
     end else if (next_sel_bcast) begin
-      bcast_index_q <= next.bcast;
-      bcast_new_q   <= bcast_from_word(next_write_data);
+      bcast_new_q <= bcast_from_word(next_write_data);
+    end
+  end
+
+  for (genvar g = 0; g < BCAST_GROUPS; g++) begin : g_bcast_index
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bcast_index_q[g] <= '0;
+      end else if (next_sel_bcast && next.bcast[BC_CHAN_W-1:BCAST_GROUP_W] ==
+                   (BC_CHAN_W - BCAST_GROUP_W)'(g)) begin
+        bcast_index_q[g] <= next.bcast[BCAST_GROUP_W-1:0];
+      end
+    end
+  end
+
+  // Each port checks a VN_MAP write against its own row with its own copy
+  // of the VC index
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_vn_vc
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        vn_vc_q[p] <= '0;
+      end else if (next_sel_vn_map && next.vn_port == PORT_W'(p)) begin
+        vn_vc_q[p] <= next.vn_vc;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vn_vc_q      <= '0;
       vn_new_q     <= '0;
       vn_new_hot_q <= '0;
     end else if (next_sel_vn_map) begin
-      vn_vc_q      <= next.vn_vc;
       vn_new_q     <= vn_from_word(next_write_data);
       vn_new_hot_q <= NUM_VNS'(next_write_data[8]) << next_write_data[VN_W-1:0];
     end
@@ -466,10 +491,10 @@ module grm_cfg_tables
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_vn_check
     logic [NUM_VCS-1:0] clash;
 
-    assign vn_old[p] = shadow_vn[p][vn_vc_q];
+    assign vn_old[p] = shadow_vn[p][vn_vc_q[p]];
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-      assign clash[v] = (vn_vc_q != VC_W'(v)) && vn_new_q.valid && shadow_vn[p][v].valid &&
+      assign clash[v] = (vn_vc_q[p] != VC_W'(v)) && vn_new_q.valid && shadow_vn[p][v].valid &&
                         (shadow_vn[p][v].vn == vn_new_q.vn);
     end
 
@@ -512,12 +537,14 @@ module grm_cfg_tables
 
   // The new mapping is applied after the old one is cleared, so rewriting
   // an entry with its current value leaves the inverse entry valid
-  vn_inv_entry_t vn_inv_new;
+  vn_inv_entry_t [NUM_PORTS-1:0] vn_inv_new;
 
   always_comb begin
-    vn_inv_new       = '0;
-    vn_inv_new.valid = 1'b1;
-    vn_inv_new.vc    = vn_vc_q;
+    vn_inv_new = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      vn_inv_new[p].valid = 1'b1;
+      vn_inv_new[p].vc    = vn_vc_q[p];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -530,7 +557,7 @@ module grm_cfg_tables
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int n = 0; n < NUM_VNS; n++) begin
-          if (vn_write[p] && vn_new_hot_q[n]) shadow_vn_inv[p][n] <= vn_inv_new;
+          if (vn_write[p] && vn_new_hot_q[n]) shadow_vn_inv[p][n] <= vn_inv_new[p];
           else if (vn_write[p] && vn_old_hot[p][n]) shadow_vn_inv[p][n] <= '0;
         end
       end
@@ -667,8 +694,10 @@ module grm_cfg_tables
       timeout_word = timeout_sink_q ? 32'(shadow_timeout[timeout_index_q].sink_stall) :
                                       32'(shadow_timeout[timeout_index_q].src_stall);
     end
-    if (read_bcast_q) begin
-      bcast_word = bcast_to_word(shadow_bcast[bcast_index_q]);
+    for (int g = 0; g < BCAST_GROUPS; g++) begin
+      if (read_bcast_q[g]) begin
+        bcast_word |= bcast_to_word(shadow_bcast[g*2**BCAST_GROUP_W+int'(bcast_index_q[g])]);
+      end
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
