@@ -297,8 +297,9 @@ module grm_cfg
   // Strobes of the next access
   // ==========================================================================
   // A local access completes in the cycle it owns the path, so its table and
-  // register writes are decoded into strobes a cycle ahead. Only a VN_MAP
-  // write is checked again in its own cycle, against the shadow table.
+  // register writes are decoded into strobes a cycle ahead. The VN_MAP rule
+  // alone is checked in the write's own cycle, because it reads the shadow
+  // table, which the access before may have changed.
   logic                  next_local;
   logic                  next_accept;
   logic [APB_ADDR_W-1:0] next_word_addr;
