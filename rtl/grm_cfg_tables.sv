@@ -287,7 +287,8 @@ module grm_cfg_tables
 
   // Read selects
   logic                                                  read_port_ctrl_q;
-  logic                                                  read_timeout_q;
+  logic                                                  read_src_q;
+  logic                                                  read_sink_q;
   logic [      BCAST_GROUPS-1:0]                         read_bcast_q;
   logic [         NUM_PORTS-1:0]                         read_vn_q;
   logic [      ROUTE_GROUPS-1:FIRST_ROUTE_GROUP]         read_route_q;
@@ -296,14 +297,16 @@ module grm_cfg_tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_port_ctrl_q <= 1'b0;
-      read_timeout_q   <= 1'b0;
+      read_src_q       <= 1'b0;
+      read_sink_q      <= 1'b0;
       read_bcast_q     <= '0;
       read_vn_q        <= '0;
       read_route_q     <= '0;
       read_inv_q       <= '0;
     end else begin
       read_port_ctrl_q <= next_sel_port_ctrl;
-      read_timeout_q   <= next_sel_timeout;
+      read_src_q       <= next_sel_timeout && !next.sink;
+      read_sink_q      <= next_sel_timeout && next.sink;
       for (int g = 0; g < BCAST_GROUPS; g++) begin
         read_bcast_q[g] <= next_sel_bcast &&
                            next.bcast[BC_CHAN_W-1:BCAST_GROUP_W] == (BC_CHAN_W - BCAST_GROUP_W)'(g);
@@ -323,8 +326,8 @@ module grm_cfg_tables
   // Indexes and write data, each loaded only for its own table or group
   logic           [PORT_W-1:0]                                      port_ctrl_index_q;
   port_ctrl_t                                                       port_ctrl_new_q;
-  logic           [PORT_W-1:0]                                      timeout_index_q;
-  logic                                                             timeout_sink_q;
+  logic           [PORT_W-1:0]                                      src_index_q;
+  logic           [PORT_W-1:0]                                      sink_index_q;
   logic           [TIMEOUT_W-1:0]                                   timeout_new_q;
   logic           [BCAST_GROUPS-1:0][BCAST_GROUP_W-1:0]             bcast_index_q;
   bcast_entry_t                                                     bcast_new_q;
@@ -347,13 +350,25 @@ module grm_cfg_tables
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timeout_index_q <= '0;
-      timeout_sink_q  <= 1'b0;
-      timeout_new_q   <= '0;
+      timeout_new_q <= '0;
     end else if (next_sel_timeout) begin
-      timeout_index_q <= next.timeout;
-      timeout_sink_q  <= next.sink;
-      timeout_new_q   <= next_write_data[TIMEOUT_W-1:0];
+      timeout_new_q <= next_write_data[TIMEOUT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_index_q <= '0;
+    end else if (next_sel_timeout && !next.sink) begin
+      src_index_q <= next.timeout;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sink_index_q <= '0;
+    end else if (next_sel_timeout && next.sink) begin
+      sink_index_q <= next.timeout;
     end
   end
 
@@ -690,9 +705,11 @@ module grm_cfg_tables
     if (read_port_ctrl_q) begin
       port_ctrl_word = port_ctrl_to_word(shadow_port_ctrl[port_ctrl_index_q]);
     end
-    if (read_timeout_q) begin
-      timeout_word = timeout_sink_q ? 32'(shadow_timeout[timeout_index_q].sink_stall) :
-                                      32'(shadow_timeout[timeout_index_q].src_stall);
+    if (read_src_q) begin
+      timeout_word = 32'(shadow_timeout[src_index_q].src_stall);
+    end
+    if (read_sink_q) begin
+      timeout_word = 32'(shadow_timeout[sink_index_q].sink_stall);
     end
     for (int g = 0; g < BCAST_GROUPS; g++) begin
       if (read_bcast_q[g]) begin
