@@ -144,8 +144,10 @@ clean:
 # Synthesis and corner timing (outside CI)
 # ============================================================================
 # The large units are synthesized in flow runs of their own, two at a time,
-# and the top run leaves them as black boxes. OpenSTA links all the netlists,
-# so the paths between units are timed. SYN_TOP can name one unit instead.
+# and the top run leaves them as black boxes. OpenROAD links all the
+# netlists, so the paths between units are timed, once as synthesized and
+# once after its own buffering. SYN_TOP can name one unit instead, and
+# synth_timing times the netlists already in SYN_WORK without synthesis.
 SYN_TOP   ?= grm_top
 SYN_WORK  ?= $(TMPDIR)/grm_syn
 SYN_JOBS  ?= 2
@@ -155,14 +157,17 @@ SYN_FLOW   = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile WORK_HOME=$(SYN_WOR
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1)
 SYN_NETLIST = $(SYN_WORK)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
 
-.PHONY: synth $(SYN_PARTS:%=synth_%)
+.PHONY: synth synth_timing $(SYN_PARTS:%=synth_%)
 synth:
 	mkdir -p $(SYN_WORK)
 	$(MAKE) -j$(SYN_JOBS) $(SYN_PARTS:%=synth_%)
+	$(MAKE) synth_timing
+
+synth_timing:
 	rm -f $(SYN_WORK)/reports/ihp-sg13g2/$(SYN_TOP)/base/sta_*
 	SYN_NETLISTS="$(foreach part,$(SYN_PARTS),$(call SYN_NETLIST,$(part)))" \
-	  $(call SYN_FLOW,$(SYN_TOP)) run OPENROAD_EXE=$$(command -v sta) \
-	  RUN_SCRIPT=$(CURDIR)/scripts/sta.tcl RUN_LOG_NAME_STEM=1_3_sta
+	  $(call SYN_FLOW,$(SYN_TOP)) run OPENROAD_EXE=$$(command -v openroad) \
+	  NUM_CORES=$(SYN_JOBS) RUN_SCRIPT=$(CURDIR)/scripts/sta.tcl RUN_LOG_NAME_STEM=1_3_sta
 	scripts/synth_report.sh $(SYN_WORK) $(SYN_TOP) $(SYN_PARTS)
 
 $(SYN_PARTS:%=synth_%): synth_%:

@@ -1,23 +1,38 @@
 # ============================================================================
-# sta.tcl : corner timing of the synthesized netlists
+# sta.tcl : corner timing of the netlists before and after buffering
 # ============================================================================
 
 # Design
+# OpenROAD builds a database of the linked netlists, so it needs the LEF
+# views of the cells and macros as well as their timing.
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
   foreach lib $::env([string toupper $corner]_LIB_FILES) {
     read_liberty -corner $corner $lib
   }
 }
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+foreach lef $::env(ADDITIONAL_LEFS) {
+  read_lef $lef
+}
 foreach netlist $::env(SYN_NETLISTS) {
   read_verilog $netlist
 }
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
+set_dont_use $::env(DONT_USE_CELLS)
+
+# Wire load
+# Nothing is placed, so every net takes the wire of the default model of
+# the standard-cell library (1k) by its fanout, before and after buffering.
+# The model that the library selects by area would be 500k for the block,
+# which loads a net of one pin with 0.38 pF, more than a cell may drive.
+set_wire_load_model -name 1k
 
 # Resets
-# The reset nets are not buffered before placement, so their delays mean
-# nothing yet. Paths from the reset sources and into the asynchronous reset
+# The reset nets reach most registers, and their delays mean nothing until
+# they are buffered along the placement. Paths from the reset sources and into the asynchronous reset
 # pins are left to the placed design, and only data pins are timed here.
 # A register without reset has its reset pin tied off and gives no source.
 set reset_pins [all_registers -async_pins]
@@ -33,12 +48,15 @@ set_false_path -to $reset_pins
 # Endpoints by unit
 # A register belongs to the unit instance named by the first level of its
 # path, and the output ports form a group of their own.
-set unit_pins [dict create ports [all_outputs]]
-foreach pin [all_registers -data_pins] {
-  set cell [get_full_name [get_cells -of_objects $pin]]
-  set slash [string first / $cell]
-  set unit [expr {$slash < 0 ? "top" : [string range $cell 0 [expr {$slash - 1}]]}]
-  dict lappend unit_pins $unit $pin
+proc unit_endpoints { } {
+  set unit_pins [dict create ports [all_outputs]]
+  foreach pin [all_registers -data_pins] {
+    set cell [get_full_name [get_cells -of_objects $pin]]
+    set slash [string first / $cell]
+    set unit [expr {$slash < 0 ? "top" : [string range $cell 0 [expr {$slash - 1}]]}]
+    dict lappend unit_pins $unit $pin
+  }
+  return $unit_pins
 }
 
 # Logic levels and buffers of a path, not counting its start cell
@@ -65,43 +83,90 @@ proc path_line { path } {
     [get_full_name [get_property $path endpoint]]
 }
 
-# Summary, one figure a line
+proc buffer_count { } {
+  llength [get_cells -hierarchical -filter "ref_name =~ sg13g2_buf_*" *]
+}
+
+# Figures of one netlist state, one a line, each led by the state's name
+proc report_state { report state } {
+  puts $report [format "%s cells %d buffers %d area %.0f" $state \
+    [sta::network_leaf_instance_count] [buffer_count] [expr {[rsz::design_area] * 1e12}]]
+  foreach corner {slow fast} {
+    puts $report "$state $corner setup_wns [format %.3f [worst_slack -corner $corner -max]]"
+    puts $report "$state $corner hold_wns [format %.3f [worst_slack -corner $corner -min]]"
+    puts $report "$state $corner setup_tns [format %.3f [total_negative_slack -corner $corner -max]]"
+  }
+
+  # Pins over the limits of the library, by check
+  # sta::max_fanout_violation_count crashes in this OpenROAD, so the
+  # violators are counted from the report instead.
+  set file $::env(REPORTS_DIR)/sta_${state}_limits.txt
+  report_check_types -max_slew -max_capacitance -max_fanout -violators > $file
+  set counts [dict create slew 0 capacitance 0 fanout 0]
+  set check ""
+  set stream [open $file]
+  while { [gets $stream line] >= 0 } {
+    if { [regexp {^max (slew|capacitance|fanout)$} $line -> name] } {
+      set check $name
+    } elseif { $check ne "" && [string match "*(VIOLATED)" $line] } {
+      dict incr counts $check
+    }
+  }
+  close $stream
+  puts $report [format "%s violations slew %d capacitance %d fanout %d" $state \
+    [dict get $counts slew] [dict get $counts capacitance] [dict get $counts fanout]]
+
+  # Worst setup at the slow corner and hold at the fast corner, per unit
+  # A search frees the paths of the one before, so each is read at once.
+  dict for {unit pins} [unit_endpoints] {
+    set hold [find_timing_paths -to $pins -corner fast -path_delay min \
+                -group_path_count 1 -endpoint_path_count 1]
+    set hold_slack [expr {[llength $hold] ? [get_property [lindex $hold 0] slack] : "none"}]
+    set lines {}
+    foreach path [find_timing_paths -to $pins -corner slow -path_delay max \
+                    -group_path_count 5 -endpoint_path_count 1 -sort_by_slack] {
+      lappend lines [path_line $path]
+    }
+    if { [llength $lines] == 0 || $hold_slack eq "none" } {
+      puts $report "$state unit $unit unconstrained"
+      continue
+    }
+    puts $report [format "%s unit %s setup %s hold %.3f" $state $unit [lindex $lines 0 0] $hold_slack]
+    foreach line $lines {
+      puts $report "$state path $unit $line"
+    }
+  }
+  flush $report
+
+  report_checks -corner slow -path_delay max -group_path_count 10 \
+    -fields {fanout cap slew} > $::env(REPORTS_DIR)/sta_${state}_slow_setup.txt
+  report_checks -corner fast -path_delay min -group_path_count 10 \
+    > $::env(REPORTS_DIR)/sta_${state}_fast_hold.txt
+}
+
+# Summary
+# The netlist is timed as synthesized, and again after its ABC buffers are
+# removed and repair_design has buffered it for slew, capacitance and fanout
+# with no placement. The pre-placement mode is needed, because without it
+# repair_design finds every pin in one spot and leaves nets of a hundred
+# loads unbuffered.
 set report [open $::env(REPORTS_DIR)/sta_summary.txt w]
 set names {}
 foreach source $reset_sources {
   lappend names [get_full_name $source]
 }
 puts $report "reset_sources [lsort $names]"
-foreach corner {slow fast} {
-  puts $report "$corner setup_wns [format %.3f [worst_slack -corner $corner -max]]"
-  puts $report "$corner hold_wns [format %.3f [worst_slack -corner $corner -min]]"
-  puts $report "$corner setup_tns [format %.3f [total_negative_slack -corner $corner -max]]"
-}
 
-# Worst setup at the slow corner and hold at the fast corner, per unit
-# A search frees the paths of the one before, so each is read at once.
-dict for {unit pins} $unit_pins {
-  set hold [find_timing_paths -to $pins -corner fast -path_delay min \
-              -group_path_count 1 -endpoint_path_count 1]
-  set hold_slack [expr {[llength $hold] ? [get_property [lindex $hold 0] slack] : "none"}]
-  set lines {}
-  foreach path [find_timing_paths -to $pins -corner slow -path_delay max \
-                  -group_path_count 5 -endpoint_path_count 1 -sort_by_slack] {
-    lappend lines [path_line $path]
-  }
-  if { [llength $lines] == 0 || $hold_slack eq "none" } {
-    puts $report "unit $unit unconstrained"
-    continue
-  }
-  puts $report [format "unit %s setup %s hold %.3f" $unit [lindex $lines 0 0] $hold_slack]
-  foreach line $lines {
-    puts $report "path $unit $line"
-  }
-}
+set start [clock seconds]
+report_state $report synth
+puts "synth state timed in [expr {[clock seconds] - $start}] s"
+
+set start [clock seconds]
+remove_buffers
+repair_design -pre_placement
+puts "buffered in [expr {[clock seconds] - $start}] s"
+
+set start [clock seconds]
+report_state $report buffered
+puts "buffered state timed in [expr {[clock seconds] - $start}] s"
 close $report
-
-# Full paths
-report_checks -corner slow -path_delay max -group_path_count 10 \
-  -fields {fanout cap slew} > $::env(REPORTS_DIR)/sta_slow_setup.txt
-report_checks -corner fast -path_delay min -group_path_count 10 \
-  > $::env(REPORTS_DIR)/sta_fast_hold.txt

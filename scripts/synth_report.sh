@@ -84,41 +84,107 @@ awk -v parts="$parts" '
 ' "${stats[@]}"
 
 # Slack
-# The reset sources, corner figures and every unit and path line must parse,
-# and a negative slack fails the check.
+# Every line of the summary must parse, and both netlist states must be
+# there in full. The netlist as synthesized is shown for comparison, and
+# the target is judged on the buffered one: a negative slack there fails,
+# and so does a pin left over a slew, capacitance or fanout limit, because
+# its delay would then come from outside the library's tables.
 awk '
   function fail(text) { print "FAIL: " text; failed = 1; exit 1 }
-  function slack(value) { if (value + 0 < 0) negative++ }
+  function known(state) { if (state != "synth" && state != "buffered") fail("unknown netlist state " state " in line " FNR) }
+  function slack(state, value) { if (state == "buffered" && value + 0 < 0) negative++ }
   /^reset_sources( [^ ]+)*$/ {
     for (i = 2; i <= NF; i++)
       if ($i != "rst_n" && $i !~ /u_rst_sync\//) fail("reset from " $i ", not from rst_n or its synchronizer")
     resets = NF - 1
     next
   }
-  /^(slow|fast) (setup_wns|hold_wns|setup_tns) -?[0-9]+\.[0-9]+$/ {
-    corner[$1 " " $2] = $3
-    slack($3)
+  /^[a-z]+ cells [0-9]+ buffers [0-9]+ area [0-9]+$/ {
+    known($1)
+    cells[$1] = $3
+    buffers[$1] = $5
+    area[$1] = $7
     next
   }
-  /^unit [^ ]+ setup -?[0-9]+\.[0-9]+ hold -?[0-9]+\.[0-9]+$/ {
-    units[++count] = sprintf("%-24s %10s %10s", $2, $4, $6)
-    slack($4)
-    slack($6)
+  /^[a-z]+ violations slew [0-9]+ capacitance [0-9]+ fanout [0-9]+$/ {
+    known($1)
+    limits[$1] = $4 " " $6 " " $8
+    over[$1] = $4 + $6 + $8
     next
   }
-  /^unit [^ ]+ unconstrained$/ { units[++count] = sprintf("%-24s %21s", $2, "unconstrained"); next }
-  /^path [^ ]+ -?[0-9]+\.[0-9]+ [0-9]+ [0-9]+ [^ ]+ [^ ]+$/ { slack($3); next }
+  /^[a-z]+ (slow|fast) (setup_wns|hold_wns|setup_tns) -?[0-9]+\.[0-9]+$/ {
+    known($1)
+    corner[$1 " " $2 " " $3] = $4
+    slack($1, $4)
+    next
+  }
+  /^[a-z]+ unit [^ ]+ setup -?[0-9]+\.[0-9]+ hold -?[0-9]+\.[0-9]+$/ {
+    known($1)
+    if (!(($3) in unit_seen)) order[++count] = $3
+    unit_seen[$3] = 1
+    setup[$1 " " $3] = $5
+    hold[$1 " " $3] = $7
+    units[$1]++
+    slack($1, $5)
+    slack($1, $7)
+    next
+  }
+  /^[a-z]+ unit [^ ]+ unconstrained$/ {
+    known($1)
+    if (!(($3) in unit_seen)) order[++count] = $3
+    unit_seen[$3] = 1
+    setup[$1 " " $3] = "-"
+    hold[$1 " " $3] = "-"
+    units[$1]++
+    next
+  }
+  /^[a-z]+ path [^ ]+ -?[0-9]+\.[0-9]+ [0-9]+ [0-9]+ [^ ]+ [^ ]+$/ {
+    known($1)
+    slack($1, $4)
+    next
+  }
   { fail("unparsed line " FNR " of sta_summary.txt: " $0) }
   END {
     if (failed) exit 1
     if (resets == 0) fail("no reset source in sta_summary.txt")
+    split("synth buffered", states, " ")
     split("slow setup_wns,slow hold_wns,slow setup_tns,fast setup_wns,fast hold_wns,fast setup_tns", keys, ",")
-    for (i = 1; i <= 6; i++) if (!(keys[i] in corner)) fail("no " keys[i] " in sta_summary.txt")
-    printf "\n%-6s %10s %10s %10s\n", "corner", "setup_wns", "hold_wns", "setup_tns"
-    printf "%-6s %10s %10s %10s\n", "slow", corner["slow setup_wns"], corner["slow hold_wns"], corner["slow setup_tns"]
-    printf "%-6s %10s %10s %10s\n", "fast", corner["fast setup_wns"], corner["fast hold_wns"], corner["fast setup_tns"]
-    printf "\n%-24s %10s %10s\n", "unit instance", "setup_slow", "hold_fast"
-    for (i = 1; i <= count; i++) print units[i]
-    if (negative) fail(negative " negative slack figures, see sta_summary.txt")
+    for (s = 1; s <= 2; s++) {
+      state = states[s]
+      if (!(state in cells)) fail("no " state " cell count in sta_summary.txt")
+      if (!(state in limits)) fail("no " state " limit violations in sta_summary.txt")
+      if (units[state] == 0) fail("no " state " unit in sta_summary.txt")
+      for (i = 1; i <= 6; i++) if (!((state " " keys[i]) in corner)) fail("no " state " " keys[i] " in sta_summary.txt")
+      for (i = 1; i <= count; i++) if (!((state " " order[i]) in setup)) fail("no " state " figure for " order[i] " in sta_summary.txt")
+    }
+
+    printf "\n%-9s %9s %9s %10s %24s\n", "netlist", "cells", "buffers", "area_um2", "over slew/cap/fanout"
+    for (s = 1; s <= 2; s++) {
+      state = states[s]
+      printf "%-9s %9d %9d %10d %24s\n", state, cells[state], buffers[state], area[state], limits[state]
+    }
+
+    printf "\n%-6s %21s %21s %21s\n", "", "setup_wns", "hold_wns", "setup_tns"
+    printf "%-6s %10s %10s %10s %10s %10s %10s\n", "corner", "synth", "buffered", "synth", "buffered", "synth", "buffered"
+    split("slow fast", corners, " ")
+    for (c = 1; c <= 2; c++) {
+      line = sprintf("%-6s", corners[c])
+      for (i = 1; i <= 3; i++) {
+        key = corners[c] " " (i == 1 ? "setup_wns" : i == 2 ? "hold_wns" : "setup_tns")
+        line = line sprintf(" %10s %10s", corner["synth " key], corner["buffered " key])
+      }
+      print line
+    }
+
+    printf "\n%-24s %21s %21s\n", "", "setup_slow", "hold_fast"
+    printf "%-24s %10s %10s %10s %10s\n", "unit instance", "synth", "buffered", "synth", "buffered"
+    for (i = 1; i <= count; i++) {
+      unit = order[i]
+      printf "%-24s %10s %10s %10s %10s\n", unit, setup["synth " unit], setup["buffered " unit], \
+        hold["synth " unit], hold["buffered " unit]
+    }
+
+    if (over["buffered"]) fail(over["buffered"] " pins over a library limit after buffering, see sta_buffered_limits.txt")
+    if (negative) fail(negative " negative slack figures after buffering, see sta_summary.txt")
   }
 ' "$sta"
