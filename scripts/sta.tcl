@@ -31,9 +31,10 @@ set_dont_use $::env(DONT_USE_CELLS)
 set_wire_load_model -name 1k
 
 # Resets
-# The reset nets reach most registers, and their delays mean nothing until
-# they are buffered along the placement. Paths from the reset sources and into the asynchronous reset
-# pins are left to the placed design, and only data pins are timed here.
+# The reset nets reach most registers, and their delays mean little until
+# they are buffered along the placement. Paths from the reset sources and
+# into the asynchronous reset pins are left to the placed design, and only
+# data pins are timed here.
 # A register without reset has its reset pin tied off and gives no source.
 set reset_pins [all_registers -async_pins]
 set reset_sources {}
@@ -147,9 +148,8 @@ proc report_state { report state } {
 # Summary
 # The netlist is timed as synthesized, and again after its ABC buffers are
 # removed and repair_design has buffered it for slew, capacitance and fanout
-# with no placement. The pre-placement mode is needed, because without it
-# repair_design finds every pin in one spot and leaves nets of a hundred
-# loads unbuffered.
+# with no placement. Without its pre-placement mode, repair_design left
+# nets of more than a hundred loads unbuffered in the unplaced netlist.
 set report [open $::env(REPORTS_DIR)/sta_summary.txt w]
 set names {}
 foreach source $reset_sources {
