@@ -75,15 +75,34 @@ The synthesis and timing figures are given in the next section.
 
 `make synth` maps the block onto the SG13G2 standard cells and SRAM macros
 with the synthesis step of OpenROAD-flow-scripts (Yosys with the slang front
-end) and times it with OpenSTA at two corners. The eight largest units are
+end) and times it with OpenROAD at two corners. The eight largest units are
 synthesized in flow runs of their own, two at a time, and stand as black
 boxes in the top-level run, which keeps every port unit as a module of its
-own so that ABC maps one unit at a time. OpenSTA links the nine netlists, so
-the paths between units are timed. `scripts/synth_report.sh` then prints the
-figures and fails on a missing report, a line it cannot parse or a negative
-slack. `make synth SYN_TOP=grm_conn` maps and times one unit with the same
-constraints. The results are placed under `SYN_WORK` (`$TMPDIR/grm_syn` by
-default).
+own so that ABC maps one unit at a time. OpenROAD links the nine netlists,
+so the paths between units are timed. `make synth SYN_TOP=grm_conn` maps and
+times one unit with the same constraints, and `make synth_timing` times the
+netlists already under `SYN_WORK` (`$TMPDIR/grm_syn` by default) without
+synthesizing them again.
+
+The netlist is timed twice by `scripts/sta.tcl`. The first figure is taken
+on the netlist as synthesized. For the second, the buffers inserted by ABC
+are removed and `repair_design -pre_placement` buffers the netlist against
+the slew, capacitance and fanout limits of the library, with no placement.
+Both use the default wire-load model of the standard-cell library (1k) on
+every net. The second figure is the one a path is judged by, because
+synthesis leaves nets of thousands of loads unbuffered and the flow removes
+ABC's buffers at floorplan.
+
+`scripts/synth_report.sh` prints both figures side by side and fails in the
+cases listed in the following table.
+
+| Check | Fails when |
+|---|---|
+| Reports | a statistics report or a section of the timing summary is missing |
+| Parsing | a line of either report has an unknown form |
+| Slack after buffering | any corner, unit or path figure is negative |
+| Limits after buffering | a pin is left over a slew, capacitance or fanout limit |
+| Reset sources | a reset comes from anything but `rst_n` or its synchronizer |
 
 The corners are listed in the following table. Both are checked for setup
 and hold.
@@ -103,17 +122,46 @@ The constraints of `syn/constraint.sdc` are listed in the following table.
 | Output delay, every output | 3.125 ns maximum, 0 ns minimum |
 | Input drive | `sg13g2_buf_4` |
 | Output load | 20 fF |
+| Wire load | `1k` model of the standard-cell library |
 | `rst_n` of `grm_top` | false path, because it reaches only the reset synchronizer |
 
-Before placement the reset nets are not buffered, so `scripts/sta.tcl` also
-leaves out the paths from the reset sources (`rst_n` and the last flop of
-the synchronizer) and the paths into asynchronous reset pins. These are to be
-timed on the placed design.
+The reset nets are only buffered for real after placement, so
+`scripts/sta.tcl` also leaves out the paths from the reset sources (`rst_n`
+and the last flop of the synchronizer) and the paths into asynchronous reset
+pins. These are to be timed on the placed design.
 
-The figures below were measured by `make synth` on the RTL at the start of
-this release, before the register port was decoded a cycle ahead, the
-allocator was split and the input buffer's accounting was pipelined. The
-full block has not been synthesized again since those changes.
+The units below were synthesized and timed alone with
+`make synth SYN_TOP=unit` on main at commit eb9ae82, so every port carries
+the input and output delays above. Every figure is in ns, and the worst
+setup and hold slacks are given before (synth) and after (buffered) the
+buffering.
+
+| Unit | Cells, synth / buffered | Buffers, synth / buffered | Setup slow, synth / buffered | Setup fast, synth / buffered | Hold fast, synth / buffered | Buffering run time |
+|---|---|---|---|---|---|---|
+| `grm_xbar` | 14,295 / 14,563 | 2,020 / 2,288 | 2.706 / 2.845 | 3.441 / 3.493 | 0.035 / 0.027 | 28 s |
+| `grm_rxp` | 2,559 / 2,641 | 205 / 287 | 1.615 / 1.390 | 4.891 / 4.816 | 0.030 / 0.025 | 7 s |
+| `grm_txp` | 4,073 / 4,247 | 344 / 518 | 3.491 / 3.623 | 3.746 / 3.817 | 0.030 / 0.025 | 10 s |
+| `grm_tmo` | 47,791 / 42,305 | 9,268 / 3,782 | 2.308 / 2.458 | 5.125 / 5.262 | 0.034 / 0.043 | 638 s |
+
+The worst setup paths after buffering, at the slow corner, are given in the
+following table.
+
+| Unit | Start point | End point | Logic levels and buffers |
+|---|---|---|---|
+| `grm_xbar` | `ibuf_xbar_rd_s7[150]` | `xbar_txp_slot_s8[180]` | 6 and 1 |
+| `grm_rxp` | `in_word_q[10]` | `rxp_ibuf_write[90]` | 28 and 4 |
+| `grm_txp` | `xbar_txp_slot_s8[77]` | `events_q[11]` | 19 and 4 |
+| `grm_tmo` | `cfg_tmo_timeout[240]` | `g_port[6].src_prio_q[6]` | 24 and 5 |
+
+The run times were taken on eight cores shared with other jobs (load about
+25). `grm_hdr`, `grm_stat`, `grm_bcst` and the full block have not yet been
+timed with buffering, for the reasons given in the known-issues list
+(section Synthesis and Timing).
+
+The block figures below were measured by `make synth` before the second
+figure was added, on the RTL at the start of this release, before the
+register port was decoded a cycle ahead, the allocator was split and the
+input buffer's accounting was pipelined.
 The cell counts and areas include the buffers that ABC inserts on nets of
 high fanout, which the flow removes at floorplan. The slacks include the
 delay of nets that synthesis leaves unbuffered, and on the worst paths of
