@@ -157,8 +157,51 @@ connection yet, which points at the next packet's lookup and allocation.
 Synthesis and Timing
 ====================
 
-``make synth`` maps and times the full block, and it fails because the
-slack is negative at both corners. It was run twice. The first run, on the
+``make synth`` times every netlist twice, as synthesized and after ABC's
+buffers are removed and ``repair_design -pre_placement`` has buffered it
+with the 1k wire-load model of the library and no placement, and the target
+is judged on the second figure. The units timed this way on main at commit
+eb9ae82 (``grm_xbar``, ``grm_rxp``, ``grm_txp`` and ``grm_tmo``) meet setup
+and hold at both corners after buffering. Their figures are given in the
+README under "Synthesis and timing". The open points of the buffered timing
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Point
+     - State
+   * - Full block
+     - Not yet timed with buffering. A full ``make synth`` of commit eb9ae82
+       started at 05:13 had mapped ``grm_xsch`` (1 h 11 min), ``grm_cfg``
+       and ``grm_tmo`` by 07:05, while ABC was still mapping ``grm_conn``.
+       Its netlists can be timed without synthesis by
+       ``make synth_timing SYN_WORK=<its folder>``.
+   * - Buffering run time
+     - ``repair_design -pre_placement`` updates the delays after each net it
+       buffers, so its run time grows faster than the cell count. It took
+       7 s for ``grm_rxp`` (2,559 cells), 28 s for ``grm_xbar`` (14,295
+       cells) and 638 s for ``grm_tmo`` (47,791 cells) on shared cores. At
+       this rate the block, with 1.7 million cells, would take many hours.
+       Buffering the ports first (``buffer_ports``) did not shorten the
+       ``grm_tmo`` run. Without ``-pre_placement``, ``repair_design`` left a
+       net of 148 loads unbuffered in ``grm_xbar``.
+   * - Units with many inputs
+     - OpenSTA starts a path tag of its own at every input delay, and a unit
+       timed alone with about 10,000 input bits is very slow. The first
+       worst-slack search of ``grm_hdr`` (10,716 port bits) did not finish
+       in 10 min with OpenROAD nor in 5 min with OpenSTA 3.1.0, and took
+       18.5 s with the input delays left out. ``make synth SYN_TOP=grm_hdr``
+       therefore runs for a long time, and so does the same run of
+       ``grm_xsch`` (11,952 input bits). The inputs of the block come to
+       about 1,600 bits.
+
+The earlier full runs, timed before the buffered figure was added, are
+described below.
+
+``make synth`` maps and times the full block, and it failed because the
+slack was negative at both corners. It was run twice. The first run, on the
 RTL of the previous release, found loops over every table entry in the
 shadow read and the scrubber of ``grm_cfg`` (-65.1 ns) and the paths listed
 below. The second run, on the RTL at the start of this release (with the
