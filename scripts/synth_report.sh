@@ -86,7 +86,7 @@ awk -v parts="$parts" '
 # Slack
 # Every line of the summary must parse, and both netlist states must be
 # there in full. The netlist as synthesized is shown for comparison, and
-# the target is judged on the buffered one: a negative slack there fails,
+# the target is judged on the buffered one. A negative slack there fails,
 # and so does a pin left over a slew, capacitance or fanout limit, because
 # its delay would then come from outside the library's tables.
 awk '
