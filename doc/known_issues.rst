@@ -161,7 +161,8 @@ Synthesis and Timing
 buffers are removed and ``repair_design -pre_placement`` has buffered it
 with the 1k wire-load model of the library and no placement, and the target
 is judged on the second figure. The units timed this way on main at commit
-eb9ae82 (``grm_xbar``, ``grm_rxp``, ``grm_txp`` and ``grm_tmo``) meet setup
+eb9ae82 (``grm_xbar``, ``grm_rxp``, ``grm_txp``, ``grm_tmo`` and
+``grm_bcst``) meet setup
 and hold at both corners after buffering. Their figures are given in the
 README under "Synthesis and timing". The open points of the buffered timing
 are listed in the following table.

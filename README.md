@@ -142,6 +142,7 @@ buffering.
 | `grm_rxp` | 2,559 / 2,641 | 205 / 287 | 1.615 / 1.390 | 4.891 / 4.816 | 0.030 / 0.025 | 7 s |
 | `grm_txp` | 4,073 / 4,247 | 344 / 518 | 3.491 / 3.623 | 3.746 / 3.817 | 0.030 / 0.025 | 10 s |
 | `grm_tmo` | 47,791 / 42,305 | 9,268 / 3,782 | 2.308 / 2.458 | 5.125 / 5.262 | 0.034 / 0.043 | 638 s |
+| `grm_bcst` | 18,450 / 19,198 | 1,779 / 2,529 | 2.202 / 2.936 | 3.238 / 3.520 | 0.030 / 0.025 | 198 s |
 
 The worst setup paths after buffering, at the slow corner, are given in the
 following table.
@@ -152,9 +153,10 @@ following table.
 | `grm_rxp` | `in_word_q[10]` | `rxp_ibuf_write[90]` | 28 and 4 |
 | `grm_txp` | `xbar_txp_slot_s8[77]` | `events_q[11]` | 19 and 4 |
 | `grm_tmo` | `cfg_tmo_timeout[240]` | `g_port[6].src_prio_q[6]` | 24 and 5 |
+| `grm_bcst` | `port_up[2]` | `bcst_codec_msg[100]` | 4 and 2 |
 
 The run times were taken on eight cores shared with other jobs (load about
-25). `grm_hdr`, `grm_stat`, `grm_bcst` and the full block have not yet been
+25). `grm_hdr`, `grm_stat` and the full block have not yet been
 timed with buffering, for the reasons given in the known-issues list
 (section Synthesis and Timing).
 
