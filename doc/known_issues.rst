@@ -175,9 +175,10 @@ are listed in the following table.
      - State
    * - Full block
      - Not yet timed with buffering. A full ``make synth`` of commit eb9ae82
-       started at 05:13 had mapped ``grm_xsch`` (1 h 11 min), ``grm_cfg``
-       and ``grm_tmo`` by 07:05, while ABC was still mapping ``grm_conn``.
-       Its netlists can be timed without synthesis by
+       started at 05:13 had mapped every split unit but ``grm_conn`` by
+       07:23 (``grm_xsch`` alone took 1 h 11 min) and was mapping the top
+       level, while ABC had been mapping ``grm_conn`` since 05:16. Its
+       netlists can be timed without synthesis by
        ``make synth_timing SYN_WORK=<its folder>``.
    * - Buffering run time
      - ``repair_design -pre_placement`` updates the delays after each net it
