@@ -194,7 +194,9 @@ are listed in the following table.
        timed alone with about 10,000 input bits is very slow. The first
        worst-slack search of ``grm_hdr`` (10,716 port bits) did not finish
        in 10 min with OpenROAD nor in 5 min with OpenSTA 3.1.0, and took
-       18.5 s with the input delays left out. ``make synth SYN_TOP=grm_hdr``
+       18.5 s with the input delays left out. A run of the timing script on
+       ``grm_hdr`` was stopped after 21 min of processor time, in the
+       capacitance check of the driven inputs. ``make synth SYN_TOP=grm_hdr``
        therefore runs for a long time, and so does the same run of
        ``grm_xsch`` (11,952 input bits). The inputs of the block come to
        about 1,600 bits.
