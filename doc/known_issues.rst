@@ -163,8 +163,12 @@ with the 1k wire-load model of the library and no placement, and the target
 is judged on the second figure. The units timed this way on main at commit
 eb9ae82 (``grm_xbar``, ``grm_rxp``, ``grm_txp``, ``grm_tmo`` and
 ``grm_bcst``) meet setup
-and hold at both corners after buffering. Their figures are given in the
-README under "Synthesis and timing". The open points of the buffered timing
+and hold at both corners after buffering. ``grm_stat`` meets setup
+(2.345 ns at the slow corner) and fails hold by 0.342 ns at the fast corner
+and 0.769 ns at the slow corner, at the data input of its SRAM macro, which
+a flop drives directly. That is the hold case of the macros described
+below, to be repaired after clock tree synthesis. The figures are given in
+the README under "Synthesis and timing". The open points of the buffered timing
 are listed in the following table.
 
 .. list-table::

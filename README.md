@@ -143,6 +143,7 @@ buffering.
 | `grm_txp` | 4,073 / 4,247 | 344 / 518 | 3.491 / 3.623 | 3.746 / 3.817 | 0.030 / 0.025 | 10 s |
 | `grm_tmo` | 47,791 / 42,305 | 9,268 / 3,782 | 2.308 / 2.458 | 5.125 / 5.262 | 0.034 / 0.043 | 638 s |
 | `grm_bcst` | 18,450 / 19,198 | 1,779 / 2,529 | 2.202 / 2.936 | 3.238 / 3.520 | 0.030 / 0.025 | 198 s |
+| `grm_stat` | 48,355 / 42,242 | 10,213 / 4,100 | 2.983 / 2.345 | 5.408 / 5.202 | -0.320 / -0.342 | 1,285 s |
 
 The worst setup paths after buffering, at the slow corner, are given in the
 following table.
@@ -154,11 +155,14 @@ following table.
 | `grm_txp` | `xbar_txp_slot_s8[77]` | `events_q[11]` | 19 and 4 |
 | `grm_tmo` | `cfg_tmo_timeout[240]` | `g_port[6].src_prio_q[6]` | 24 and 5 |
 | `grm_bcst` | `port_up[2]` | `bcst_codec_msg[100]` | 4 and 2 |
+| `grm_stat` | `cfg_stat_req` | `update_op_s1[3]` | 21 and 10 |
 
 The run times were taken on eight cores shared with other jobs (load about
-25). `grm_hdr`, `grm_stat` and the full block have not yet been
-timed with buffering, for the reasons given in the known-issues list
-(section Synthesis and Timing).
+25). The hold figure of `grm_stat` is set by the data input of its SRAM
+macro (`u_ram.g_512x32.u_ram/A_DIN[1]`), which a flop drives directly, so
+`make synth SYN_TOP=grm_stat` fails. `grm_hdr` and the full block have not
+yet been timed with buffering, for the reasons given in the known-issues
+list (section Synthesis and Timing).
 
 The block figures below were measured by `make synth` before the second
 figure was added, on the RTL at the start of this release, before the
