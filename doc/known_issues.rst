@@ -162,14 +162,14 @@ buffers are removed and ``repair_design -pre_placement`` has buffered it
 with the 1k wire-load model of the library and no placement, and the target
 is judged on the second figure. The units timed this way on main at commit
 eb9ae82 (``grm_xbar``, ``grm_rxp``, ``grm_txp``, ``grm_tmo`` and
-``grm_bcst``) meet setup
-and hold at both corners after buffering. ``grm_stat`` meets setup
+``grm_bcst``) meet setup and hold at both corners after buffering.
+``grm_stat`` meets setup
 (2.345 ns at the slow corner) and fails hold by 0.342 ns at the fast corner
 and 0.769 ns at the slow corner, at the data input of its SRAM macro, which
 a flop drives directly. That is the hold case of the macros described
 below, to be repaired after clock tree synthesis. The figures are given in
-the README under "Synthesis and timing". The open points of the buffered timing
-are listed in the following table.
+the README under "Synthesis and timing". The open points of the buffered
+timing are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -188,21 +188,23 @@ are listed in the following table.
      - ``repair_design -pre_placement`` updates the delays after each net it
        buffers, so its run time grows faster than the cell count. It took
        7 s for ``grm_rxp`` (2,559 cells), 28 s for ``grm_xbar`` (14,295
-       cells) and 638 s for ``grm_tmo`` (47,791 cells) on shared cores. At
+       cells), 198 s for ``grm_bcst`` (18,450 cells), 638 s for ``grm_tmo``
+       (47,791 cells) and 1,285 s for ``grm_stat`` (48,355 cells) on shared
+       cores. At
        this rate the block, with 1.7 million cells, would take many hours.
        Buffering the ports first (``buffer_ports``) did not shorten the
        ``grm_tmo`` run. Without ``-pre_placement``, ``repair_design`` left a
        net of 148 loads unbuffered in ``grm_xbar``.
    * - Units with many inputs
-     - OpenSTA starts a path tag of its own at every input delay, and a unit
-       timed alone with about 10,000 input bits is very slow. The first
+     - OpenSTA gives every input delay a path tag of its own, and a unit
+       timed alone with about 10,000 input bits was very slow. The first
        worst-slack search of ``grm_hdr`` (10,716 port bits) did not finish
        in 10 min with OpenROAD nor in 5 min with OpenSTA 3.1.0, and took
        18.5 s with the input delays left out. A run of the timing script on
        ``grm_hdr`` was stopped after 21 min of processor time, in the
        capacitance check of the driven inputs. ``make synth SYN_TOP=grm_hdr``
-       therefore runs for a long time, and so does the same run of
-       ``grm_xsch`` (11,952 input bits). The inputs of the block come to
+       therefore runs for a long time, and the same is expected of
+       ``grm_xsch`` (11,952 input bits), which was not tried. The inputs of the block come to
        about 1,600 bits.
 
 The earlier full runs, timed before the buffered figure was added, are
