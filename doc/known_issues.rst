@@ -177,8 +177,61 @@ connection yet, which points at the next packet's lookup and allocation.
 Synthesis and Timing
 ====================
 
-``make synth`` maps and times the full block, and it fails because the
-slack is negative at both corners. It was run twice. The first run, on the
+``make synth`` times every netlist twice, as synthesized and after ABC's
+buffers are removed and ``repair_design -pre_placement`` has buffered it
+with the 1k wire-load model of the library and no placement, and the target
+is judged on the second figure. The units timed this way on main at commit
+eb9ae82 (``grm_xbar``, ``grm_rxp``, ``grm_txp``, ``grm_tmo`` and
+``grm_bcst``) meet setup and hold at both corners after buffering.
+``grm_stat`` meets setup
+(2.345 ns at the slow corner) and fails hold by 0.342 ns at the fast corner
+and 0.769 ns at the slow corner, at the data input of its SRAM macro, which
+a flop drives directly. That is the hold case of the macros described
+below, to be repaired after clock tree synthesis. The figures are given in
+the README under "Synthesis and timing". The open points of the buffered
+timing are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Point
+     - State
+   * - Full block
+     - Not yet timed with buffering. A full ``make synth`` of commit eb9ae82
+       started at 05:13 had mapped every split unit but ``grm_conn`` by
+       07:23 (``grm_xsch`` alone took 1 h 11 min) and was mapping the top
+       level, while ABC had been mapping ``grm_conn`` since 05:16. Its
+       netlists can be timed without synthesis by
+       ``make synth_timing SYN_WORK=<its folder>``.
+   * - Buffering run time
+     - ``repair_design -pre_placement`` updates the delays after each net it
+       buffers, so its run time grows faster than the cell count. It took
+       7 s for ``grm_rxp`` (2,559 cells), 28 s for ``grm_xbar`` (14,295
+       cells), 198 s for ``grm_bcst`` (18,450 cells), 638 s for ``grm_tmo``
+       (47,791 cells) and 1,285 s for ``grm_stat`` (48,355 cells) on shared
+       cores. At
+       this rate the block, with 1.7 million cells, would take many hours.
+       Buffering the ports first (``buffer_ports``) did not shorten the
+       ``grm_tmo`` run. Without ``-pre_placement``, ``repair_design`` left a
+       net of 148 loads unbuffered in ``grm_xbar``.
+   * - Units with many inputs
+     - OpenSTA gives every input delay a path tag of its own, and a unit
+       timed alone with about 10,000 input bits was very slow. The first
+       worst-slack search of ``grm_hdr`` (10,716 port bits) did not finish
+       in 10 min with OpenROAD nor in 5 min with OpenSTA 3.1.0, and took
+       18.5 s with the input delays left out. A run of the timing script on
+       ``grm_hdr`` was stopped after 21 min of processor time, in the
+       capacitance check of the driven inputs. ``make synth SYN_TOP=grm_hdr``
+       therefore runs for a long time, and the same is expected of
+       ``grm_xsch`` (11,952 input bits), which was not tried. The inputs of the block come to
+       about 1,600 bits.
+
+The earlier full runs, timed before the buffered figure was added, are
+described below.
+
+``make synth`` maps and times the full block, and it failed because the
+slack was negative at both corners. It was run twice. The first run, on the
 RTL of the previous release, found loops over every table entry in the
 shadow read and the scrubber of ``grm_cfg`` (-65.1 ns) and the paths listed
 below. The second run, on the RTL at the start of this release (with the
