@@ -20,9 +20,12 @@ CHK_F := rtl/grm_chk.f
 TB_F  := dv/tb/tb.f
 
 # The generated C++ of the whole switch is large, so it is split finely and
-# compiled with light optimization to keep the build short
+# compiled with light optimization to keep the build short. Every testbench
+# is built once, with line and cover coverage, and each test run writes its
+# data for make coverage.
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+          --coverage-line --coverage-user \
           --output-split 20000 --output-split-cfuncs 1000 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
@@ -38,6 +41,7 @@ lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module grm_top
 	slang -q -f $(RTL_F) --top grm_top
 	slang -q -f $(RTL_F) -f $(CHK_F) --top grm_top
+	@echo "lint passed"
 
 # ============================================================================
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -61,17 +65,21 @@ formal:
 # ============================================================================
 $(BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/* dv/formal/*.sv)
 	mkdir -p $(@D)
+	start=$$SECONDS; \
 	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) \
 	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp) \
 	  $(if $(wildcard dv/unit/$*/extra.f),-f dv/unit/$*/extra.f) \
 	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
-	  || (tail -40 $(@D)/build.log; exit 1)
+	  || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "built $@ in $$((SECONDS - start)) s"
 
 $(BUILD)/top/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/tb/* dv/tests/* dv/model/*)
 	mkdir -p $(@D)
+	start=$$SECONDS; \
 	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) $(wildcard dv/model/*.c) \
 	  --top-module grm_tb_top -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
-	  || (tail -40 $(@D)/build.log; exit 1)
+	  || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "built $@ in $$((SECONDS - start)) s"
 
 UNITS     := $(patsubst dv/unit/%/,%,$(sort $(dir $(wildcard dv/unit/*/tb_*.sv))))
 TOP_TESTS := $(shell grep -v '^\s*\#' dv/tests/top_tests.txt 2>/dev/null)
@@ -80,31 +88,15 @@ unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb)
 
 top: $(BUILD)/top/Vtb
 
-test: unit top
+# The top-level build is the longest, so it is started first
+test: top unit
 	scripts/run_tests.sh $(BUILD) $(SEED) "$(UNITS)" "$(TOP_TESTS)"
 
 # ============================================================================
-# Coverage: the tests of make test on builds with line and cover coverage
+# Coverage: merge and check the data written by make test
 # ============================================================================
-COV_BUILD := $(BUILD)/cov
-COV_FLAGS := --coverage-line --coverage-user
-
-$(COV_BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/* dv/formal/*.sv)
-	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(CHK_F) \
-	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp) \
-	  $(if $(wildcard dv/unit/$*/extra.f),-f dv/unit/$*/extra.f) \
-	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
-	  || (tail -40 $(@D)/build.log; exit 1)
-
-$(COV_BUILD)/top/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/tb/* dv/tests/* dv/model/*)
-	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) $(wildcard dv/model/*.c) \
-	  --top-module grm_tb_top -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
-	  || (tail -40 $(@D)/build.log; exit 1)
-
-coverage: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb) $(COV_BUILD)/top/Vtb
-	scripts/coverage.py $(COV_BUILD) $(SEED) "$(UNITS)" "$(TOP_TESTS)"
+coverage: test
+	scripts/coverage.py $(BUILD)
 
 # Units whose own tests pass take part in the mutant run
 MUTANT_UNITS ?= bcst cfg conn hdr ibuf rxp secded stat tmo txp xsch

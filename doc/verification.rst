@@ -433,13 +433,14 @@ Coverage
 Measurement
 -----------
 
-``make coverage`` builds the unit and top-level testbenches again with
-Verilator line coverage and the cover properties of the bound checkers
-(``--coverage-line --coverage-user``). It runs the tests of ``make test`` on
-these builds, with the same list and seeds, through the same runner, and
-each run writes a data file of its own. The data of every passing run is
-merged with ``verilator_coverage``. A failing run stops in ``$fatal`` and
-writes no data, so a known failure adds nothing to the figures.
+Every unit and top-level testbench is built once, with Verilator line
+coverage and the cover properties of the bound checkers
+(``--coverage-line --coverage-user``) beside the assertions. Each run of
+``make test`` writes a data file of its own to ``coverage/data`` in the
+build folder. ``make coverage`` runs ``make test`` first and then only
+merges the data of every passing run with ``verilator_coverage`` and checks
+it. A failing run stops in ``$fatal`` and writes no data, so a known failure
+adds nothing to the figures.
 
 Verilator counts one point per straight-line block of a procedural block
 (a line) and one per arm of every ``if``, ``case`` and conditional operator
@@ -456,8 +457,8 @@ to the build folder for the search of unhit code.
 
 ``make coverage`` fails when the total of lines and branches is under 90 %,
 when a passing run left no data file, when a test fails that is not a listed
-known failure, when an exclusion matches no point, or when a cover point is
-never hit. A cover point that no test hits stays in and is listed in the
+known failure, when an exclusion matches no point, when a cover point of the
+table below is in no checker, or when a cover point is never hit. A cover point that no test hits stays in and is listed in the
 known-issues list as ``known-uncovered:NAME``. Such a point counts as known,
 and a listed point that is hit fails the run, so the list stays current.
 

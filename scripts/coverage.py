@@ -1,13 +1,12 @@
 #!/usr/bin/env python3
 # ============================================================================
-# coverage.py : test run on coverage builds, merged line and cover report
+# coverage.py : merged line, branch and cover report of make test
 # ============================================================================
-"""Usage: coverage.py BUILD SEED UNITS TOPS
+"""Usage: coverage.py BUILD
 
-BUILD holds the coverage builds of the unit and top testbenches. The tests of
-make test run on them through scripts/run_tests.sh, each writing its own data
-file, and the data of the passing runs is merged and reported over the shipped
-RTL (rtl/*.sv) and the cover properties of the bound checkers (rtl/chk).
+Every test run of make test writes a data file to BUILD/coverage/data. The
+data of the passing runs is merged and reported over the shipped RTL
+(rtl/*.sv) and the cover properties of the bound checkers (rtl/chk).
 """
 
 import collections
@@ -19,6 +18,7 @@ import sys
 LIMIT_PERCENT = 90.0
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
 KNOWN_ISSUES = "doc/known_issues.rst"
+TEST_PLAN = "doc/verification.rst"
 
 # Straight-line blocks count as lines, every arm of an if, case or
 # conditional operator as a branch
@@ -69,6 +69,23 @@ def known_uncovered():
         return set(re.findall(r"``known-uncovered:([A-Za-z0-9_]+)``", issues.read()))
 
 
+def planned_covers():
+    with open(TEST_PLAN, encoding="utf-8") as plan:
+        text = plan.read()
+    table = text.split("\nCover Points\n", 1)[1].split("\nResults\n", 1)[0]
+    names = set()
+    for first, last in re.findall(r"^\s*\* - ``(c_\w+)``(?: to ``(c_\w+)``)?", table, re.M):
+        if not last:
+            names.add(first)
+            continue
+
+        # A row such as c_x_port0 to c_x_port9 names every point between
+        stem, low = re.fullmatch(r"(.*?)(\d+)", first).groups()
+        high = re.fullmatch(re.escape(stem) + r"(\d+)", last).group(1)
+        names.update(f"{stem}{number}" for number in range(int(low), int(high) + 1))
+    return names
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -81,32 +98,27 @@ def print_row(name, counts):
 
 
 def main():
-    if len(sys.argv) != 5:
+    if len(sys.argv) != 2:
         print(__doc__)
         return 2
-    build, seed, units, tops = sys.argv[1:]
-    data_dir = os.path.join(build, "data")
-    os.makedirs(data_dir, exist_ok=True)
-    for name in os.listdir(data_dir):
-        os.remove(os.path.join(data_dir, name))
-
-    # Test run
-    env = dict(os.environ, TEST_COVERAGE_DIR=os.path.abspath(data_dir))
-    run = subprocess.run(["scripts/run_tests.sh", build, seed, units, tops], env=env, check=False)
+    build = sys.argv[1]
+    cov_dir = os.path.join(build, "coverage")
+    data_dir = os.path.join(cov_dir, "data")
     errors = 0
-    if run.returncode != 0:
-        errors += fail("a test failed (see the tally above)")
 
     # One data file per passing run. A failing run stops in $fatal and
     # writes none, and its coverage is not counted.
     passed = []
-    with open(os.path.join(build, "logs", "summary.txt"), encoding="utf-8") as summary:
-        for line in summary:
-            verdict, name = line.split()
-            if verdict == "PASS":
-                passed.append(name)
-            else:
-                print(f"coverage: {name} failed, its run is not counted")
+    try:
+        with open(os.path.join(build, "logs", "summary.txt"), encoding="utf-8") as summary:
+            for line in summary:
+                verdict, name = line.split()[:2]
+                if verdict == "PASS":
+                    passed.append(name)
+                else:
+                    print(f"coverage: {name} failed, its run is not counted")
+    except OSError as error:
+        return fail(f"no test tally, run make test first ({error})")
     files = []
     for name in sorted(passed):
         path = os.path.join(data_dir, f"{name}.dat")
@@ -117,9 +129,9 @@ def main():
     if not files:
         return fail("no coverage data")
 
-    merged = os.path.join(build, "coverage.dat")
+    merged = os.path.join(cov_dir, "coverage.dat")
     subprocess.run(["verilator_coverage", "--write", merged] + files, check=True)
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(build, "annotated"),
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(cov_dir, "annotated"),
                     "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
 
     # Code points of one source position are hit when any instance hits them
@@ -175,7 +187,7 @@ def main():
     print("no coverage points: " +
           " ".join(os.path.basename(p) for p in shipped if p not in totals))
     print(f"excluded: {sum(r['points'] for r in exclusions)} points in {len(exclusions)} rows")
-    print(f"runs counted: {len(files)}, annotated sources in {os.path.join(build, 'annotated')}")
+    print(f"runs counted: {len(files)}, annotated sources in {os.path.join(cov_dir, 'annotated')}")
     if total < LIMIT_PERCENT:
         errors += fail(f"total {total:.1f} % is under {LIMIT_PERCENT:.0f} %")
 
@@ -194,6 +206,13 @@ def main():
         print(f"{name:<40} {count:>10}{note}")
     for name in sorted(known - {n for n, _, _ in covers}):
         errors += fail(f"{name} is listed as never hit but no such cover point exists")
+    try:
+        planned = planned_covers()
+    except (OSError, IndexError, AttributeError) as error:
+        return fail(f"cannot read the cover points of {TEST_PLAN} ({error})")
+    for name in sorted(planned - {n for n, _, _ in covers}):
+        errors += fail(f"{name} of the test plan is in no checker's data")
+    print(f"cover points of the test plan: {len(planned)}")
 
     print()
     print("COVERAGE PASSED" if errors == 0 else "COVERAGE FAILED")

@@ -5,50 +5,53 @@
 set -u
 build=$1 seed=$2 units=$3 tops=$4
 logs=$build/logs
-mkdir -p "$logs"
+data=$build/coverage/data
+mkdir -p "$logs" "$data"
+rm -f "$logs"/*.log "$data"/*.dat
 known=$(sed -n 's/^.*``known-fail:\([a-z0-9_:]*\)``.*$/\1/p' doc/known_issues.rst 2>/dev/null)
 
 # Each test is one simulator run; a run passes only on exit 0 with TEST PASSED.
 # A top-level entry NAME:N runs on seed N, a bare NAME on the make seed.
-# With TEST_COVERAGE_DIR set, each run writes its coverage data there as NAME.dat.
+# Every run writes its own coverage data file, which make coverage merges.
 jobs=()
-coverage_file() { [ -n "${TEST_COVERAGE_DIR:-}" ] && echo " +verilator+coverage+file+$TEST_COVERAGE_DIR/$1.dat"; }
-for u in $units; do jobs+=("unit_$u|$build/unit/$u/Vtb +seed=$seed$(coverage_file "unit_$u")"); done
 for t in $tops; do
   name=${t%%:*} run_seed=$seed
   [ "$name" != "$t" ] && run_seed=${t#*:}
-  jobs+=("$t|$build/top/Vtb +test=$name +seed=$run_seed$(coverage_file "$t")")
+  jobs+=("$t|$build/top/Vtb +test=$name +seed=$run_seed +verilator+coverage+file+$data/$t.dat")
+done
+for u in $units; do
+  jobs+=("unit_$u|$build/unit/$u/Vtb +seed=$seed +verilator+coverage+file+$data/unit_$u.dat")
 done
 
 run_one() {
   local name=${1%%|*} cmd=${1#*|}
-  if timeout 1200 $cmd > "$logs/$name.log" 2>&1 && grep -q '^TEST PASSED' "$logs/$name.log"; then
-    echo "PASS $name"
-  else
-    echo "FAIL $name"
-  fi
+  local verdict=FAIL
+  timeout 1200 $cmd > "$logs/$name.log" 2>&1 && grep -q '^TEST PASSED' "$logs/$name.log" && verdict=PASS
+  echo "$verdict $name $SECONDS"
 }
 export -f run_one
 export logs
-printf '%s\n' "${jobs[@]}" | xargs -P "$(nproc)" -I{} bash -c 'run_one "$@"' _ {} > "$logs/summary.txt"
+start=$SECONDS
+printf '%s\n' "${jobs[@]}" | xargs -P "${TEST_JOBS:-$(nproc)}" -I{} bash -c 'run_one "$@"' _ {} > "$logs/summary.txt"
+wall=$((SECONDS - start))
 
 passed=0 failed=0 expected=0
 # A listed NAME covers every seed of the test, a listed NAME:N that seed only
-while read -r verdict name; do
+while read -r verdict name seconds; do
   if grep -qx -e "$name" -e "${name%%:*}" <<< "$known"; then
     if [ "$verdict" = FAIL ]; then
-      expected=$((expected + 1)); echo "known failure: $name"
+      expected=$((expected + 1)); echo "known failure: $name ($seconds s)"
     else
       failed=$((failed + 1)); echo "FAIL $name (listed as a known failure but passed: update the list)"
     fi
   elif [ "$verdict" = PASS ]; then
-    passed=$((passed + 1)); echo "PASS $name"
+    passed=$((passed + 1)); echo "PASS $name ($seconds s)"
   else
-    failed=$((failed + 1)); echo "FAIL $name (log: $logs/$name.log)"; tail -5 "$logs/$name.log"
+    failed=$((failed + 1)); echo "FAIL $name ($seconds s, log: $logs/$name.log)"; tail -5 "$logs/$name.log"
   fi
 done < <(sort -k2 "$logs/summary.txt")
 
 [ $((passed + failed + expected)) -gt 0 ] || { echo "no test ran"; exit 1; }
 echo "known failures: $expected"
-echo "tests: $passed passed, $failed failed"
+echo "tests: $passed passed, $failed failed in $wall s"
 [ "$failed" -eq 0 ]
