@@ -69,7 +69,7 @@ Cover Points Never Hit
 ======================
 
 The cover point below is in its bound checker and is never hit by the tests
-of ``make coverage``, which counts it as known. A listed point that is hit
+of ``make test``, and ``make coverage`` counts it as known. A listed point that is hit
 fails the run, so the list stays current.
 
 .. list-table::
@@ -548,21 +548,16 @@ the search returns the same VC.
 Checks Not Yet in CI
 ====================
 
-``make coverage`` is not yet part of the test command. It builds every
-testbench a second time with coverage and runs the tests of ``make test``
-again, which about doubles the run, so the tests are to run once, on the
-coverage builds, before it joins. ``make pnr`` is not run yet. The
-performance figures run outside ``make test`` because each takes minutes.
-The Verilator lint
-of the build with the bound checkers is not part of ``make lint``, because it
-takes several minutes more. The checkers are
-compiled with every simulation and checked there by slang.
+``make pnr`` is not run yet. The performance figures run outside
+``make test`` because each takes minutes. The Verilator lint of the build
+with the bound checkers is not part of ``make lint``, because it takes
+several minutes more. The checkers are compiled with every simulation and
+checked there by slang.
 
-``make -j4 lint test elab mutants`` took 16 min 49 s on eight cores in a
-clean clone with an empty HOME, past the aim of ten minutes, before
-``make formal`` joined the test command. The proof of task ``data`` takes
-about nine minutes beside the other jobs. The Verilator lint alone takes
-about four minutes in one thread, and the top-level build about seven.
+``make coverage`` is part of the test command. The testbenches are built
+once, with coverage, and the coverage step merges the data of the test run.
+The run time of the full test command has not been measured since it
+joined.
 
 ``make elab`` checks the RAM wrappers as black boxes, because their
 simulation models stand in for IHP macros in the shipped build. Each

@@ -167,21 +167,21 @@ listed in `doc/known_issues.rst`.
 
 ## Use
 
-The test command is `make -j4 lint test elab mutants formal`, which CI runs through
-`.ci/run`. Before `make formal` joined it, a run in a clean clone with an
-empty HOME took 16 min 49 s on eight cores, past the aim of ten minutes. The
-longest of the four proofs takes about nine minutes beside the other jobs.
+The test command is `make -j4 lint test elab mutants formal coverage`, which
+CI runs through `.ci/run`. Every testbench is built once, with coverage, and
+`make coverage` merges the data that the runs of `make test` wrote. The run
+time is given in `doc/known_issues.rst`.
 
 | Target | Function |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build, slang also with the bound checkers |
-| `make test` | unit testbenches and top-level tests on fixed seeds, random tests on three seeds, with assertions on |
+| `make test` | unit testbenches and top-level tests on fixed seeds, random tests on three seeds, with assertions and coverage on, each run writing its own coverage data |
 | `make elab` | Yosys elaboration: undriven and multiply driven nets module by module, no latch, no combinational loop in the flattened design |
 | `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` to copies of the source |
 | `make latency`, `make release` | measure the unloaded latency and the release of stalled wormholes |
 | `make rate`, `make throughput`, `make isolation`, `make min_packet` | measure the performance figures (outside CI, each fails when its target is missed) |
 | `make formal` | SymbiYosys proofs at three ports and two VCs, four tasks side by side, each with its result and depth |
-| `make coverage` | line and branch coverage of the shipped RTL over the tests of `make test`, exclusions in `dv/coverage/exclusions.tsv`, and the cover points of the bound checkers |
+| `make coverage` | runs `make test`, merges its coverage data and checks line and branch coverage of the shipped RTL (90 %), the exclusions of `dv/coverage/exclusions.tsv` and the cover points of the bound checkers |
 | `make synth` | synthesis with the OpenROAD flow and timing at two corners, `SYN_TOP=grm_conn` for one unit (outside CI) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache where
