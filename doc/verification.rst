@@ -612,8 +612,8 @@ On the shared eight-core machine of these runs, at a load of 15 to 23, the
 coverage build of the top-level testbench took 41 min 27 s. The twelve unit
 builds ran one after another beside it for 50 min 40 s in all, part of
 their objects taken from ccache, and every build was done about 42 minutes
-after the first began. The 72 test runs took 16 min 3 s. ``make coverage`` is not run
-in CI.
+after the first began. The 72 test runs took 16 min 3 s. These builds were
+made apart from those of ``make test`` at the time.
 
 
 Formal Proofs
