@@ -10,6 +10,11 @@ SEED      ?= 1
 
 export TMPDIR := /tmp
 
+# Jobs off the path of the top-level build and its tests run at a lower
+# priority. The top level verilates in one thread for several minutes, and
+# it would otherwise share its core with the compilers of the other builds.
+BACKGROUND ?= nice -n 10
+
 # ccache, where present, lets mutant and test rebuilds reuse unchanged objects
 OBJCACHE         ?= $(shell command -v ccache 2> /dev/null)
 export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
@@ -38,7 +43,7 @@ all: lint test elab
 # ============================================================================
 # Verilator lints the shipped build, slang also the build with the checkers
 lint:
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module grm_top
+	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module grm_top
 	slang -q -f $(RTL_F) --top grm_top
 	slang -q -f $(RTL_F) -f $(CHK_F) --top grm_top
 	@echo "lint passed"
@@ -58,7 +63,7 @@ FORMAL_TASKS := dv/formal/grm_fv_secded.sby:prove dv/formal/grm_fv_xbar.sby:prov
                 dv/formal/grm_fv.sby:count dv/formal/grm_fv.sby:latency
 
 formal:
-	scripts/run_formal.sh $(abspath $(BUILD))/formal $(FORMAL_TASKS)
+	$(BACKGROUND) scripts/run_formal.sh $(abspath $(BUILD))/formal $(FORMAL_TASKS)
 
 # ============================================================================
 # Simulation
@@ -66,7 +71,7 @@ formal:
 $(BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/* dv/formal/*.sv)
 	mkdir -p $(@D)
 	start=$$SECONDS; \
-	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) \
+	$(BACKGROUND) $(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) \
 	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp) \
 	  $(if $(wildcard dv/unit/$*/extra.f),-f dv/unit/$*/extra.f) \
 	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
@@ -102,7 +107,7 @@ coverage: test
 MUTANT_UNITS ?= bcst cfg conn hdr ibuf rxp secded stat tmo txp xsch
 
 mutants:
-	scripts/mutant_run.sh $(BUILD) $(MUTANT_UNITS)
+	$(BACKGROUND) scripts/mutant_run.sh $(BUILD) $(MUTANT_UNITS)
 
 latency: top
 	$(BUILD)/top/Vtb +test=latency +seed=$(SEED) | grep -E '^LATENCY|TEST PASSED'
