@@ -170,7 +170,7 @@ listed in `doc/known_issues.rst`.
 The test command is `make -j4 lint test elab mutants formal coverage`, which
 CI runs through `.ci/run`. Every testbench is built once, with coverage, and
 `make coverage` merges the data that the runs of `make test` wrote. The run
-time is given in `doc/known_issues.rst`.
+time of the full command has not yet been measured to its end.
 
 | Target | Function |
 |---|---|
