@@ -586,7 +586,10 @@ task automatic measure_rate(input int address, input int nbytes, input string la
     pkts.push_back(pkt);
     send(1, 0, pkt);
   end
+  dut.u_perf_mon.start();
   expect_quiet($sformatf("rate_one_vc %s %0d bytes", label, nbytes));
+  dut.u_perf_mon.stop();
+  dut.u_perf_mon.report($sformatf("rate %s %0d bytes", label, nbytes), 1, 1, 1'b0, 1'b0);
   if (sink.rx_log.size() != COUNT) begin
     sb.error($sformatf("rate_one_vc %s: %0d of %0d packets logged", label, sink.rx_log.size(),
                        COUNT));

@@ -67,7 +67,10 @@ task automatic test_throughput();
     received_start[p] = port_ctl(p).words_received;
     for (int q = 1; q <= LINK_PORTS; q++) to_start[p][q] = port_ctl(p).words_to_address[PERF_LA + q];
   end
+  dut.u_perf_mon.start();
   repeat (window) @(posedge clk);
+  dut.u_perf_mon.stop();
+  dut.u_perf_mon.report("throughput", 1, LINK_PORTS, 1'b1, 1'b0);
 
   for (int p = 1; p <= LINK_PORTS; p++) begin
     accepted[p] = real'(port_ctl(p).slots_sent - slots_start[p]) / (real'(window) * SLOTS_PER_CYC);
@@ -126,9 +129,11 @@ task automatic isolation_phase(input int unsigned seed, input bit stall, input r
 
   for (int unsigned c = 0; c < warmup + window; c++) begin
     @(posedge clk);
-    if (c == warmup)
+    if (c == warmup) begin
       for (int q = 1; q <= LINK_PORTS; q++)
         for (int v = 0; v < NUM_VCS; v++) on_vc_start[q][v] = port_ctl(q).words_on_vc[v];
+      dut.u_perf_mon.start();
+    end
     for (int p = 1; p <= LINK_PORTS; p++)
       for (int v = 0; v < NUM_VCS; v++)
         while (next_at[p][v] <= real'(c)) begin
@@ -138,6 +143,10 @@ task automatic isolation_phase(input int unsigned seed, input bit stall, input r
           next_at[p][v] += real'(line_slots(nbytes)) / per_vc;
         end
   end
+
+  dut.u_perf_mon.stop();
+  dut.u_perf_mon.report(stall ? "isolation stalled" : "isolation free", 1, LINK_PORTS, 1'b1,
+                        1'b1);
 
   foreach (vn_words[v]) begin
     vn_words[v] = 0;
@@ -216,7 +225,10 @@ task automatic size_rate(input int unsigned nbytes, input int unsigned window,
   join_none
   repeat (1000) @(posedge clk);
   for (int p = 1; p <= LINK_PORTS; p++) slots_start[p] = port_ctl(p).slots_sent;
+  dut.u_perf_mon.start();
   repeat (window) @(posedge clk);
+  dut.u_perf_mon.stop();
+  dut.u_perf_mon.report($sformatf("min_packet %0d bytes", nbytes), 1, LINK_PORTS, 1'b0, 1'b0);
   worst = 2.0;
   worst_port = 0;
   for (int p = 1; p <= LINK_PORTS; p++) begin
