@@ -138,8 +138,8 @@ the cycle the next lookup result arrives, and its unit test checks that the
 next connection is then ready one cycle after the result. The one-VC rates
 did not change with it. The next lookup starts only when the current head
 leaves the input buffer, so a one-word packet finds its output VC already
-released and still goes through both allocator stages. Where the rest of
-the loss of 16 and 24-byte packets arises is not yet known.
+released and still goes through both allocator stages. The breakdown below
+places the rest of the loss of 16 and 24-byte packets.
 
 An instrumented run of ``make throughput`` on the RTL before the allocator
 was rebuilt (worst output 95.35 %) showed the outputs idle in 22 % of
@@ -153,6 +153,68 @@ over output ports instead of VCs gave 94.96 % and 1.84 % isolation and was
 not kept. In ``make min_packet`` no output was left idle while a request
 waited, and in 83 % of the inputs' idle cycles a VC held a word but had no
 connection yet, which points at the next packet's lookup and allocation.
+
+Breakdown of the Lost Load
+--------------------------
+
+The testbench monitor ``grm_perf_mon`` is bound to ``grm_top`` and prints
+lines headed ``BREAKDOWN`` after the figures of the throughput, isolation,
+packet-size and one-VC rate tests. The make targets pass only their figure
+lines, so the breakdown is read from the full output of the same run. The
+monitor takes the connections, next connections, window heads, read grants
+and output slots from the nets of ``grm_top``. The allocator's waiting
+requests and the input buffer's word counts, held counts, pool room and
+share limit are read below the top level, all in one section of the
+monitor. The codec models tell which VCs hold a packet and a credit.
+
+An input is blocked in a cycle when its codec holds a packet but no VC
+holds both a packet and a credit, and the cycle is lost when the codec's
+pacing allowance is full as well. In ``make throughput`` the lost cycles of
+each input match the shortfall of its accepted rate to within 0.1 % of line
+rate, so they account for the whole shortfall. In a blocked cycle each VC of
+the input is put in one of the states below, and its buffered words and its
+pool words (held words and outstanding credits past the 16-word quota) are
+added to that state. A cycle in which the input reads no word while it holds
+words is charged to the first of matcher, no output credit, output busy,
+window empty, allocation, output VC held, lookup and no word that one of its
+VCs is in.
+
+The states of an input VC are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Input VC in the cycle
+   * - sent
+     - A word of the VC is read.
+   * - input busy
+     - The VC has a connection and a word in its window, and the input
+       reads a word of another VC.
+   * - output busy
+     - The VC has a connection and a word in its window, the input reads
+       nothing, and the output's slot goes to another input.
+   * - no output credit
+     - As output busy, but the codec of the output has given the output VC
+       no credit.
+   * - matcher
+     - As output busy, but the output's slot is idle and a credit is given.
+   * - window empty
+     - The VC has a connection and buffered words, none of them in its
+       window.
+   * - connected empty
+     - The VC has a connection and no buffered word.
+   * - output VC held
+     - A head waits in the window for an output VC that another input VC
+       holds as its current or next connection.
+   * - allocation
+     - A head waits with its output VC free, or with its next connection not
+       yet taken up.
+   * - lookup
+     - A head waits with no request in the allocator.
+   * - no word
+     - The VC has no connection and no word in its window.
 
 Synthesis and Timing
 ====================
