@@ -216,6 +216,93 @@ The states of an input VC are given in the following table.
    * - no word
      - The VC has no connection and no word in its window.
 
+The figures of ``make throughput`` are given in the following table. Shares
+of words and pool words are taken over the blocked cycles of all eight
+inputs, and VC counts are per input and blocked cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Seed 1
+   * - Worst output
+     - 94.86 %
+   * - Blocked cycles, mean and range of the inputs
+     - 6.2 % (4.0 to 9.6 %)
+   * - Lost cycles, mean and range of the inputs
+     - 4.7 % (2.9 to 7.4 %)
+   * - Blocked cycles with the pool exhausted
+     - 80.4 %
+   * - Words buffered in a blocked cycle
+     - 501.5 of 512
+   * - VCs in output VC held, and their share of words and pool words
+     - 5.78, 82.5 %, 85.7 %
+   * - VCs with a connection, and their share of words
+     - 2.20, 17.1 %
+   * - VCs at the share limit
+     - 1.27
+   * - Cycles in which the input reads a word
+     - 77.8 %
+   * - Read-idle cycles charged to output busy, matcher, output VC held and
+       window empty
+     - 88.2 %, 4.6 %, 4.5 %, 2.5 %
+
+The figures of ``make isolation`` on seed 1 are given in the following
+table for the phase with every VN free and the phase with VN 0 stalled at
+port 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Free
+     - VN 0 stalled
+   * - Blocked cycles
+     - 11.4 %
+     - 22.6 %
+   * - Blocked cycles with the pool exhausted
+     - 66.6 %
+     - 79.0 %
+   * - Share of words in output VC held
+     - 66.3 %
+     - 76.2 %
+   * - Share of pool words in output VC held and in no word
+     - 40.7 %, 40.8 %
+     - 39.1 %, 49.9 %
+   * - Cycles in which the input reads a word
+     - 73.0 %
+     - 64.2 %
+   * - Read-idle cycles charged to output busy, output VC held and no
+       output credit
+     - 83.0 %, 10.4 %, 0 %
+     - 56.5 %, 25.8 %, 12.4 %
+   * - Cycles in which a codec VC of VN 1 to 7 holds a packet and no credit
+     - 19.2 to 32.5 % (VN 4 28.2 %)
+     - 11.1 to 16.1 % (VN 4 12.2 %)
+   * - Words delivered per VN 1 to 7 in the window
+     - 71,638 (VN 4) to 73,817
+     - 73,101 to 73,627
+
+The 2.78 % of VN 4 is a shortfall of the free phase, not a loss caused by
+the stalled VN. At 90 % load the free phase is blocked in 11.4 % of cycles,
+and the VN whose VCs are furthest behind at the end of the window delivers
+up to 3 % fewer words than the others. With VN 0 stalled its words leave
+the outputs, the other VNs wait less for credit, and each delivers close to
+its offered load. The pool words counted under no word are outstanding
+credits of VCs with nothing buffered, because the input buffer issues pool
+credits to every VC below its share limit whether its codec has a packet or
+not.
+
+The figures of ``make rate`` on seed 1 show one pattern at every size. All
+read-idle cycles of the measured VC are charged to lookup and allocation,
+about half to each, so every packet waits first for its lookup and then for
+the allocator before its head can be read. A one-word packet waits two
+cycles for its lookup and one for the allocator. In the blocked cycles the
+seven idle VCs of port 1 hold the whole pool as outstanding credits, and
+the measured VC is left with its 16-word quota.
+
 Synthesis and Timing
 ====================
 
