@@ -297,11 +297,93 @@ not.
 
 The figures of ``make rate`` on seed 1 show one pattern at every size. All
 read-idle cycles of the measured VC are charged to lookup and allocation,
-about half to each, so every packet waits first for its lookup and then for
-the allocator before its head can be read. A one-word packet waits two
-cycles for its lookup and one for the allocator. In the blocked cycles the
+about half to each from 8 to 63 bytes, so the next head waits in the window
+for its lookup result and then for the allocator. A one-word packet waits
+two cycles for its lookup and one for the allocator. In the blocked cycles the
 seven idle VCs of port 1 hold the whole pool as outstanding credits, and
 the measured VC is left with its 16-word quota.
+
+The figures of ``make min_packet`` on seed 1 are given in the following
+table, summed over the eight inputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 16 36
+
+   * - Size (bytes)
+     - Worst input
+     - Blocked cycles
+     - Reads per cycle
+     - Read-idle cycles charged to lookup, allocation and window empty
+   * - 16 to 19
+     - 83.2 %
+     - 11.5 to 11.7 %
+     - 0.750
+     - 84 to 85 %, 12 %, 0 %
+   * - 20 to 23
+     - 100 %
+     - 0 %
+     - 0.750
+     - 87.5 %, 12.5 %, 0 %
+   * - 24 to 27
+     - 95.45 %
+     - 0 %
+     - 0.888
+     - 74 to 75 %, 14 %, 11 to 12 %
+   * - 28
+     - 100 %
+     - 0 %
+     - 0.814
+     - 77 %, 8 %, 16 %
+
+Up to 23 bytes a packet has three words, and every input reads exactly one
+packet in four cycles. Eight inputs then need two lookups per cycle, the
+rate of ``grm_hdr``, and 84 to 88 % of the read-idle cycles wait for a
+lookup. From 20 to 23 bytes the line rate needs 0.814 words per cycle, so
+the inputs fall behind by 0.064 words per cycle, but the 6,000 cycles of one
+size fill no more than 384 of the 512 words and the size passes. A longer
+window would fail it. From 24 to 27 bytes the codecs never lack a credited
+packet in the window, yet the worst input is at 95.45 %, which is the ratio
+of the measured read rate to the line rate of 0.930 words per cycle. How
+the read rate holds the codecs back without a blocked cycle is not yet
+explained.
+
+The figures point at the levers below, in the order of the load they can
+recover.
+
+* In ``make throughput`` the inputs read a word in 77.8 % of cycles, which
+  is the 95.4 % accepted on average, and 88 % of the read-idle cycles had a
+  connected word whose output slot went to another input. Only a better
+  match recovers them, so the matcher's grant and accept priorities and its
+  two iterations are the largest lever for throughput. The earlier count of
+  a maximum matching 17 % larger bounds what they can gain.
+* Each input has only 2.2 VCs with a connection in a blocked cycle, and
+  5.8 of its VCs wait for an output VC that another input holds, which
+  leaves the matcher little choice. The monitor does not yet tell whether
+  the holder sends on that output VC or keeps it as a next connection
+  behind an open packet. A next connection is granted as soon as its lookup
+  result arrives, so it can hold an output VC idle for the rest of a packet
+  of up to 2,048 bytes. That split is the next measurement.
+* For ``make rate`` and ``make min_packet`` the allocator's hand-over
+  between packets and the lookup are the whole loss. Starting the next
+  lookup when the head is written, as the plan describes, and passing the
+  output VC in the cycle the result arrives would remove the lookup and
+  allocation cycles. At 16 to 23 bytes the two lookups per cycle of
+  ``grm_hdr`` are a hard limit as well.
+* The pool is exhausted in 80 % of the blocked cycles of ``make
+  throughput``, and VCs waiting for an output VC hold 86 % of it. The
+  connected VCs still hold about 40 words each in those cycles, so giving
+  them more of the pool would not raise the read rate. The share limit's
+  reset value of 112 is reached by only 1.3 VCs per input, and lowering it
+  moves words between VCs without adding a match.
+* Outstanding pool credits of VCs with nothing buffered hold 41 to 50 % of
+  the pool in ``make isolation`` and all of it in ``make rate``. Issuing
+  pool credits only to VCs with buffered words or a packet under way would
+  keep the pool for VCs with traffic.
+* The descriptor window and the chase rate account for 2.5 % of the
+  read-idle cycles of ``make throughput`` and 11 to 16 % of those of
+  ``make min_packet`` from 24 bytes on. They matter once the lookup and the
+  hand-over are fixed.
 
 Synthesis and Timing
 ====================
