@@ -288,8 +288,8 @@ port 1.
 The 2.78 % of VN 4 is a shortfall of the free phase, not a loss caused by
 the stalled VN. At 90 % load the free phase is blocked in 11.4 % of cycles,
 and the VN whose VCs are furthest behind at the end of the window delivers
-up to 3 % fewer words than the others. With VN 0 stalled its words leave
-the outputs, the other VNs wait less for credit, and each delivers close to
+up to 3 % fewer words than the others. With VN 0 stalled its words no
+longer take output slots, the other VNs wait less for credit, and each delivers close to
 its offered load. The pool words counted under no word are outstanding
 credits of VCs with nothing buffered, because the input buffer issues pool
 credits to every VC below its share limit whether its codec has a packet or
@@ -352,11 +352,12 @@ The figures point at the levers below, in the order of the load they can
 recover.
 
 * In ``make throughput`` the inputs read a word in 77.8 % of cycles, which
-  is the 95.4 % accepted on average, and 88 % of the read-idle cycles had a
-  connected word whose output slot went to another input. Only a better
-  match recovers them, so the matcher's grant and accept priorities and its
-  two iterations are the largest lever for throughput. The earlier count of
-  a maximum matching 17 % larger bounds what they can gain.
+  is about the 95.4 % accepted on average, and 88 % of the read-idle cycles
+  had a connected word whose output slot went to another input. A better
+  match or more connected VCs per input recovers them, so the matcher's
+  grant and accept priorities and its two iterations are the largest lever
+  for throughput. The earlier count on the RTL before the allocator was
+  rebuilt found a maximum matching 17 % larger.
 * Each input has only 2.2 VCs with a connection in a blocked cycle, and
   5.8 of its VCs wait for an output VC that another input holds, which
   leaves the matcher little choice. The monitor does not yet tell whether
@@ -366,16 +367,16 @@ recover.
   of up to 2,048 bytes. That split is the next measurement.
 * For ``make rate`` and ``make min_packet`` the allocator's hand-over
   between packets and the lookup are the whole loss. Starting the next
-  lookup when the head is written, as the plan describes, and passing the
-  output VC in the cycle the result arrives would remove the lookup and
-  allocation cycles. At 16 to 23 bytes the two lookups per cycle of
+  lookup when its head is written instead of when the current head leaves
+  the buffer, and passing the output VC in the cycle the result arrives,
+  would remove the lookup and allocation cycles. At 16 to 23 bytes the two lookups per cycle of
   ``grm_hdr`` are a hard limit as well.
 * The pool is exhausted in 80 % of the blocked cycles of ``make
   throughput``, and VCs waiting for an output VC hold 86 % of it. The
   connected VCs still hold about 40 words each in those cycles, so giving
   them more of the pool would not raise the read rate. The share limit's
   reset value of 112 is reached by only 1.3 VCs per input, and lowering it
-  moves words between VCs without adding a match.
+  would move words between VCs but add no match by itself.
 * Outstanding pool credits of VCs with nothing buffered hold 41 to 50 % of
   the pool in ``make isolation`` and all of it in ``make rate``. Issuing
   pool credits only to VCs with buffered words or a packet under way would
