@@ -344,9 +344,12 @@ the inputs fall behind by 0.064 words per cycle, but the 6,000 cycles of one
 size fill no more than 384 of the 512 words and the size passes. A longer
 window would fail it. From 24 to 27 bytes the codecs never lack a credited
 packet in the window, yet the worst input is at 95.45 %, which is the ratio
-of the measured read rate to the line rate of 0.930 words per cycle. How
-the read rate holds the codecs back without a blocked cycle is not yet
-explained.
+of the measured read rate to the line rate of 0.930 words per cycle. Unlike
+in ``make throughput``, the lost cycles here do not account for the
+shortfall (11.0 % lost against 16.8 % short at 16 bytes, and none against
+4.55 % at 24 bytes). How the read rate holds the codecs back without a
+blocked cycle is not yet explained, so the monitor's test of a blocked
+cycle is to be checked against the codec model on this test.
 
 The figures point at the levers below, in the order of the load they can
 recover.
