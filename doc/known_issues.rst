@@ -222,31 +222,42 @@ inputs, and VC counts are per input and blocked cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 52 24 24
 
    * - Figure
      - Seed 1
+     - Seed 2
    * - Worst output
      - 94.86 %
+     - 95.56 %
    * - Blocked cycles, mean and range of the inputs
      - 6.2 % (4.0 to 9.6 %)
+     - 5.7 % (4.0 to 8.7 %)
    * - Lost cycles, mean and range of the inputs
      - 4.7 % (2.9 to 7.4 %)
+     - 4.2 % (2.9 to 6.8 %)
    * - Blocked cycles with the pool exhausted
      - 80.4 %
+     - 78.0 %
    * - Words buffered in a blocked cycle
+     - 501.5 of 512
      - 501.5 of 512
    * - VCs in output VC held, and their share of words and pool words
      - 5.78, 82.5 %, 85.7 %
+     - 5.69, 80.8 %, 83.8 %
    * - VCs with a connection, and their share of words
      - 2.20, 17.1 %
+     - 2.29, 19.0 %
    * - VCs at the share limit
      - 1.27
+     - 1.26
    * - Cycles in which the input reads a word
      - 77.8 %
+     - 78.1 %
    * - Read-idle cycles charged to output busy, matcher, output VC held and
        window empty
      - 88.2 %, 4.6 %, 4.5 %, 2.5 %
+     - 88.6 %, 4.6 %, 4.3 %, 2.4 %
 
 The figures of ``make isolation`` on seed 1 are given in the following
 table for the phase with every VN free and the phase with VN 0 stalled at
@@ -304,7 +315,11 @@ seven idle VCs of port 1 hold the whole pool as outstanding credits, and
 the measured VC is left with its 16-word quota.
 
 The figures of ``make min_packet`` on seed 1 are given in the following
-table, summed over the eight inputs.
+table, summed over the eight inputs. The reads and charges of the last two
+rows are taken at 28, 29, 36, 44, 52, 60 and 63 bytes and at 32, 40, 48, 56
+and 64 bytes. A size whose end marker falls in bytes 4 to 7 of the tail word
+is read at its line rate of 0.814 words per cycle, and the others need more
+words per cycle than the inputs read.
 
 .. list-table::
    :header-rows: 1
@@ -330,11 +345,16 @@ table, summed over the eight inputs.
      - 0 %
      - 0.888
      - 74 to 75 %, 14 %, 11 to 12 %
-   * - 28
+   * - 28 to 63, 4 to 7 past a multiple of 8
      - 100 %
      - 0 %
-     - 0.814
-     - 77 %, 8 %, 16 %
+     - 0.813 to 0.815
+     - 73 to 77 %, 7 to 9 %, 15 to 18 %
+   * - 32 to 64, 0 to 3 past a multiple of 8
+     - 96.41 to 98.06 %
+     - 0 %
+     - 0.844 to 0.872
+     - 70 to 77 %, 8 to 10 %, 15 to 20 %
 
 Up to 23 bytes a packet has three words, and every input reads exactly one
 packet in four cycles. Eight inputs then need two lookups per cycle, the
