@@ -361,8 +361,8 @@ packet in four cycles. Eight inputs then need two lookups per cycle, the
 rate of ``grm_hdr``, and 84 to 88 % of the read-idle cycles wait for a
 lookup. From 20 to 23 bytes the line rate needs 0.814 words per cycle, so
 the inputs fall behind by 0.064 words per cycle, but the 6,000 cycles of one
-size fill no more than 384 of the 512 words and the size passes. A longer
-window would fail it. From 24 to 27 bytes the codecs never lack a credited
+size fill no more than 384 of the 512 words and the size passes. A window
+longer than about 8,000 cycles would fill the buffer and fail it. From 24 to 27 bytes the codecs never lack a credited
 packet in the window, yet the worst input is at 95.45 %, which is the ratio
 of the measured read rate to the line rate of 0.930 words per cycle. Unlike
 in ``make throughput``, the lost cycles here do not account for the
@@ -385,15 +385,16 @@ recover.
   5.8 of its VCs wait for an output VC that another input holds, which
   leaves the matcher little choice. The monitor does not yet tell whether
   the holder sends on that output VC or keeps it as a next connection
-  behind an open packet. A next connection is granted as soon as its lookup
-  result arrives, so it can hold an output VC idle for the rest of a packet
-  of up to 2,048 bytes. That split is the next measurement.
+  behind an open packet. A next connection is granted once its lookup result
+  has arrived and its output VC is free, so it can hold that output VC idle
+  for the rest of a current packet of up to 2,048 bytes. That split is the
+  next measurement.
 * For ``make rate`` and ``make min_packet`` the allocator's hand-over
   between packets and the lookup are the whole loss. Starting the next
   lookup when its head is written instead of when the current head leaves
   the buffer, and passing the output VC in the cycle the result arrives,
-  would remove the lookup and allocation cycles. At 16 to 23 bytes the two lookups per cycle of
-  ``grm_hdr`` are a hard limit as well.
+  would remove the lookup and allocation cycles. At 16 to 23 bytes the two
+  lookups per cycle of ``grm_hdr`` are a hard limit as well.
 * The pool is exhausted in 80 % of the blocked cycles of ``make
   throughput``, and VCs waiting for an output VC hold 86 % of it. The
   connected VCs still hold about 40 words each in those cycles, so giving
