@@ -299,12 +299,12 @@ port 1.
 The 2.78 % of VN 4 is a shortfall of the free phase, not a loss caused by
 the stalled VN. At 90 % load the free phase is blocked in 11.4 % of cycles,
 and the VN whose VCs are furthest behind at the end of the window delivers
-up to 3 % fewer words than the others. With VN 0 stalled its words no
-longer take output slots, the other VNs wait less for credit, and each delivers close to
-its offered load. The pool words counted under no word are outstanding
-credits of VCs with nothing buffered, because the input buffer issues pool
-credits to every VC below its share limit whether its codec has a packet or
-not.
+up to 3 % fewer words than the others. With VN 0 stalled its words no longer
+take output slots, the other VNs wait less for credit, and their words
+delivered lie within 0.7 % of each other. The pool words counted under no word are
+outstanding credits of VCs with nothing buffered, because the input buffer
+issues pool credits to every VC below its share limit whether its codec has
+a packet or not.
 
 The figures of ``make rate`` on seed 1 show one pattern at every size. All
 read-idle cycles of the measured VC are charged to lookup and allocation,
@@ -362,14 +362,15 @@ rate of ``grm_hdr``, and 84 to 88 % of the read-idle cycles wait for a
 lookup. From 20 to 23 bytes the line rate needs 0.814 words per cycle, so
 the inputs fall behind by 0.064 words per cycle, but the 6,000 cycles of one
 size fill no more than 384 of the 512 words and the size passes. A window
-longer than about 8,000 cycles would fill the buffer and fail it. From 24 to 27 bytes the codecs never lack a credited
-packet in the window, yet the worst input is at 95.45 %, which is the ratio
-of the measured read rate to the line rate of 0.930 words per cycle. Unlike
-in ``make throughput``, the lost cycles here do not account for the
-shortfall (11.0 % lost against 16.8 % short at 16 bytes, and none against
-4.55 % at 24 bytes). How the read rate holds the codecs back without a
-blocked cycle is not yet explained, so the monitor's test of a blocked
-cycle is to be checked against the codec model on this test.
+longer than about 8,000 cycles would fill the buffer and fail it. From 24 to
+27 bytes the codecs never lack a credited packet in the window, yet the
+worst input is at 95.45 %, which is the ratio of the measured read rate to
+the line rate of 0.930 words per cycle. Unlike in ``make throughput``, the
+lost cycles here do not account for the shortfall (11.0 % lost against
+16.8 % short at 16 bytes, and none against 4.55 % at 24 bytes). How the read rate
+holds the codecs back without a blocked cycle is not yet explained, so the
+monitor's test of a blocked cycle is to be checked against the codec model
+on this test.
 
 The figures point at the levers below, in the order of the load they can
 recover.
