@@ -301,7 +301,7 @@ the stalled VN. At 90 % load the free phase is blocked in 11.4 % of cycles,
 and the VN whose VCs are furthest behind at the end of the window delivers
 up to 3 % fewer words than the others. With VN 0 stalled its words no longer
 take output slots, the other VNs wait less for credit, and their words
-delivered lie within 0.7 % of each other. The pool words counted under no word are
+delivered lie within 0.8 % of each other. The pool words counted under no word are
 outstanding credits of VCs with nothing buffered, because the input buffer
 issues pool credits to every VC below its share limit whether its codec has
 a packet or not.
