@@ -158,8 +158,8 @@ the cycle the next lookup result arrives, and its unit test checks that the
 next connection is then ready one cycle after the result. The one-VC rates
 did not change with it. The next lookup starts only when the current head
 leaves the input buffer, so a one-word packet finds its output VC already
-released and still goes through both allocator stages. Where the rest of
-the loss of 16 and 24-byte packets arises is not yet known.
+released and still goes through both allocator stages. The breakdown below
+places the rest of the loss of 16 and 24-byte packets.
 
 An instrumented run of ``make throughput`` on the RTL before the allocator
 was rebuilt (worst output 95.35 %) showed the outputs idle in 22 % of
@@ -173,6 +173,263 @@ over output ports instead of VCs gave 94.96 % and 1.84 % isolation and was
 not kept. In ``make min_packet`` no output was left idle while a request
 waited, and in 83 % of the inputs' idle cycles a VC held a word but had no
 connection yet, which points at the next packet's lookup and allocation.
+
+Breakdown of the Lost Load
+--------------------------
+
+The testbench monitor ``grm_perf_mon`` is bound to ``grm_top`` and prints
+lines headed ``BREAKDOWN`` after the figures of the throughput, isolation,
+packet-size and one-VC rate tests. The make targets pass only their figure
+lines, so the breakdown is read from the full output of the same run. The
+monitor takes the connections, next connections, window heads, read grants
+and output slots from the nets of ``grm_top``. The allocator's waiting
+requests and the input buffer's word counts, held counts, pool room and
+share limit are read below the top level, all in one section of the
+monitor. The codec models tell which VCs hold a packet and a credit.
+
+An input is blocked in a cycle when its codec holds a packet but no VC
+holds both a packet and a credit, and the cycle is lost when the codec's
+pacing allowance is full as well. In ``make throughput`` the lost cycles of
+each input match the shortfall of its accepted rate to within 0.1 % of line
+rate, so they account for the whole shortfall. In a blocked cycle each VC of
+the input is put in one of the states below, and its buffered words and its
+pool words (held words and outstanding credits past the 16-word quota) are
+added to that state. A cycle in which the input reads no word while it holds
+words is charged to the first of matcher, no output credit, output busy,
+window empty, allocation, output VC held, lookup and no word that one of its
+VCs is in.
+
+The states of an input VC are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Input VC in the cycle
+   * - sent
+     - A word of the VC is read.
+   * - input busy
+     - The VC has a connection and a word in its window, and the input
+       reads a word of another VC.
+   * - output busy
+     - The VC has a connection and a word in its window, the input reads
+       nothing, and the output's slot goes to another input.
+   * - no output credit
+     - As output busy, but the codec of the output has given the output VC
+       no credit.
+   * - matcher
+     - As output busy, but the output's slot is idle and a credit is given.
+   * - window empty
+     - The VC has a connection and buffered words, none of them in its
+       window.
+   * - connected empty
+     - The VC has a connection and no buffered word.
+   * - output VC held
+     - A head waits in the window for an output VC that another input VC
+       holds as its current or next connection.
+   * - allocation
+     - A head waits with its output VC free, or with its next connection not
+       yet taken up.
+   * - lookup
+     - A head waits with no request in the allocator.
+   * - no word
+     - The VC has no connection and no word in its window.
+
+The figures of ``make throughput`` are given in the following table. Shares
+of words and pool words are taken over the blocked cycles of all eight
+inputs, and VC counts are per input and blocked cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Seed 1
+     - Seed 2
+   * - Worst output
+     - 94.86 %
+     - 95.56 %
+   * - Blocked cycles, mean and range of the inputs
+     - 6.2 % (4.0 to 9.6 %)
+     - 5.7 % (4.0 to 8.7 %)
+   * - Lost cycles, mean and range of the inputs
+     - 4.7 % (2.9 to 7.4 %)
+     - 4.2 % (2.9 to 6.8 %)
+   * - Blocked cycles with the pool exhausted
+     - 80.4 %
+     - 78.0 %
+   * - Words buffered in a blocked cycle
+     - 501.5 of 512
+     - 501.5 of 512
+   * - VCs in output VC held, and their share of words and pool words
+     - 5.78, 82.5 %, 85.7 %
+     - 5.69, 80.8 %, 83.8 %
+   * - VCs with a connection, and their share of words
+     - 2.20, 17.1 %
+     - 2.29, 19.0 %
+   * - VCs at the share limit
+     - 1.27
+     - 1.26
+   * - Cycles in which the input reads a word
+     - 77.8 %
+     - 78.1 %
+   * - Read-idle cycles charged to output busy, matcher, output VC held and
+       window empty
+     - 88.2 %, 4.6 %, 4.5 %, 2.5 %
+     - 88.6 %, 4.6 %, 4.3 %, 2.4 %
+
+The figures of ``make isolation`` on seed 1 are given in the following
+table for the phase with every VN free and the phase with VN 0 stalled at
+port 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Free
+     - VN 0 stalled
+   * - Blocked cycles
+     - 11.4 %
+     - 22.6 %
+   * - Blocked cycles with the pool exhausted
+     - 66.6 %
+     - 79.0 %
+   * - Share of words in output VC held
+     - 66.3 %
+     - 76.2 %
+   * - Share of pool words in output VC held and in no word
+     - 40.7 %, 40.8 %
+     - 39.1 %, 49.9 %
+   * - Cycles in which the input reads a word
+     - 73.0 %
+     - 64.2 %
+   * - Read-idle cycles charged to output busy, output VC held and no
+       output credit
+     - 83.0 %, 10.4 %, 0 %
+     - 56.5 %, 25.8 %, 12.4 %
+   * - Cycles in which a codec VC of VN 1 to 7 holds a packet and no credit
+     - 19.2 to 32.5 % (VN 4 28.2 %)
+     - 11.1 to 16.1 % (VN 4 12.2 %)
+   * - Words delivered per VN 1 to 7 in the window
+     - 71,638 (VN 4) to 73,817
+     - 73,101 to 73,627
+
+The 2.78 % of VN 4 is a shortfall of the free phase, not a loss caused by
+the stalled VN. At 90 % load the free phase is blocked in 11.4 % of cycles,
+and the VN whose VCs are furthest behind at the end of the window delivers
+up to 3 % fewer words than the others. With VN 0 stalled its words no longer
+take output slots, the other VNs wait less for credit, and their words
+delivered lie within 0.8 % of each other. The pool words counted under no word are
+outstanding credits of VCs with nothing buffered, because the input buffer
+issues pool credits to every VC below its share limit whether its codec has
+a packet or not.
+
+The figures of ``make rate`` on seed 1 show one pattern at every size. All
+read-idle cycles of the measured VC are charged to lookup and allocation,
+about half to each from 8 to 63 bytes, so the next head waits in the window
+for its lookup result and then for the allocator. A one-word packet waits
+two cycles for its lookup and one for the allocator. In the blocked cycles the
+seven idle VCs of port 1 hold the whole pool as outstanding credits, and
+the measured VC is left with its 16-word quota.
+
+The figures of ``make min_packet`` on seed 1 are given in the following
+table, summed over the eight inputs. The reads and charges of the last two
+rows are taken at 28, 29, 36, 44, 52, 60 and 63 bytes and at 32, 40, 48, 56
+and 64 bytes. A size whose end marker falls in bytes 4 to 7 of the tail word
+is read at its line rate of 0.814 words per cycle, and the others need more
+words per cycle than the inputs read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 16 36
+
+   * - Size (bytes)
+     - Worst input
+     - Blocked cycles
+     - Reads per cycle
+     - Read-idle cycles charged to lookup, allocation and window empty
+   * - 16 to 19
+     - 83.2 %
+     - 11.5 to 11.7 %
+     - 0.750
+     - 84 to 85 %, 12 %, 0 %
+   * - 20 to 23
+     - 100 %
+     - 0 %
+     - 0.750
+     - 87.5 %, 12.5 %, 0 %
+   * - 24 to 27
+     - 95.45 %
+     - 0 %
+     - 0.888
+     - 74 to 75 %, 14 %, 11 to 12 %
+   * - 28 to 63, 4 to 7 past a multiple of 8
+     - 100 %
+     - 0 %
+     - 0.813 to 0.815
+     - 73 to 77 %, 7 to 9 %, 15 to 18 %
+   * - 32 to 64, 0 to 3 past a multiple of 8
+     - 96.41 to 98.06 %
+     - 0 %
+     - 0.844 to 0.872
+     - 70 to 77 %, 8 to 10 %, 15 to 20 %
+
+Up to 23 bytes a packet has three words, and every input reads exactly one
+packet in four cycles. Eight inputs then need two lookups per cycle, the
+rate of ``grm_hdr``, and 84 to 88 % of the read-idle cycles wait for a
+lookup. From 20 to 23 bytes the line rate needs 0.814 words per cycle, so
+the inputs fall behind by 0.064 words per cycle, but the 6,000 cycles of one
+size fill no more than 384 of the 512 words and the size passes. A window
+longer than about 8,000 cycles would fill the buffer and fail it. From 24 to
+27 bytes the codecs never lack a credited packet in the window, yet the
+worst input is at 95.45 %, which is the ratio of the measured read rate to
+the line rate of 0.930 words per cycle. Unlike in ``make throughput``, the
+lost cycles here do not account for the shortfall (11.0 % lost against
+16.8 % short at 16 bytes, and none against 4.55 % at 24 bytes). How the read rate
+holds the codecs back without a blocked cycle is not yet explained, so the
+monitor's test of a blocked cycle is to be checked against the codec model
+on this test.
+
+The figures point at the levers below, in the order of the load they can
+recover.
+
+* In ``make throughput`` the inputs read a word in 77.8 % of cycles, which
+  is about the 95.4 % accepted on average, and 88 % of the read-idle cycles
+  had a connected word whose output slot went to another input. A better
+  match or more connected VCs per input recovers them, so the matcher's
+  grant and accept priorities and its two iterations are the largest lever
+  for throughput. The earlier count on the RTL before the allocator was
+  rebuilt found a maximum matching 17 % larger.
+* Each input has only 2.2 VCs with a connection in a blocked cycle, and
+  5.8 of its VCs wait for an output VC that another input holds, which
+  leaves the matcher little choice. The monitor does not yet tell whether
+  the holder sends on that output VC or keeps it as a next connection
+  behind an open packet. A next connection is granted once its lookup result
+  has arrived and its output VC is free, so it can hold that output VC idle
+  for the rest of a current packet of up to 2,048 bytes. That split is the
+  next measurement.
+* For ``make rate`` and ``make min_packet`` the allocator's hand-over
+  between packets and the lookup are the whole loss. Starting the next
+  lookup when its head is written instead of when the current head leaves
+  the buffer, and passing the output VC in the cycle the result arrives,
+  would remove the lookup and allocation cycles. At 16 to 23 bytes the two
+  lookups per cycle of ``grm_hdr`` are a hard limit as well.
+* The pool is exhausted in 80 % of the blocked cycles of ``make
+  throughput``, and VCs waiting for an output VC hold 86 % of it. The
+  connected VCs still hold about 40 words each in those cycles, so giving
+  them more of the pool would not raise the read rate. The share limit's
+  reset value of 112 is reached by only 1.3 VCs per input, and lowering it
+  would move words between VCs but add no match by itself.
+* Outstanding pool credits of VCs with nothing buffered hold 41 to 50 % of
+  the pool in ``make isolation`` and all of it in ``make rate``. Issuing
+  pool credits only to VCs with buffered words or a packet under way would
+  keep the pool for VCs with traffic.
+* The descriptor window and the chase rate account for 2.5 % of the
+  read-idle cycles of ``make throughput`` and 11 to 16 % of those of
+  ``make min_packet`` from 24 bytes on. They matter once the lookup and the
+  hand-over are fixed.
 
 Synthesis and Timing
 ====================
