@@ -8,7 +8,7 @@ bind grm_top grm_perf_mon u_perf_mon (
   .rx_valid          (rx_valid),
   .conn_xsch_conn    (conn_xsch_conn),
   .conn_xsch_next    (conn_xsch_next),
-  .ibuf_xsch_win0    (ibuf_xsch_win0),
-  .xsch_ibuf_rd_s5   (xsch_ibuf_rd_s5),
-  .xsch_xbar_grant_s5(xsch_xbar_grant_s5)
+  .ibuf_xsch_win     (ibuf_xsch_win),
+  .xsch_ibuf_rd_s6   (xsch_ibuf_rd_s6),
+  .xsch_xbar_grant_s7(xsch_xbar_grant_s7)
 );

@@ -13,9 +13,9 @@ module grm_perf_mon
   input logic       [NUM_PORTS-1:1]            rx_valid,
   input conn_t      [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_conn,
   input conn_t      [NUM_PORTS-1:0][NUM_VCS-1:0] conn_xsch_next,
-  input win_entry_t [NUM_PORTS-1:0][NUM_VCS-1:0] ibuf_xsch_win0,
-  input rd_grant_t  [NUM_PORTS-1:0]            xsch_ibuf_rd_s5,
-  input out_grant_t [NUM_PORTS-1:0]            xsch_xbar_grant_s5
+  input win_entry_t [NUM_PORTS-1:0][NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win,
+  input rd_launch_t [NUM_PORTS-1:0]            xsch_ibuf_rd_s6,
+  input out_grant_t [NUM_PORTS-1:0]            xsch_xbar_grant_s7
 );
 
   localparam int unsigned HELD_W = BUF_CNT_W + 1;
@@ -110,7 +110,7 @@ module grm_perf_mon
   conn_t      snap_conn  [NUM_PORTS][NUM_VCS];
   conn_t      snap_next  [NUM_PORTS][NUM_VCS];
   win_entry_t snap_win0  [NUM_PORTS][NUM_VCS];
-  rd_grant_t  snap_read  [NUM_PORTS];
+  rd_launch_t snap_read  [NUM_PORTS];
   out_grant_t snap_slot  [NUM_PORTS];
   bit         snap_sent  [NUM_PORTS];
   bit         snap_reset;
@@ -120,10 +120,10 @@ module grm_perf_mon
       for (int v = 0; v < NUM_VCS; v++) begin
         snap_conn[p][v] = conn_xsch_conn[p][v];
         snap_next[p][v] = conn_xsch_next[p][v];
-        snap_win0[p][v] = ibuf_xsch_win0[p][v];
+        snap_win0[p][v] = ibuf_xsch_win[p][v][0];
       end
-      snap_read[p] = xsch_ibuf_rd_s5[p];
-      snap_slot[p] = xsch_xbar_grant_s5[p];
+      snap_read[p] = xsch_ibuf_rd_s6[p];
+      snap_slot[p] = xsch_xbar_grant_s7[p];
       snap_sent[p] = p != 0 && rx_valid[p] === 1'b1;
     end
     snap_reset = rst_n !== 1'b1;

@@ -56,7 +56,7 @@ module tb_fv;
   grm_fv_xbar u_fv_xbar (
       .clk     (clk),
       .rst_n   (rst_n),
-      .grant_s5(xbar_grant),
+      .grant_s7(xbar_grant),
       .rd_s7   (xbar_read)
   );
 
