@@ -94,10 +94,13 @@ module grm_xsch_chk
     end
   end
 
+  // A flush empties the windows of its port, which is down meanwhile, and
+  // the buffer drops the commits of the grants that were in flight
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     a_commit_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-        xsch_ibuf_commit_s7[i].valid |-> ibuf_xsch_win[i][xsch_ibuf_commit_s7[i].vc][0].valid)
+        xsch_ibuf_commit_s7[i].valid && port_up[i] |->
+        ibuf_xsch_win[i][xsch_ibuf_commit_s7[i].vc][0].valid)
     else $error("grm_xsch: port %0d commits VC %0d with an empty window", i,
                 xsch_ibuf_commit_s7[i].vc);
 
