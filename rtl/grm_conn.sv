@@ -18,6 +18,7 @@ module grm_conn
     input vn_inv_entry_t [NUM_PORTS-1:0][NUM_VNS-1:0] cfg_conn_vn_inv,
 
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_relookup,
+    output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_waiting,
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_spill,
     input  logic [NUM_PORTS-1:0][NUM_VCS-1:0] ibuf_conn_spilling,
     input  logic [NUM_PORTS-1:0]              ibuf_conn_flush,
@@ -509,6 +510,20 @@ module grm_conn
       conn_ibuf_relookup <= relookup_d;
       conn_ibuf_spill    <= spill_d;
       conn_ibuf_cut      <= cut_d;
+    end
+  end
+
+  // ==========================================================================
+  // Lookup results waiting for output VCs
+  // ==========================================================================
+  // A commit or a refused result hands such a request back to the buffer
+  // for a new lookup, so the buffer looks up no later packet of the VC
+  // meanwhile, and the results of one VC arrive in packet order.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        conn_ibuf_waiting[p][v] = req_q[p][v].valid && !req_q[p][v].granted;
+      end
     end
   end
 

@@ -25,6 +25,7 @@ module grm_ibuf_descq
     // Lookup and spill requests of this VC
     input  logic       hdr_ibuf_ack,
     input  logic       conn_ibuf_relookup,
+    input  logic       conn_ibuf_waiting,
     input  logic       conn_ibuf_spill,
     output logic       req_valid,
     output logic [7:0] req_addr_byte,
@@ -214,8 +215,9 @@ module grm_ibuf_descq
   //
   // A result that the allocator refuses is asked for again by a relookup,
   // which reaches this queue two cycles after the acknowledge. No request
-  // is raised in those two cycles, so the claim handed back is always the
-  // one refused and results of one VC never pass each other.
+  // is raised in those two cycles, nor while the allocator holds a result
+  // that a commit may still hand back, so the claim handed back is always
+  // the one refused and results of one VC never pass each other.
   logic       req_valid_q;
   logic [7:0] req_addr_byte_q;
   logic [7:0] next_byte;
@@ -246,7 +248,7 @@ module grm_ibuf_descq
       guard_q     <= 1'b0;
     end else begin
       req_valid_q     <= (looked_d < claims_d) && (looked_d < claim_t'(MAX_LOOKED)) &&
-                         !acked && !guard_q;
+                         !acked && !guard_q && !(conn_ibuf_waiting && looked_d != '0);
       req_addr_byte_q <= next_byte;
       guard_q         <= acked;
     end

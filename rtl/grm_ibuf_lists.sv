@@ -29,6 +29,7 @@ module grm_ibuf_lists
     output logic [NUM_VCS-1:0][7:0] req_addr_byte,
     input  logic [NUM_VCS-1:0]      hdr_ibuf_ack,
     input  logic [NUM_VCS-1:0]      conn_ibuf_relookup,
+    input  logic [NUM_VCS-1:0]      conn_ibuf_waiting,
     input  logic [NUM_VCS-1:0]      conn_ibuf_spill,
     output logic [NUM_VCS-1:0]      spilling,
 
@@ -152,6 +153,7 @@ module grm_ibuf_lists
         .enq_addr_byte     (enq_desc.addr_byte),
         .hdr_ibuf_ack      (hdr_ibuf_ack[v]),
         .conn_ibuf_relookup(conn_ibuf_relookup[v]),
+        .conn_ibuf_waiting (conn_ibuf_waiting[v]),
         .conn_ibuf_spill   (conn_ibuf_spill[v]),
         .req_valid         (req_valid[v]),
         .req_addr_byte     (req_addr_byte[v]),

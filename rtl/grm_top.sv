@@ -184,6 +184,7 @@ module grm_top
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0][7:0] ibuf_hdr_req_addr_byte;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   hdr_ibuf_ack;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_relookup;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_waiting;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_spill;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_cut;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_conn_spilling;
@@ -243,6 +244,7 @@ module grm_top
       .ibuf_hdr_req_addr_byte(ibuf_hdr_req_addr_byte[p]),
       .hdr_ibuf_ack          (hdr_ibuf_ack[p]),
       .conn_ibuf_relookup    (conn_ibuf_relookup[p]),
+      .conn_ibuf_waiting     (conn_ibuf_waiting[p]),
       .conn_ibuf_spill       (conn_ibuf_spill[p]),
       .conn_ibuf_cut         (conn_ibuf_cut[p]),
       .ibuf_conn_spilling    (ibuf_conn_spilling[p]),
@@ -315,6 +317,7 @@ module grm_top
     .cfg_conn_vn_inv     (cfg_vn_inv),
     .port_up             (port_up),
     .conn_ibuf_relookup  (conn_ibuf_relookup),
+    .conn_ibuf_waiting   (conn_ibuf_waiting),
     .conn_ibuf_spill     (conn_ibuf_spill),
     .ibuf_conn_spilling  (ibuf_conn_spilling),
     .ibuf_conn_flush     (ibuf_rxp_flush),

@@ -102,6 +102,7 @@ module tb_ibuf;
       .ibuf_hdr_req_addr_byte(req_addr_byte),
       .hdr_ibuf_ack          (ack),
       .conn_ibuf_relookup    (relookup),
+      .conn_ibuf_waiting     ('0),
       .conn_ibuf_spill       (spill),
       .ibuf_conn_spilling    (spilling_out),
       .conn_ibuf_cut         (cut),
