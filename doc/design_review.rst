@@ -327,3 +327,79 @@ and the run that shows it.
      - ``.ci/run`` in a clean clone
      - 16 min 54 s on eight cores in a clean clone (25 min before),
        past the aim of ten
+
+Matcher Pipeline Review
+=======================
+
+The first full synthesis showed the matcher's requests, both iterations, its
+final stage and the input buffer's window update forming one loop within a
+cycle. The matcher was rebuilt as a pipeline in which every stage starts
+from flip-flops: requests and iteration 1 in one cycle, iteration 2 and the
+read launch in the next, and a commit in the third. The next packet's lookup
+was moved to the write of its head. The pipeline was reviewed against the
+specification before it was built, and the findings are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - MR-1
+     - The head of a two-word packet waits for iteration 2 of one match
+       while the next match counts it as taken, requests the tail and wins.
+       The tail releases the output VC, the head then fails, and the packet
+       never ends on that output VC.
+     - High
+     - A VC whose request is left over for iteration 2 makes no request in
+       the next match, so every grant names the VC's actual next word. A
+       grant is cancelled only by a close, an abort or a port loss since it
+       was formed, and then every later grant of the VC is cancelled with
+       it.
+     - ``pipe_short_contention`` on seeds 1 to 3, matcher unit test on
+       seeds 1 to 5
+     - Passes
+   * - MR-2
+     - A deleted tail past byte 0 is granted in iteration 2, and before its
+       second word is owed the same VC's next head passes straight to the
+       output VC and is sent between the tail's two output words.
+     - High
+     - A second word is owed from the registered grant that creates it,
+       and while it is in flight or owed no word of the output VC's next
+       owner is requested, the same input VC included.
+     - ``pipe_deleted_straight``
+     - Passes
+   * - MR-3
+     - A deleted head takes no output slot, so another input's word is
+       granted the same crossbar output in that cycle and one of the two is
+       lost.
+     - High
+     - Every input word delivered to a branch takes a slot of the branch's
+       port. Credits alone follow output words.
+     - ``pipe_deleted_heads`` on seeds 1 to 3
+     - Passes
+   * - MR-4
+     - A sink-stall close on an output VC with no credit owes an EEP. Sent
+       at once it leaves without a credit, and given the whole port while
+       it waits it stalls every other VN of the port.
+     - High
+     - An owed word is eligible only when its output VC holds a credit, then
+       takes its port's slot ahead of the inputs, and meanwhile blocks only
+       its own output VC.
+     - ``pipe_stall_rate``
+     - Passes
+   * - MR-5
+     - The address-only packet on a deleting branch is head and tail with
+       its marker at byte 1. Charged as a deleted head it sends no EOP, and
+       charged as a tail past byte 0 it takes a credit that is never used.
+     - High
+     - The output words of a word follow from its head, tail and marker
+       bits together, and a deleted head that is also a tail makes exactly
+       one output word.
+     - ``pipe_credit_stream`` on seeds 1 to 3
+     - Passes

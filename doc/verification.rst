@@ -540,18 +540,18 @@ table. Each is a cover property in the bound checker named.
      - The same for an output VC index on any port, one point per VC
    * - ``c_close_with_tail``
      - ``grm_xsch_chk``
-     - A sink-stall close of an output VC in the cycle the matcher grants
-       that VC its tail word
+     - A sink-stall close of an output VC in the cycle the matcher commits
+       that VC's tail word, which the close cancels
    * - ``c_close_after_tail``
      - ``grm_xsch_chk``
      - A sink-stall close of an output VC in the cycle after its tail grant
    * - ``c_eep_granted``
      - ``grm_xsch_chk``
      - An owed EEP granted an output slot
-   * - ``c_branch_dead_in_packet``
+   * - ``c_closed_word_pop``
      - ``grm_xsch_chk``
-     - A multicast word granted to its live branches while another branch
-       is at a port that went down
+     - A word whose last owed branch was closed, freed by a commit of its
+       own without a read
    * - ``c_mcast_down_branch``
      - ``grm_conn_chk``
      - A multicast accepted with a branch dropped at a down port

@@ -37,11 +37,11 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 | Path addressing (1 to 9) and logical addressing (32 to 255) with per-output header deletion | built, top-level tests |
 | Per-VC credit flow control with `link_up` and `port_ready` | built, top-level tests |
 | Framing and credit error handling at ingress | built, unit and top-level tests |
-| 512-word shared input buffer per port, per-VC lists, quota, pool and share limit | built, unit test |
+| 512-word shared input buffer per port, per-VC lists, four-descriptor window per VC, quota, pool and share limit | built, unit test |
 | SECDED on buffered words | built, unit test |
 | Two header lookups per cycle, table parity | built, unit test |
 | Output-VC ownership in a two-stage allocator, per-VN round robin | built, unit and top-level tests |
-| Request, grant and accept matcher with two iterations and fan-out splitting | built, unit and top-level tests, random tests on three seeds |
+| Pipelined request, grant and accept matcher: requests and iteration 1, iteration 2 with the read launch, then the commit, with fan-out splitting | built, unit test on five seeds against its own model, top-level tests, random tests on three seeds |
 | Multicast all-or-none, one reservation per VN, group adaptive routing | built, unit and top-level tests |
 | Source-stall and sink-stall timeouts, owed EEPs, spilling | built, unit and top-level tests |
 | Port down, disable and integrity flush | built, unit and top-level tests, random fault tests on three seeds |
