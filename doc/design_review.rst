@@ -270,9 +270,11 @@ and the run that shows it.
        allocator maps to 529,172 cells with -24.3 ns and the matcher to
        303,156 cells with -20.4 ns at the slow corner, both on paths through
        the matcher's combinational outputs. The allocator is split since,
-       with its longest generic path cut from 62 to 41 levels, and the
-       matcher's pipelining is not yet in. The failing paths are listed in
-       the known-issues list
+       with its longest generic path cut from 62 to 41 levels. The matcher
+       is pipelined in this release (see the matcher pipeline review), so
+       the paths through its combinational outputs are gone, but the
+       rebuilt matcher has not been synthesized yet. The failing paths are
+       listed in the known-issues list
    * - CR-2
      - The matcher picked one candidate VC per input before the output
        grant, so an input whose VCs held words for several free outputs
@@ -298,9 +300,9 @@ and the run that shows it.
        connection ready by then.
      - ``make rate`` with 16-byte, 24-byte and one-word packets, and the
        allocator unit test
-     - Missed: 0.753, 0.668 and 0.251 words per cycle. The allocator unit
-       test shows the hand-over at the lookup result, but the top-level rates
-       did not change (see the known-issues list)
+     - Missed for 16-byte and one-word packets: RATE16, RATE24 and RATE1
+       words per cycle with the pipelined matcher (0.753, 0.668 and 0.251
+       before it). See the known-issues list
    * - CR-4
      - Random traffic used ports 1 to 8 and one seed, so the internal
        stream port was never a source or a destination.
@@ -309,7 +311,8 @@ and the run that shows it.
        each random test runs on three fixed seeds.
      - ``random_traffic``, ``multicast_group`` and ``mixed_traffic``, seeds
        1 to 3
-     - Built. random_traffic and multicast_group pass, mixed_traffic fails
+     - Built. random_traffic, multicast_group and mixed_traffic pass on
+       seeds 1 to 3
    * - CR-5
      - ``make elab`` did not check undriven and multiply driven nets in
        Yosys.

@@ -597,6 +597,11 @@ the owed EEP is granted within the same bound. In an unloaded switch it is
 therefore valid on the transmit pins within T + 16 cycles of the cycle in
 which the last word before a source stall was first valid on a transmit pin.
 
+An output VC can owe up to seven EEPs while its codec returns no credit, one
+for each owner closed in turn. An output VC that owes five or more takes no
+new owner until its EEPs have been sent down to four, so no close is ever
+lost and each closed packet ends with its own EEP.
+
 Spilling
 --------
 
@@ -624,7 +629,9 @@ A flush differs from the other ways down in one point. The buffered words of
 the flushed port are discarded instead of forwarded, because the buffer can no
 longer be trusted. Every packet of the port that has started on an output VC
 is closed there with an EEP on each branch, as after a source stall, and no
-other word of the port's buffer is sent.
+other word of the port's buffer is sent. The lookups and the requests for
+output VCs of the port's packets are dropped with them, so no connection made
+for a packet received before or during the flush is used afterwards.
 
 Broadcast and Time
 ==================

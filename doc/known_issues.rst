@@ -20,14 +20,6 @@ The gaps below remain in the units as they stand.
 
    * - Gap
      - State today
-   * - Requests of a flushed port
-     - A flush aborts each connection of the port in turn, so every branch
-       of a cut packet closes with an owed EEP, and a next connection taken
-       up during the flush is closed on the following turn. A request of a
-       flushed packet that still waits for its output VCs when the flush
-       ends is granted later, and the first packet sent on that VC after the
-       flush then leaves on the flushed packet's route. The allocator does
-       not yet drop the requests and lookup results of a flushed port.
    * - Spill count of a discarded second word
      - The input buffer marks a packet as spilled once, whatever the loss.
        The second word of a deleted tail discarded at an output is reported
@@ -36,10 +28,26 @@ The gaps below remain in the units as they stand.
        while the second word waited for its sink timer, the later packet is
        marked in its place, so the older one may go uncounted and the later
        one counted although it arrived whole.
-   * - Owed EEPs per output VC
-     - Each output VC counts up to seven owed EEPs. Closes of further new
-       owners before a credit returns would lose EEPs, and the matcher's
-       checker flags the overflow.
+   * - Lookups of one VC
+     - A VC raises no lookup in the two cycles after an acknowledge, nor
+       while the allocator holds one of its results waiting for output VCs,
+       because a commit or a refused result hands that result back for a new
+       lookup and the results of one VC must arrive in packet order. One VC
+       is therefore looked up at most once every three cycles, and its next
+       packet is looked up only once the packet ahead has its output VCs.
+       This limits back-to-back packets of one to three words on one VC
+       (see the missed targets).
+   * - Cuts on a busy port
+     - A sink-stall close or a port going down cancels every grant that the
+       matcher has in flight on that output port, of any input VC, and every
+       later grant of each VC so hit. The cancelled words are granted again
+       from the committed state, so nothing is lost, but each such event
+       costs the port up to three slots.
+   * - Timing of the rebuilt matcher and allocator
+     - The pipelined matcher has not been synthesized, and the allocator's
+       longest register-to-register path is 41 Yosys generic levels
+       (``owner_q`` through the acceptance back into ``owner_q``), against
+       about 35 for one cycle. See Synthesis and Timing.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
@@ -122,57 +130,50 @@ printed by the make target named, which fails while the target is missed.
      - Make target
    * - Throughput, eight link ports at line rate, uniform destinations
      - 99 % of offered load on every output
-     - 94.86 % on the worst output on this release's RTL, 95.70 % with the
-       rebuilt allocator, 95.35 % before it, and 96.0 % with the matcher
-       before the request, grant and accept rework
+     - 89.31 % on the worst output with the pipelined matcher of this
+       release, 94.86 % with the matcher before it, 96.0 % before the
+       request, grant and accept rework
      - ``make throughput``
    * - Isolation, one VN stalled at one sink
      - every other VN changes by less than 1 %
-     - 2.78 % on this release's RTL, 1.50 % with the rebuilt allocator,
-       1.51 % before it (VN 4 gains words while VN 0 is stalled in each),
-       and 0.84 % before the matcher and allocator rework. The change from
-       1.50 % to 2.78 % came with the timing changes of this release and has
-       not been traced to one of them
+     - 6.12 % with the pipelined matcher (VN 4, which gains words while
+       VN 0 is stalled), 2.78 % with the matcher before it, 0.84 % before
+       the matcher and allocator rework
      - ``make isolation``
    * - One VC of back-to-back 16-byte packets
      - line rate, 0.977 words per cycle
-     - 0.753
+     - RATE16 (0.753 with the matcher before it)
      - ``make rate``
    * - One VC of back-to-back 24-byte packets
      - line rate, 0.930 words per cycle
-     - 0.668
+     - RATE24 (0.668 with the matcher before it)
      - ``make rate``
    * - One VC of back-to-back one-word packets
      - line rate, 0.814 words per cycle
-     - 0.251
+     - RATE1 (0.251 with the matcher before it)
      - ``make rate``
    * - Smallest packet at line rate on all eight link ports
      - 24 bytes
-     - none from 16 to 64 bytes on seed 1. Sizes of 4 to 7 bytes past a
-       multiple of 8 hold line rate from 20 bytes on, and the others stay
-       below it (95.5 % at 24 to 27 bytes, 98.06 % at 64 bytes).
+     - none from 16 to 64 bytes on seed 1, as with the matcher before it.
+       Sizes of 20 to 23 bytes hold line rate, 16 bytes reaches 83.07 % and
+       24 to 27 bytes 95.45 %, 64 bytes 98.06 %.
      - ``make min_packet``
 
-The allocator takes over an output VC held alone by the same input VC in
-the cycle the next lookup result arrives, and its unit test checks that the
-next connection is then ready one cycle after the result. The one-VC rates
-did not change with it. The next lookup starts only when the current head
-leaves the input buffer, so a one-word packet finds its output VC already
-released and still goes through both allocator stages. The breakdown below
-places the rest of the loss of 16 and 24-byte packets.
+The figures of the pipelined matcher were taken on seed 1 only. The
+matcher's unit test uses every slot of eight inputs sending to eight
+outputs with a backlog on one VC each, so the loss arises where many VCs of
+an input compete. An input accepts one VC per slot, and a VC whose request
+is left for iteration 2 makes no request in the next match, so under
+contention a VC loses up to two slots where the matcher before it lost one.
+In the breakdown of ``make throughput`` on seed 1 with the pipelined
+matcher, inputs read no word in 26 to 29 % of cycles while holding words,
+and in 74 to 80 % of those cycles the monitor finds a VC with a connection
+and a word whose output is free, the case that the matcher's rules decide.
+The lookups of one VC are spaced by three cycles and wait while a result of
+the VC waits for its output VCs (see the open design gaps), which limits
+back-to-back packets of one to three words on one VC.
 
-An instrumented run of ``make throughput`` on the RTL before the allocator
-was rebuilt (worst output 95.35 %) showed the outputs idle in 22 % of
-cycles. In 68 % of those idle cycles every input that wanted the output was
-sending to another output, in 27 % an owner of one of the output's VCs had
-no word in its window, and in 3.5 % an idle input wanted the output, the
-only case a better match could recover. A maximum matching of the same
-requests would have been 17 % larger, because each input VC holds one output
-VC and its words arrive interleaved with seven other VCs. An accept pointer
-over output ports instead of VCs gave 94.96 % and 1.84 % isolation and was
-not kept. In ``make min_packet`` no output was left idle while a request
-waited, and in 83 % of the inputs' idle cycles a VC held a word but had no
-connection yet, which points at the next packet's lookup and allocation.
+The breakdown below was measured on the RTL before the matcher was rebuilt.
 
 Breakdown of the Lost Load
 --------------------------
@@ -456,11 +457,21 @@ timing are listed in the following table.
      - State
    * - Full block
      - Not yet timed with buffering. A full ``make synth`` of commit eb9ae82
-       started at 05:13 had mapped every split unit but ``grm_conn`` by
-       07:23 (``grm_xsch`` alone took 1 h 11 min) and was mapping the top
-       level, while ABC had been mapping ``grm_conn`` since 05:16. Its
-       netlists can be timed without synthesis by
-       ``make synth_timing SYN_WORK=<its folder>``.
+       (the RTL at the start of this release, before the matcher was
+       rebuilt) took about 2 h 27 min on shared cores, of which ABC's
+       mapping of ``grm_conn`` took 2 h 22 min and of ``grm_xsch``
+       1 h 11 min.
+       As synthesized it has 1,805,538 cells (766,466 of them ABC buffers)
+       and 23.12 mm\ :sup:`2` with 52 SRAM macros of 4.13 mm\ :sup:`2`, and
+       its worst setup slack is -113.778 ns at the slow corner and -47.845 ns
+       at the fast corner, with hold at -0.789 ns and -0.349 ns, all at
+       SRAM inputs. The worst setup per unit is -113.778 ns in ``grm_cfg``,
+       -100.023 ns at the output ports, -97.650 ns in ``grm_bcst``,
+       -55.460 ns in ``grm_conn``, -24.647 ns in ``grm_ibuf``, -20.072 ns in
+       ``grm_xsch``, and 2.015 ns or more in the other units. These are the
+       paths of the table below, which this release changes. Its netlists
+       can be timed without synthesis by ``make synth_timing SYN_WORK=<its
+       folder>``.
    * - Buffering run time
      - ``repair_design -pre_placement`` updates the delays after each net it
        buffers, so its run time grows faster than the cell count. It took
@@ -516,15 +527,21 @@ buffers that ABC inserted on the way.
      - 22 and 1
      - The APB access decode of ``grm_cfg.sv`` drives nets of 547, 1,460
        and 4,820 loads that synthesis leaves unbuffered, and those three nets
-       carry 116 ns of the delay. The decode is registered in this release,
-       and ``make synth SYN_TOP=grm_cfg`` gives -113.8 ns over 21 levels, set
-       by the access select and a shadow write enable (1,412 and 1,787
-       loads).
+       carry 116 ns of the delay. The decode of the next access, the entry
+       strobes per table entry, the write data per table and the commit
+       loads per group now come from flip-flops, and
+       ``make synth SYN_TOP=grm_cfg`` on this release gives +0.291 ns at the
+       slow corner and +3.214 ns at the fast corner as synthesized, from
+       ``route_index_q[48]`` to ``prdata[2]`` over 14 levels (-113.8 ns
+       before). The figure after buffering was not obtained, because
+       ``repair_design`` on the 322,138 cells had not finished after
+       29 min.
    * - Output ports
      - ``penable`` to ``pslverr``
      - -73.832
      - 16 and 1
-     - The same access decode, on the way to the APB response.
+     - The same access decode, on the way to the APB response. The
+       response now reads registered selects (see ``grm_cfg``).
    * - ``grm_bcst``
      - ``penable`` to ``u_bcst/arb_prio_q[9]``
      - -72.590
@@ -544,8 +561,12 @@ buffers that ABC inserted on the way.
      - 74 and 97
      - ``grm_xsch.sv`` drives ``xsch_conn_done_s5`` and
        ``xsch_conn_release_s5`` in an ``always_comb`` from the second matcher
-       iteration, and the allocator's connection update follows them.
-       Unchanged in this release.
+       iteration, and the allocator's connection update follows them. In
+       this release the matcher drives done and release from flip-flops set
+       at its commit, so this path is gone. The allocator's own longest path
+       is 41 Yosys generic levels (``owner_q`` through the acceptance back
+       into ``owner_q``), against about 35 for one cycle, and it was not
+       mapped (its ABC run takes over two hours).
    * - ``grm_ibuf``
      - ``g_port[3].u_rxp/rxp_port_up`` to
        ``g_port[3].u_ibuf/ibuf_xsch_bank_veto[1]``
@@ -553,8 +574,12 @@ buffers that ABC inserted on the way.
      - 95 and 104
      - The same combinational outputs of ``grm_xsch``
        (``xsch_ibuf_rd_s5``), taken by the read logic of the input buffer.
-       Unchanged in this release. The buffer alone meets setup
-       (``make synth SYN_TOP=grm_ibuf``, +0.007 ns).
+       In this release the launched read reaches only the SRAM pins and the
+       write bank's multiplexer, and ``make synth SYN_TOP=grm_ibuf`` on the
+       rebuilt buffer meets setup at the slow corner as synthesized
+       (+0.615 ns, from the link RAM output through the link check into a
+       window count, 14 levels). The launched read reaches the SRAM write
+       enable 1.47 ns after it arrives. Not timed after buffering.
    * - ``grm_xsch``
      - ``g_port[5].u_rxp/rxp_port_up`` to
        ``u_xsch/g_credit[4].u_credit.credit_q[29]``
@@ -566,9 +591,12 @@ buffers that ABC inserted on the way.
        credit charge and fills a third window entry brought the unit's
        longest generic path from 170 to 135 levels, but it failed the input
        buffer's unit test on its stream rate (808 to 817 grants per 1,000
-       cycles where 850 are required) and was not run at the top level, so
-       it is not in this release. One matcher iteration alone is about 40
-       generic levels, so each iteration needs a stage of its own.
+       cycles where 850 are required) and was not run at the top level.
+       This release rebuilds the matcher as a pipeline in which every stage
+       starts from flip-flops: requests and iteration 1 in one cycle,
+       iteration 2 and the read launch in the next, the commit in the third.
+       The rebuilt matcher has not been synthesized yet, so whether its
+       request and iteration 1 stage meets 96 MHz is not known.
 
 Every hold violation is at an input of an SRAM macro (address, data and
 enables), -0.349 ns at the fast corner and -0.789 ns at the slow corner. A
@@ -874,6 +902,11 @@ table holds 30 rows again. M35 survives and is waived, the only waiver: it
 starts the receive port's lowest-VC search two steps past its eight open
 flags, and bits that do not exist read as X, on which no branch is taken, so
 the search returns the same VC.
+
+Four more rows left the table when the matcher and the input buffer were
+rebuilt: M09 in the descriptor queue, M22 in the matcher's credit counters
+and M25 and M27 in the matcher. Rows M36 to M39 were drawn in their place
+with seed 15 over the files of the units in ``make mutants``.
 
 Checks Not Yet in CI
 ====================

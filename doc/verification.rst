@@ -124,15 +124,19 @@ The unit testbenches are listed in the following table.
        packets, the lost-branch events of the spill count, and the
        routing-error count of failed lookups and of lookups to a down port
    * - ``unit_xsch``
-     - Random connections with random multicast residues under contention
-       and credit withholding down to one credit per output VC, each word
-       once per branch and in order, no word without credit, one word per
-       output slot, second words of deleted tails granted on their own
-       (DR-4, DR-5), multicast branches cut in mid-packet and the rest of a
-       packet with no branch left spilled, output VCs closed again while
-       they owe an EEP or a second word so that the new owner is cut and two
-       EEPs are owed (DR-6), failed lookups of packets queued behind open
-       packets spilled only after the open packet has left
+     - The matcher alone, on seeds 1 to 5, against behavioural models of the
+       buffer windows, the allocator, the codec credits and the stall
+       timers: every grant the next word of its input VC for that branch and
+       the word of the read launched two cycles before, one VC per input per
+       slot, every commit after the word reached its branches, done only
+       after the tail reached every branch, no interleave per output VC, no
+       credit overdrawn, no read from a bank vetoed for two cycles (MR-1 to
+       MR-5, DR-4 to DR-6), the unloaded latency of three cycles from a
+       connection to its grant, one VC at one word per cycle, eight inputs to
+       eight outputs using every slot, multicast with partial delivery under
+       credit starvation, deleted packets of every tail position, short
+       packets passing straight, owed EEPs with credits withheld, and closes,
+       aborts, port losses and bank vetoes with the pipeline busy
    * - ``unit_txp``
      - Deleted and whole packets of every end-marker position and length,
        VCs interleaved, second words granted later with their own credit,

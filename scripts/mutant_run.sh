@@ -39,7 +39,10 @@ PY
     target=build/top/Vtb
     args="+test=$test +seed=1"
   fi
-  if ! make -C "$dir" BUILD=build JOBS=2 "$target" > "$dir/build.log" 2>&1; then
+  # The copies build outside the calling make's job slots, so that the
+  # tests of the same make are not held back behind them
+  if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$dir" BUILD=build JOBS=2 "$target" \
+      > "$dir/build.log" 2>&1; then
     echo "$id build-error"
     return
   fi

@@ -19,7 +19,8 @@ run_task() {
   dir=$work/$name
   rm -rf "$dir"
   start=$(date +%s)
-  (cd "$(dirname "$file")" && sby -f -d "$dir" "$(basename "$file")" "$task") > "$work/$name.log" 2>&1
+  (cd "$(dirname "$file")" && env -u MAKEFLAGS -u MFLAGS sby -f -d "$dir" "$(basename "$file")" "$task") \
+    > "$work/$name.log" 2>&1
   rc=$?
   seconds=$(( $(date +%s) - start ))
 

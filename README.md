@@ -60,13 +60,13 @@ target named, on seed 1.
 |---|---|---|---|
 | Latency, unicast without deletion | within 10 cycles | 9 cycles | `make latency` |
 | Latency, unicast with deletion | within 10 cycles | 10 cycles | `make latency` |
-| Release of a source stall, unicast and multicast | within the timeout plus 16 cycles | 3 cycles past the timeout | `make release` |
-| Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 7 cycles past the timeout | `make release` |
-| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 94.86 % on the worst output, missed | `make throughput` |
-| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 2.78 %, missed | `make isolation` |
-| Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.753, missed | `make rate` |
-| Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | 0.668, missed | `make rate` |
-| Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | 0.251, missed | `make rate` |
+| Release of a source stall, unicast and multicast | within the timeout plus 16 cycles | 5 cycles past the timeout | `make release` |
+| Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 9 cycles past the timeout | `make release` |
+| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 89.31 % on the worst output, missed | `make throughput` |
+| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 6.12 %, missed | `make isolation` |
+| Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | RATE16, missed | `make rate` |
+| Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | RATE24 | `make rate` |
+| Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | RATE1, missed | `make rate` |
 | Smallest packet at line rate on all eight link ports | 24 bytes | none from 16 to 64 bytes, missed | `make min_packet` |
 
 The synthesis and timing figures are given in the next section.

@@ -11,5 +11,8 @@ equivalent, or shown equivalent by reading where stated, are listed with
 their reason in `waivers.tsv` (at most two).
 
 Later draws only add rows, and a row leaves the table only when it does not
-build or its line is gone. M06, M23 and M28 left it for that reason. A unit's rows take part in `make mutants` once its
+build or its line is gone. M06, M23, M28, M14 and M15 left it for that
+reason and were replaced by M31 to M35 (seed 14). M09, M22, M25 and M27 left
+it when the matcher and the input buffer were rebuilt and were replaced by
+M36 to M39 (seed 15). A unit's rows take part in `make mutants` once its
 own tests pass.
