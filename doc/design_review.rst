@@ -300,9 +300,10 @@ and the run that shows it.
        connection ready by then.
      - ``make rate`` with 16-byte, 24-byte and one-word packets, and the
        allocator unit test
-     - Missed for 16-byte and one-word packets: RATE16, RATE24 and RATE1
-       words per cycle with the pipelined matcher (0.753, 0.668 and 0.251
-       before it). See the known-issues list
+     - Missed for 16-byte and one-word packets: 0.668, 1.000 and 0.335
+       words per cycle for 16-byte, 24-byte and one-word packets with the
+       pipelined matcher (0.753, 0.668 and 0.251 before it). See the
+       known-issues list
    * - CR-4
      - Random traffic used ports 1 to 8 and one seed, so the internal
        stream port was never a source or a destination.

@@ -37,6 +37,12 @@ The gaps below remain in the units as they stand.
        packet is looked up only once the packet ahead has its output VCs.
        This limits back-to-back packets of one to three words on one VC
        (see the missed targets).
+   * - Sink timer behind an owed word
+     - An owner whose next word is a deleted head takes no credit for it, so
+       while that head waits behind an EEP or second word owed on its output
+       VC, and the codec returns no credit, the owner's sink timer does not
+       run and the owner is never closed. The owed word itself still runs
+       the timer for a second word, not for an EEP.
    * - Cuts on a busy port
      - A sink-stall close or a port going down cancels every grant that the
        matcher has in flight on that output port, of any input VC, and every
@@ -68,37 +74,34 @@ list stays current. A name without a seed covers every seed of the test.
    * - Test
      - Reason
    * - ``known-fail:rate_one_vc``
-     - Back-to-back packets on one VC of one, two, three, four and eight
-       words take 4, 4, 4, 6 and 10 cycles each (0.251, 0.502, 0.751, 0.668
-       and 0.801 words per cycle on seed 1), where the hand-over between
-       packets must cost no slot. See the missed targets.
+     - Back-to-back packets on one VC of one, two and three words sustain
+       0.335, 0.668 and 0.668 words per cycle on seed 1, and deleted packets
+       whose tail ends past byte 0 lose more (0.287 words per cycle for
+       15-byte packets), because the second output word of each tail is
+       paid through the whole matcher pipeline before the next packet's
+       head may use the output VC. From four words on, packets without
+       such a tail reach one word per cycle. See the missed targets.
    * - ``known-fail:pipe_spill_second_word``
      - The second word of a deleted tail, discarded by the sink timer while
        a later packet of the same input VC is spilled at its lookup, leaves
        the older packet uncounted. The SPILL counter of <1,2> reads 2 where
        3 are due on seed 1. See the open design gaps.
-   * - ``known-fail:pipe_flush_waiting``
-     - A packet sent on <2,0> after the flush of port 2, addressed to port
-       6, leaves on <3,0>, the output VC that the flushed packet was waiting
-       for (seed 1, sent in cycle 822, seen in cycle 1242). See the open
-       design gaps.
    * - ``known-fail:pipe_repeated_close``
-     - After a sink-stall close on <6,3>, the next owner waiting behind the
-       owed EEP is never closed by its sink timer. With a limit of 40
-       cycles, one of two owners is closed by cycle 631 and the second is
-       still open in cycle 919, 384 cycles after the packets were sent
-       (seed 1).
+     - After a sink-stall close on <6,3>, the next owner waits behind the
+       owed EEP with a path-addressed head, which is deleted and takes no
+       credit itself, so its sink timer does not run and it is never closed
+       while the codec withholds its credits. With a limit of 40 cycles, one
+       of five owners is closed after 624 cycles without credit (seed 1).
    * - ``known-fail:pipe_many_closes``
-     - Fails as ``pipe_repeated_close`` does, one of twelve owners closed
-       after 1,200 cycles without credit. Past seven closes the owed EEPs
-       of the open design gaps would also be lost.
+     - Fails as ``pipe_repeated_close`` does, two of twelve owners closed
+       after 1,200 cycles without credit.
 
 Cover Points Never Hit
 ======================
 
-The cover point below is in its bound checker and is never hit by the tests
-of ``make test``, and ``make coverage`` counts it as known. A listed point that is hit
-fails the run, so the list stays current.
+The cover points below are in their bound checkers and are never hit by the
+tests of ``make test``, and ``make coverage`` counts them as known. A listed
+point that is hit fails the run, so the list stays current.
 
 .. list-table::
    :header-rows: 1
@@ -107,12 +110,21 @@ fails the run, so the list stays current.
    * - Cover point
      - Reason
    * - ``known-uncovered:c_close_with_tail``
-     - A sink-stall close in the cycle the matcher grants the tail of the
-       same output VC. The sink run stops in the cycle a credit arrives, so
-       a close can no longer meet a tail grant, and the checker asserts this
-       (``a_run_tail``). The point stays to show that the race is gone. The
-       close in the cycle after the tail grant (``c_close_after_tail``) was
-       hit 3 times before that change.
+     - A sink-stall close in the cycle the matcher commits the tail of the
+       same output VC. The sink run stops in the cycle a credit arrives, and
+       a tail needs a credit, so the close can meet a tail only when both
+       the credit and the timer's expiry fall in the two cycles between the
+       tail's request and its commit. No test times them so.
+   * - ``known-uncovered:c_close_after_tail``
+     - A sink-stall close in the cycle after a tail's grant leaves the
+       matcher. It was hit 3 times before the sink run stopped on an
+       arriving credit, and with the matcher's pipeline no test hits it.
+   * - ``known-uncovered:c_second_iteration_port0``
+     - A word granted to output port 0 by the second matcher iteration.
+       Port 0 receives only in-band command packets, with at most two
+       credits outstanding, and no test contends for it so that its output
+       is left to iteration 2. The matcher's unit test does not hit it on
+       seed 1.
 
 Missed Targets
 ==============
@@ -142,15 +154,15 @@ printed by the make target named, which fails while the target is missed.
      - ``make isolation``
    * - One VC of back-to-back 16-byte packets
      - line rate, 0.977 words per cycle
-     - RATE16 (0.753 with the matcher before it)
+     - 0.668 (0.753 with the matcher before it)
      - ``make rate``
    * - One VC of back-to-back 24-byte packets
      - line rate, 0.930 words per cycle
-     - RATE24 (0.668 with the matcher before it)
+     - 1.000, met (0.668 with the matcher before it)
      - ``make rate``
    * - One VC of back-to-back one-word packets
      - line rate, 0.814 words per cycle
-     - RATE1 (0.251 with the matcher before it)
+     - 0.335 (0.251 with the matcher before it)
      - ``make rate``
    * - Smallest packet at line rate on all eight link ports
      - 24 bytes

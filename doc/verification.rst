@@ -756,7 +756,7 @@ from reset. The proofs and their results are given in the following table.
      - pass
    * - Progress: in an empty switch with the sink granting credit, the
        tracked packet's first word leaves by cycle 10 and its end marker by
-       cycle 10 + n for n input words sent back to back
+       cycle 12 + n for n input words sent back to back
      - ``grm_top``, task ``latency``
      - BMC, 19 cycles
      - pass
@@ -783,7 +783,9 @@ spilled since reset, because a spill leaves no mark on the pins. Cycle 0 is
 the cycle of the tracked head on the receive pins, as in the latency figure
 of the interface specification. The sink grants credit when it tops up its
 eight words ahead in every cycle. The end-marker bound allows the tail its
-10 cycles and one more slot for the second word of a deleted tail.
+10 cycles and two more for the second word of a deleted tail, which is owed
+and passes through the whole matcher pipeline on its own once the tail has
+committed (``TAIL_OWED`` of the harness).
 
 The first output word of a packet can leave at cycle 16 after reset, so the
 19-cycle bound covers initialization, the first packets of every input VC and

@@ -142,8 +142,9 @@ module grm_xsch_req
   // Pop of a word whose last owed branch was closed
   // ==========================================================================
   // Such a word has reached every branch left but has no grant to free it,
-  // so it takes the port's slot for a pop of its own. A tail is left to the
-  // spill that the allocator starts once every branch has ended.
+  // so it takes the port's slot for a pop of its own. A tail, and a word
+  // with no branch left up, are left to the spill that the allocator starts
+  // once every branch has ended.
   logic [NUM_VCS-1:0] closed_word;
   logic [NUM_VCS-1:0] closed_pick;
 
@@ -151,6 +152,7 @@ module grm_xsch_req
     for (int v = 0; v < NUM_VCS; v++) begin
       closed_word[v] = cur[v].valid && !done[v] && !first_hit[v] && !final_hit[v] && !left[v] &&
                        win[v][0].valid && !win[v][0].desc.tail && served[v] != '0 &&
+                       (cur[v].branches & port_up) != '0 &&
                        (cur[v].branches & port_up & ~served[v]) == '0;
     end
     closed_pick = closed_word & (~closed_word + NUM_VCS'(1));

@@ -7,6 +7,7 @@ module grm_fv_top
 #(
     parameter int unsigned SINK_CREDITS  = 8,
     parameter int unsigned LATENCY_BOUND = 10,
+    parameter int unsigned TAIL_OWED     = 2,
     parameter logic [2:0]  CHECKS        = 3'b111
 ) (
     input logic                                 clk,
@@ -547,8 +548,11 @@ module grm_fv_top
   assign p_track_once   = !out_first || out_state_q == TRACK_WAIT;
   assign p_latency_head = !(quiet_q && out_state_q == TRACK_WAIT && !out_word
                             && age_q >= WAIT_W'(LATENCY_BOUND));
+  // The second output word of a deleted tail is owed and granted on its
+  // own, through the whole matcher pipeline once the tail has committed, so
+  // the end may leave up to TAIL_OWED cycles after the word stream's pace
   assign p_latency_tail = !(quiet_q && in_state_q == TRACK_DONE && out_state_q != TRACK_DONE && !out_end
-                            && age_q >= WAIT_W'(LATENCY_BOUND) + in_words_q);
+                            && age_q >= WAIT_W'(LATENCY_BOUND + TAIL_OWED) + in_words_q);
 
 `ifdef FORMAL
   always_comb begin

@@ -64,9 +64,9 @@ target named, on seed 1.
 | Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 9 cycles past the timeout | `make release` |
 | Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output | 89.31 % on the worst output, missed | `make throughput` |
 | Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | 6.12 %, missed | `make isolation` |
-| Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | RATE16, missed | `make rate` |
-| Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | RATE24 | `make rate` |
-| Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | RATE1, missed | `make rate` |
+| Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.668, missed | `make rate` |
+| Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | 1.000, met | `make rate` |
+| Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | 0.335, missed | `make rate` |
 | Smallest packet at line rate on all eight link ports | 24 bytes | none from 16 to 64 bytes, missed | `make min_packet` |
 
 The synthesis and timing figures are given in the next section.
