@@ -2,12 +2,7 @@
 # ============================================================================
 # coverage.py : merged line, branch and cover report of make test
 # ============================================================================
-"""Usage: coverage.py BUILD
-
-Every test run of make test writes a data file to BUILD/coverage/data. The
-data of the passing runs is merged and reported over the shipped RTL
-(rtl/*.sv) and the cover properties of the bound checkers (rtl/chk).
-"""
+"""Usage: coverage.py BUILD"""
 
 import collections
 import os
@@ -19,10 +14,13 @@ LIMIT_PERCENT = 90.0
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
 KNOWN_ISSUES = "doc/known_issues.rst"
 TEST_PLAN = "doc/verification.rst"
+TOP_TESTS = "dv/tests/top_tests.txt"
+UNIT_DIR = "dv/unit"
 
-# Straight-line blocks count as lines, every arm of an if, case or
-# conditional operator as a branch
-LINE_COMMENT = "block"
+# Point types of --coverage-line, each with its own figure. The line pages
+# also carry the else and case arms that hold statements, so a point is
+# sorted by its type and never by its comment.
+CODE_TYPES = {"line": 0, "branch": 2}
 
 
 def fail(message):
@@ -41,11 +39,47 @@ def parse_point(key):
 def read_points(path):
     points = []
     with open(path, encoding="latin-1") as data:
-        for line in data:
-            match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
-            if match:
-                points.append((parse_point(match.group(1)), int(match.group(2))))
+        for number, line in enumerate(data, 1):
+            text = line.rstrip("\n")
+            if number == 1 and text.startswith("# SystemC::Coverage-"):
+                continue
+            match = re.match(r"C '(.*)' (\d+)$", text)
+            if not match:
+                raise ValueError(f"{path}:{number}: unparsed line")
+            points.append((parse_point(match.group(1)), int(match.group(2))))
+    if not points:
+        raise ValueError(f"{path}: no coverage point")
     return points
+
+
+def check_data_file(path):
+    number = 0
+    with open(path, encoding="latin-1") as data:
+        for number, line in enumerate(data, 1):
+            if number == 1 and line.startswith("# SystemC::Coverage-"):
+                continue
+            if not (line.startswith("C '") and re.search(r"' \d+\n?$", line)):
+                raise ValueError(f"{path}:{number}: unparsed line")
+    if number < 2:
+        raise ValueError(f"{path}: no coverage point")
+
+
+def expected_runs():
+    names = []
+    with open(TOP_TESTS, encoding="utf-8") as tests:
+        for line in tests:
+            name = line.split("#", 1)[0].strip()
+            if name:
+                names.append(name)
+    for unit in sorted(os.listdir(UNIT_DIR)):
+        if os.path.isfile(os.path.join(UNIT_DIR, unit, f"tb_{unit}.sv")):
+            names.append(f"unit_{unit}")
+    return names
+
+
+def known_failures():
+    with open(KNOWN_ISSUES, encoding="utf-8") as issues:
+        return set(re.findall(r"``known-fail:([a-z0-9_:]+)``", issues.read()))
 
 
 def read_exclusions():
@@ -93,8 +127,7 @@ def percent(hit, total):
 def print_row(name, counts):
     lines, lines_hit, branches, branches_hit = counts
     print(f"{name:<28} {lines_hit:>5}/{lines:<5} {percent(lines_hit, lines):5.1f}%"
-          f" {branches_hit:>5}/{branches:<5} {percent(branches_hit, branches):5.1f}%"
-          f" {percent(lines_hit + branches_hit, lines + branches):7.1f}%")
+          f" {branches_hit:>5}/{branches:<5} {percent(branches_hit, branches):5.1f}%")
 
 
 def main():
@@ -109,23 +142,39 @@ def main():
     # One data file per passing run. A failing run stops in $fatal and
     # writes none, and its coverage is not counted.
     passed = []
+    ran = set()
     try:
+        known_failing = known_failures()
         with open(os.path.join(build, "logs", "summary.txt"), encoding="utf-8") as summary:
-            for line in summary:
-                verdict, name = line.split()[:2]
+            for number, line in enumerate(summary, 1):
+                fields = line.split()
+                if len(fields) != 3 or fields[0] not in ("PASS", "FAIL"):
+                    return fail(f"summary.txt:{number}: unparsed line")
+                verdict, name = fields[:2]
+                ran.add(name)
                 if verdict == "PASS":
                     passed.append(name)
+                elif name in known_failing or name.split(":")[0] in known_failing:
+                    print(f"coverage: {name} is a known failure, its run is not counted")
                 else:
-                    print(f"coverage: {name} failed, its run is not counted")
+                    errors += fail(f"{name} failed")
+        missing = [name for name in expected_runs() if name not in ran]
     except OSError as error:
         return fail(f"no test tally, run make test first ({error})")
+    for name in missing:
+        errors += fail(f"{name} did not run")
     files = []
     for name in sorted(passed):
         path = os.path.join(data_dir, f"{name}.dat")
-        if os.path.isfile(path):
-            files.append(path)
-        else:
+        if not os.path.isfile(path):
             errors += fail(f"no coverage data from {name}")
+            continue
+        try:
+            check_data_file(path)
+        except (OSError, ValueError) as error:
+            errors += fail(str(error))
+            continue
+        files.append(path)
     if not files:
         return fail("no coverage data")
 
@@ -137,14 +186,21 @@ def main():
     # Code points of one source position are hit when any instance hits them
     code = collections.defaultdict(int)
     covers = collections.defaultdict(int)
-    for fields, count in read_points(merged):
+    try:
+        points = read_points(merged)
+    except (OSError, ValueError) as error:
+        return fail(str(error))
+    for fields, count in points:
         path = fields.get("f", "")
-        if fields.get("t") == "user" and path.startswith("rtl/chk/"):
+        kind = fields.get("t")
+        if kind == "user" and path.startswith("rtl/chk/"):
             name = fields["h"].split(".")[-1].split("__DOT__")[-1]
             covers[(name, path, int(fields["l"]))] += count
-        elif fields.get("page", "").startswith(("v_line/", "v_branch/")) \
-                and re.fullmatch(r"rtl/[^/]+\.sv", path):
-            key = (path, int(fields["l"]), fields.get("n", ""), fields.get("t"), fields.get("o"))
+        elif re.fullmatch(r"rtl/[^/]+\.sv", path):
+            if kind not in CODE_TYPES:
+                errors += fail(f"{path}:{fields.get('l')}: point of unknown type {kind}")
+                continue
+            key = (path, int(fields["l"]), fields.get("n", ""), kind, fields.get("o"))
             code[key] += count
 
     # Exclusions
@@ -153,7 +209,7 @@ def main():
     except (OSError, ValueError) as error:
         return fail(str(error))
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
-    for (path, line, _, _, comment), count in sorted(code.items()):
+    for (path, line, _, kind, comment), count in sorted(code.items()):
         row = next((r for r in exclusions
                     if r["file"] == path and r["first"] <= line <= r["last"]
                     and r["arm"] in ("*", comment)), None)
@@ -161,7 +217,7 @@ def main():
             row["points"] += 1
             row["hit"] += int(count > 0)
             continue
-        slot = 0 if comment == LINE_COMMENT else 2
+        slot = CODE_TYPES[kind]
         totals[path][slot] += 1
         totals[path][slot + 1] += int(count > 0)
     for row in exclusions:
@@ -174,22 +230,26 @@ def main():
 
     # Line and branch report
     print()
-    print(f"{'File':<28} {'Lines':>15} {'Branches':>15} {'Total':>8}")
+    print(f"{'File':<28} {'Lines':>18} {'Branches':>18}")
     overall = [0, 0, 0, 0]
-    for path in sorted(totals, key=lambda p: percent(totals[p][1] + totals[p][3],
-                                                      totals[p][0] + totals[p][2])):
+    for path in sorted(totals, key=lambda p: (min(percent(totals[p][1], totals[p][0]),
+                                                  percent(totals[p][3], totals[p][2])), p)):
         overall = [a + b for a, b in zip(overall, totals[path])]
         print_row(os.path.basename(path), totals[path])
     print_row("total", overall)
-    total = percent(overall[1] + overall[3], overall[0] + overall[2])
     with open("rtl/grm.f", encoding="utf-8") as file_list:
         shipped = [line.strip() for line in file_list if line.strip().startswith("rtl/")]
     print("no coverage points: " +
           " ".join(os.path.basename(p) for p in shipped if p not in totals))
     print(f"excluded: {sum(r['points'] for r in exclusions)} points in {len(exclusions)} rows")
     print(f"runs counted: {len(files)}, annotated sources in {os.path.join(cov_dir, 'annotated')}")
-    if total < LIMIT_PERCENT:
-        errors += fail(f"total {total:.1f} % is under {LIMIT_PERCENT:.0f} %")
+    for label, hit, count in (("line", overall[1], overall[0]),
+                              ("branch", overall[3], overall[2])):
+        if count == 0:
+            errors += fail(f"no {label} point in the shipped RTL")
+        elif percent(hit, count) < LIMIT_PERCENT:
+            errors += fail(f"{label} coverage {percent(hit, count):.1f} % is under "
+                           f"{LIMIT_PERCENT:.0f} %")
 
     # Cover points
     known = known_uncovered()
