@@ -50,14 +50,31 @@ PY
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "$id timeout"
+  elif [ $rc -gt 128 ]; then
+    echo "$id crashed on signal $((rc - 128))"
   elif [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$dir/run.log"; then
-    echo "$id killed"
+    echo "$id killed by $test, $(kill_cause "$dir/run.log")"
   else
     echo "$id survived"
   fi
   rm -rf "$dir/build"
 }
-export -f run_row
+
+# The first report of the run names what caught the fault
+kill_cause() {
+  local first
+  first=$(grep -m1 -E '%(Error|Fatal)|^ERROR|^tb_[a-z]+: cycle' "$1")
+  if [[ $first == *"'assert' failed"* ]]; then
+    echo "assertion $(sed -E 's/.*Assertion failed in ([^:]*):.*/\1/' <<< "$first")"
+  elif grep -qi watchdog <<< "$first"; then
+    echo "cycle watchdog"
+  elif [ -n "$first" ]; then
+    echo "check: $(cut -c1-100 <<< "$first")"
+  else
+    echo "no TEST PASSED"
+  fi
+}
+export -f run_row kill_cause
 export out
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
@@ -67,7 +84,7 @@ done | xargs -0 -n 6 -P "$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))" bash -c 'ru
 
 cat "$out/results.txt"
 bad=0
-while read -r id verdict; do
+while read -r id verdict _; do
   case $verdict in
     killed) ;;
     survived) grep -q "^$id	" "$waivers" 2>/dev/null || bad=$((bad + 1)) ;;
