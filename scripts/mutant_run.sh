@@ -3,6 +3,7 @@
 # mutant_run.sh : apply each table fault to a copy and run its test
 # ============================================================================
 # usage: mutant_run.sh BUILD UNIT... (rows whose file belongs to a listed unit)
+# MUTANT_JOBS rows run at a time, half the cores unless set
 set -uo pipefail
 build=$1
 shift
@@ -80,7 +81,7 @@ export out
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
   unit=$(basename "$file" .sv | sed -E 's/^grm_([a-z0-9]+).*/\1/')
   [[ $units == *" $unit "* ]] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))" bash -c 'run_row "$@"' _ | sort > "$out/results.txt"
+done | xargs -0 -n 6 -P "${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}" bash -c 'run_row "$@"' _ | sort > "$out/results.txt"
 
 cat "$out/results.txt"
 bad=0
