@@ -94,5 +94,5 @@ while read -r id verdict _; do
 done < "$out/results.txt"
 total=$(wc -l < "$out/results.txt")
 [ "$total" -gt 0 ] || { echo "no mutant ran"; exit 1; }
-echo "mutants: $((total - bad)) of $total killed or waived"
+echo "mutants: $((total - bad)) of $total killed or waived in $SECONDS s"
 [ "$bad" -eq 0 ]
