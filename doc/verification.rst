@@ -502,25 +502,60 @@ merges the data of every passing run with ``verilator_coverage`` and checks
 it. A failing run stops in ``$fatal`` and writes no data, so a known failure
 adds nothing to the figures.
 
-Verilator counts one point per straight-line block of a procedural block
-(a line) and one per arm of every ``if``, ``case`` and conditional operator
-(a branch). A continuous assignment carries points only for its
-conditional operators. A point counts as hit
-when any run hits it in any instance of its module. The figures are taken
-over the shipped RTL (``rtl/*.sv``) only, not over ``rtl/chk`` or ``dv``.
-Arms that hold only ``$fatal`` or ``$error`` are left out by Verilator.
-Other code that cannot or need not be reached is listed in
+Verilator gives every code point a type, and the line and branch figures
+are taken apart by that type. The point types are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Type
+     - Points
+   * - line
+     - Every straight-line block of a procedural block, every item of a
+       ``case`` statement, and the path past an ``if`` whose other arm holds
+       only ``$fatal`` or ``$error``
+   * - branch
+     - Both arms of every other ``if``, with or without an ``else``, and
+       both arms of every conditional operator
+
+A continuous assignment carries points only for its conditional operators.
+A point counts as hit when any run hits it in any instance of its module.
+The figures are taken over the shipped RTL (``rtl/*.sv``) only, not over
+``rtl/chk`` or ``dv``. Code that cannot or need not be reached is listed in
 ``dv/coverage/exclusions.tsv`` with the file, the line or line range, the
 arm (``else``, ``case`` or ``*`` for every point) and the reason, and
 ``scripts/coverage.py`` applies that table. The annotated sources are written
 to the build folder for the search of unhit code.
 
-``make coverage`` fails when the total of lines and branches is under 90 %,
-when a passing run left no data file, when a test fails that is not a listed
-known failure, when an exclusion matches no point, when a cover point of the
-table below is in no checker, or when a cover point is never hit. A cover point that no test hits stays in and is listed in the
-known-issues list as ``known-uncovered:NAME``. Such a point counts as known,
-and a listed point that is hit fails the run, so the list stays current.
+``make coverage`` fails in the cases listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Check
+     - Fails when
+   * - Figures
+     - line or branch coverage of the shipped RTL is under 90 %, or either
+       has no point
+   * - Runs
+     - a run of the test list or a unit testbench is missing from the tally,
+       a test fails that is not a listed known failure, or a passing run
+       left no data file
+   * - Data
+     - a line of a data file or of the tally has an unknown form, or a point
+       in the shipped RTL has a type other than line and branch
+   * - Exclusions
+     - a row has no reason or matches no point
+   * - Cover points
+     - a cover point of the table below is in no checker, or a cover point
+       is never hit
+
+A cover point that no test hits stays in and is listed in the known-issues
+list as ``known-uncovered:NAME``. Such a point counts as known, and a listed
+point that is hit fails the run, so the list stays current.
 
 Cover Points
 ------------
@@ -617,8 +652,12 @@ The figures below were measured by ``make coverage`` on seed 1, with the
 random top-level tests on their listed seeds, on the RTL before the timing
 changes of this release and before the spill, timeout and routing-error
 fixes. They have not been taken again since. The 66 passing runs are
-counted, and the six known failures of that RTL are not. The 28 excluded points sit in
-the 10 rows of the exclusion table.
+counted, and the six known failures of that RTL are not. The 28 excluded
+points sit in the 10 rows of the exclusion table. At the time a point was
+counted as a line only for a straight-line block and as a branch otherwise,
+so the case items and the paths past a ``$fatal`` are among the branches
+below. Figures split by type, as ``make coverage`` now checks them, have not
+yet been taken.
 
 .. list-table::
    :header-rows: 1
@@ -673,7 +712,10 @@ coverage build of the top-level testbench took 41 min 27 s. The twelve unit
 builds ran one after another beside it for 50 min 40 s in all, part of
 their objects taken from ccache, and every build was done about 42 minutes
 after the first began. The 72 test runs took 16 min 3 s. These builds were
-made apart from those of ``make test`` at the time.
+made apart from those of ``make test`` at the time. The full test command,
+with ``make test`` and ``make coverage`` sharing one build of each
+testbench, has not yet been timed to its end, so whether it meets the
+half-hour aim is not known.
 
 
 Formal Proofs
@@ -810,6 +852,191 @@ simulation runs. ``unit_fv`` runs the three harnesses in Verilator at the reduce
 random traffic, backpressure, spilled packets and tracked packets in a busy
 and in an empty switch, and checks after every episode that the switch
 drained with every packet delivered.
+
+Deliberate Test Faults
+======================
+
+``make mutants`` measures how well the unit tests catch faults. Every row of
+``dv/mutants/mutants.tsv`` is a deliberate test bug, a one-line fault in a
+file of the shipped RTL. ``scripts/mutant_run.sh`` applies each one to a copy
+of the source in the build folder, never to the source itself, builds the
+unit testbench that the row names in that copy and runs it on seed 1. A row
+whose line has moved is found by its text where that text occurs once, and
+otherwise it is reported as gone.
+
+A fault is killed when its test fails through a check, an assertion or the
+testbench's cycle watchdog, and the run names which of them it was. A build
+error, a crash of the simulator and a wall-clock time-out of 20 minutes are
+not kills. Such a row fails the run, as a survivor does that is not waived.
+A survivor is waived in ``dv/mutants/waivers.tsv`` only with the reason for
+which no test can tell it from the source, and at most two rows may be
+waived. ``MUTANT_JOBS`` copies are built at a time, half the cores unless
+set, each with two compiler jobs.
+
+The rows and their results are given in the following table. Every row is
+found by its text in the RTL of this release, 16 of them at a moved line.
+Only rows M01, M07, M08, M10 and M17 have been run on this release, each
+on seed 1. The other rows have no result on it yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 10 16 40
+
+   * - ID
+     - File
+     - Class
+     - Test
+     - Result
+   * - M01
+     - ``grm_txp.sv``
+     - control
+     - ``unit_txp``
+     - Killed by a check of the testbench: words charged and sent on VC 1 disagree at cycle 7,497
+   * - M02
+     - ``grm_ibuf_space.sv``
+     - control
+     - ``unit_ibuf``
+     - Not run on this release
+   * - M03
+     - ``grm_ibuf_free.sv``
+     - control
+     - ``unit_ibuf``
+     - Not run on this release
+   * - M04
+     - ``grm_ibuf_free.sv``
+     - control
+     - ``unit_ibuf``
+     - Not run on this release
+   * - M05
+     - ``grm_ibuf.sv``
+     - control
+     - ``unit_ibuf``
+     - Not run on this release
+   * - M07
+     - ``grm_txp.sv``
+     - control
+     - ``unit_txp``
+     - Killed by a check of the testbench: a statistics event for a word on VC 5 at cycle 8
+   * - M08
+     - ``grm_txp.sv``
+     - control
+     - ``unit_txp``
+     - Killed by a check of the testbench: a word charged and not sent on VC 5 at cycle 8
+   * - M10
+     - ``grm_secded_enc.sv``
+     - data
+     - ``unit_secded``
+     - Killed by a check of the testbench: a code word of weight 2
+   * - M11
+     - ``grm_ibuf_free.sv``
+     - data
+     - ``unit_ibuf``
+     - Not run on this release
+   * - M12
+     - ``grm_cfg.sv``
+     - data
+     - ``unit_cfg``
+     - Not run on this release
+   * - M13
+     - ``grm_ibuf_free.sv``
+     - data
+     - ``unit_ibuf``
+     - Not run on this release
+   * - M16
+     - ``grm_cfg.sv``
+     - data
+     - ``unit_cfg``
+     - Not run on this release
+   * - M17
+     - ``grm_rxp.sv``
+     - data
+     - ``unit_rxp``
+     - Killed by a check of the testbench: a buffer write with wrong head and tail flags at cycle 6
+   * - M18
+     - ``grm_stat.sv``
+     - data
+     - ``unit_stat``
+     - Not run on this release
+   * - M19
+     - ``grm_tmo_timer.sv``
+     - control
+     - ``unit_tmo``
+     - Not run on this release
+   * - M20
+     - ``grm_tmo_timer.sv``
+     - data
+     - ``unit_tmo``
+     - Not run on this release
+   * - M21
+     - ``grm_bcst.sv``
+     - control
+     - ``unit_bcst``
+     - Not run on this release
+   * - M24
+     - ``grm_cfg_inband.sv``
+     - control
+     - ``unit_cfg``
+     - Not run on this release
+   * - M26
+     - ``grm_cfg_inband.sv``
+     - data
+     - ``unit_cfg``
+     - Not run on this release
+   * - M29
+     - ``grm_bcst.sv``
+     - data
+     - ``unit_bcst``
+     - Not run on this release
+   * - M30
+     - ``grm_xsch_credit.sv``
+     - data
+     - ``unit_xsch``
+     - Not run on this release
+   * - M31
+     - ``grm_cfg_inband.sv``
+     - control
+     - ``unit_cfg``
+     - Not run on this release
+   * - M32
+     - ``grm_conn_ovc.sv``
+     - control
+     - ``unit_conn``
+     - Not run on this release
+   * - M33
+     - ``grm_ibuf.sv``
+     - data
+     - ``unit_ibuf``
+     - Not run on this release
+   * - M34
+     - ``grm_cfg_inband.sv``
+     - data
+     - ``unit_cfg``
+     - Not run on this release
+   * - M35
+     - ``grm_rxp.sv``
+     - data
+     - ``unit_rxp``
+     - Not run on this release. Waived, because the search reads bits that do not exist as X, takes no branch on them and finds the same VC
+   * - M36
+     - ``grm_tmo_timer.sv``
+     - control
+     - ``unit_tmo``
+     - Not run on this release
+   * - M37
+     - ``grm_conn.sv``
+     - control
+     - ``unit_conn``
+     - Not run on this release
+   * - M38
+     - ``grm_conn_accept.sv``
+     - data
+     - ``unit_conn``
+     - Not run on this release
+   * - M39
+     - ``grm_ibuf_lists.sv``
+     - data
+     - ``unit_ibuf``
+     - Not run on this release
 
 Performance Figures
 ===================

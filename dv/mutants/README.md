@@ -15,4 +15,6 @@ build or its line is gone. M06, M23, M28, M14 and M15 left it for that
 reason and were replaced by M31 to M35 (seed 14). M09, M22, M25 and M27 left
 it when the matcher and the input buffer were rebuilt and were replaced by
 M36 to M39 (seed 15). A unit's rows take part in `make mutants` once its
-own tests pass.
+own tests pass. The result of every row, with the check, assertion or
+watchdog that caught it, is given in the verification plan (section
+Deliberate Test Faults).
