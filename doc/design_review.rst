@@ -40,7 +40,8 @@ The findings of the review are listed in the following table.
        at most one free word. Quota plus share is capped at 128 words per VC.
      - ibuf unit test with the alternating stalled and flowing pattern on a
        near-full buffer, top-level isolation run with one stalled VN
-     - ibuf unit test passes, isolation run measured at 1.50 % (missed)
+     - ibuf unit test passes. Isolation is missed at 6.12 % with the
+       pipelined matcher (``make isolation``, seed 1)
    * - DR-2
      - A VC sends packet A to a port with slow credits and packet B to
        another port. B is connected while A is open, and A's middle words
@@ -83,8 +84,8 @@ The findings of the review are listed in the following table.
      - xsch unit test with random multicast residues under contention,
        checking one delivery per word and branch, and the top-level
        multicast scoreboard
-     - xsch unit test passes on seeds 1 to 10, top-level random and
-       multicast tests pass on three seeds
+     - xsch unit test passes on seeds 1 to 5, top-level random and
+       multicast tests pass on seeds 1 to 3
    * - DR-6
      - After a sink timeout, the first returned credit of the released
        output VC is spent both by the new owner's head and by the owed EEP.
@@ -96,7 +97,7 @@ The findings of the review are listed in the following table.
      - Top-level test of a sink timeout followed at once by a new packet on
        the same output VC, with credits returned one at a time, and xsch
        unit test closing new owners while an EEP or a second word is owed
-     - Passes (owed_eep, xsch unit test on seeds 1 to 10)
+     - Passes (owed_eep, xsch unit test on seeds 1 to 5)
    * - DR-7
      - ``rst_n`` pulses alone with ``link_up`` high. The router's credits
        are zero and the codec never announces again, so every output is
@@ -140,8 +141,8 @@ The findings of the review are listed in the following table.
      - Top-level test of a source stall on a multicast with one branch
        starved of credit and a long or disabled sink timeout, checking
        release within the timeout plus 16 cycles
-     - source_stall, release and source_held_words pass (release 3 cycles
-       past the limit)
+     - source_stall, release and source_held_words pass (release 5 cycles
+       past the limit, ``make release``, seed 1)
    * - DR-11
      - Allocation after the tail's grant leaves two idle slots per packet,
        so one VC of 16 to 83-byte packets misses line rate.
@@ -225,7 +226,7 @@ more faults. They are listed in the following table.
      - Top-level test of five overlapping multicasts in one VN, checking
        each against the wait bound
      - Allocator unit test passes with five streams, mcast_overlap passes
-       with two and mcast_reservation with five on seeds 1 to 3
+       with two and mcast_reservation with five, each on seed 1
    * - SR-6
      - A broadcast echo arriving after a newer message could mark a healthy
        port as babbling or be forwarded again.
@@ -286,10 +287,10 @@ and the run that shows it.
        on first-iteration accepts.
      - ``make throughput`` before and after, random top-level tests
      - Built. Worst output 96.0 % before, 95.35 % after, 95.70 % with the
-       rebuilt allocator (target 99 %). The two
-       iterations leave the match maximal, and the rest of the loss is in the
-       requests (see the known-issues list). Generic depth of the matcher 131
-       levels, 205 before its request terms were shared.
+       rebuilt allocator and 89.31 % with the pipelined matcher (target
+       99 %, seed 1). The loss of the pipelined matcher is described in the
+       known-issues list. Generic depth of the matcher 131 levels before it
+       was pipelined, 205 before its request terms were shared.
    * - CR-3
      - Back-to-back packets on one VC cost at least three cycles each, so
        one VC of short packets missed line rate.
@@ -312,8 +313,9 @@ and the run that shows it.
        each random test runs on three fixed seeds.
      - ``random_traffic``, ``multicast_group`` and ``mixed_traffic``, seeds
        1 to 3
-     - Built. random_traffic, multicast_group and mixed_traffic pass on
-       seeds 1 to 3
+     - Built, and each of the three tests fails unless every codec port
+       sent and received packets. random_traffic, multicast_group and
+       mixed_traffic pass on seeds 1 to 3
    * - CR-5
      - ``make elab`` did not check undriven and multiply driven nets in
        Yosys.
@@ -325,12 +327,16 @@ and the run that shows it.
    * - CR-6
      - ``make lint test elab mutants`` took about 25 minutes on eight cores.
      - Medium
-     - The four targets run in parallel (``make -j4``), simulator builds
-       reuse unchanged objects through ccache, and mutant copies share the
-       cache.
+     - The targets run in parallel (``make -j4``), simulator builds reuse
+       unchanged objects through ccache, and mutant copies share the
+       cache. Each make slot of the CI run compiles with a quarter of the
+       cores, so the four slots together never run more compilers than
+       there are cores.
      - ``.ci/run`` in a clean clone
-     - 16 min 54 s on eight cores in a clean clone (25 min before),
-       past the aim of ten
+     - 16 min 54 s on eight cores in a clean clone for the four targets
+       (25 min before), past the aim of ten. The full command with
+       ``formal`` and ``coverage`` has not been timed to its end, so the
+       half-hour aim is open
 
 Matcher Pipeline Review
 =======================
