@@ -75,20 +75,35 @@ module grm_conn
   // In the cycle the new count is seen (commit_now) they ask for nothing and
   // are neither accepted, doomed nor reserved. They are cleared and looked
   // up again in the cycle after, from a registered copy of the comparison
-  // (commit_q), which keeps the comparison off the wide request logic. Both
-  // are written per port so that each copy drives one port's VCs.
+  // (commit_q), which keeps the comparison off the wide request logic.
+  //
+  // The commit count steps by one per commit, so a new count is seen as a
+  // change of its lowest bit. Each port keeps its own copy of that bit and
+  // of commit_q, which drive only its own VCs and output VCs, and the copies
+  // are kept apart in synthesis.
   //
   // A flush drops the port's waiting requests, lookup results and
   // reservations in every cycle it lasts, so nothing looked up before or
   // during it is granted. A granted next connection is kept and is closed
   // by the aborts of the flush once it is current.
-  logic [COMMIT_CNT_W-1:0] commit_cnt_q;
-  logic [   NUM_PORTS-1:0] commit_now;
-  logic [   NUM_PORTS-1:0] commit_q;
-  logic [   NUM_PORTS-1:0] pend_stop;
+  logic [NUM_PORTS-1:0] commit_bit_q;
+  logic [NUM_PORTS-1:0] commit_now;
+  logic [NUM_PORTS-1:0] commit_q;
+  logic [NUM_PORTS-1:0] pend_stop;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit
-    assign commit_now[p] = cfg_conn_commit_cnt != commit_cnt_q;
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_bit_q[p] <= 1'b0;
+        commit_q[p]     <= 1'b0;
+      end else begin
+        commit_bit_q[p] <= cfg_conn_commit_cnt[0];
+        commit_q[p]     <= commit_now[p];
+      end
+    end
+
+    assign commit_now[p] = cfg_conn_commit_cnt[0] != commit_bit_q[p];
     assign pend_stop[p]  = commit_q[p] || ibuf_conn_flush[p];
   end
 
@@ -147,6 +162,9 @@ module grm_conn
   // Grant stage
   // ==========================================================================
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                ovc_taken;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_open_take;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_open_keep;
 
   grm_conn_grant u_grant (
       .clk               (clk),
@@ -156,6 +174,9 @@ module grm_conn
       .ovc_state         (owner_q),
       .ovc_prio          (ovc_prio_q),
       .xsch_conn_eep_full(xsch_conn_eep_full),
+      .ovc_taken         (ovc_taken),
+      .ovc_open_take     (ovc_open_take),
+      .ovc_open_keep     (ovc_open_keep),
       .conn_grant_s4     (grant_s4)
   );
 
@@ -254,7 +275,10 @@ module grm_conn
       .release_set         (release_set),
       .close_set           (close_set),
       .owner_q             (owner_q),
-      .ovc_prio_q          (ovc_prio_q)
+      .ovc_prio_q          (ovc_prio_q),
+      .ovc_taken           (ovc_taken),
+      .ovc_open_take       (ovc_open_take),
+      .ovc_open_keep       (ovc_open_keep)
   );
 
   // ==========================================================================
@@ -490,8 +514,6 @@ module grm_conn
       waited_q           <= '0;
       held_q             <= '0;
       route_cnt_q        <= '0;
-      commit_cnt_q       <= '0;
-      commit_q           <= '0;
       conn_ibuf_relookup <= '0;
       conn_ibuf_spill    <= '0;
       conn_ibuf_cut      <= '0;
@@ -505,8 +527,6 @@ module grm_conn
       waited_q           <= waited_d;
       held_q             <= held_d;
       route_cnt_q        <= route_cnt_d;
-      commit_cnt_q       <= cfg_conn_commit_cnt;
-      commit_q           <= commit_now;
       conn_ibuf_relookup <= relookup_d;
       conn_ibuf_spill    <= spill_d;
       conn_ibuf_cut      <= cut_d;

@@ -91,28 +91,24 @@ module grm_conn_accept
     end
 
     assign res_pass[k] = res_live[k] && hdr_conn_result[k].mode != MODE_GAR &&
-                         (res_want[k] & ~(own & ~crossed)) == '0;
+                         &(~res_want[k] | (own & ~crossed));
     assign pass_set[k] = res_pass[k] ? res_ask[k] : '0;
   end
 
   // ==========================================================================
   // Acceptance (s4)
   // ==========================================================================
-  // A grant counts only while its output VC is still free, or still held
-  // alone by the asking port's VC, because the grant stage did not see the
-  // acceptances of the cycle before. It is dropped while the output VC owes
-  // too many EEPs for another close.
+  // The grant register holds only grants whose output VC is still free, or
+  // still held alone by the asking port's VC, after the takes of the cycle
+  // before. A grant is dropped while the output VC owes too many EEPs for
+  // another close.
   ovc_set_t [NUM_PORTS-1:0] grant_ok;
 
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
-        logic handable;
-        handable = owner_q[q][w].valid && !owner_q[q][w].shared && owner_q[q][w].fresh;
         for (int p = 0; p < NUM_PORTS; p++) begin
-          grant_ok[p][q][w] = grant_s4[q][w][p] && !xsch_conn_eep_full[q][w] &&
-                              (!owner_q[q][w].valid ||
-                               (handable && owner_q[q][w].port == PORT_W'(p)));
+          grant_ok[p][q][w] = grant_s4[q][w][p] && !xsch_conn_eep_full[q][w];
         end
       end
     end
@@ -137,7 +133,7 @@ module grm_conn_accept
       assign got[p][v] = up_ports[p][v] & granted;
 
       assign ready[p][v] = (req_q[p][v].mode == MODE_MCAST) ?
-                           up_ports[p][v] != '0 && (up_ports[p][v] & ~granted) == '0 :
+                           up_ports[p][v] != '0 && &(granted | ~up_ports[p][v]) :
                            got[p][v] != '0;
 
       assign gar_pick[p][v]   = port_pick(got[p][v], gar_prio_q[p][v]);

@@ -16,6 +16,9 @@ module grm_conn_grant
     input ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                ovc_state,
     input logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio,
     input logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                xsch_conn_eep_full,
+    input logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                ovc_taken,
+    input logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_open_take,
+    input logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_open_keep,
 
     output logic     [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] conn_grant_s4
 );
@@ -24,6 +27,7 @@ module grm_conn_grant
   // Round robin per output VC
   // ==========================================================================
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_d;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_open;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_q;
 
   for (genvar q = 0; q < NUM_PORTS; q++) begin : g_port
@@ -56,6 +60,13 @@ module grm_conn_grant
       assign grant_d[q][w] = xsch_conn_eep_full[q][w] ? '0 :
                              !ovc_state[q][w].valid ? rr_gnt :
                              hand_over ? owner_port : '0;
+
+      // A grant is dropped when the takes and ends of this cycle leave its
+      // output VC neither free nor held alone by the granted port, which the
+      // acceptance would otherwise test on the owner register at its start.
+      // The late take selects last.
+      assign grant_open[q][w] = ovc_taken[q][w] ? grant_d[q][w] & ovc_open_take[q][w] :
+                                                  grant_d[q][w] & ovc_open_keep[q][w];
     end
   end
 
@@ -66,7 +77,7 @@ module grm_conn_grant
     if (!rst_n) begin
       grant_q <= '0;
     end else begin
-      grant_q <= grant_d;
+      grant_q <= grant_open;
     end
   end
 

@@ -23,7 +23,10 @@ module grm_conn_ovc
     output ovc_set_t                                             release_set,
     output ovc_set_t                                             close_set,
     output ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]              owner_q,
-    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio_q
+    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio_q,
+    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                ovc_taken,
+    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_open_take,
+    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_open_keep
 );
 
   // ==========================================================================
@@ -89,25 +92,51 @@ module grm_conn_ovc
       assign taker_prio = passed ? port_above(port_onehot(owner_q[q][w].port)) :
                                    port_above(grant_s4[q][w]);
 
+      // Owner after a take, and after the ends of a cycle without one
+      ovc_state_t owner_take;
+      ovc_state_t owner_keep;
+
       always_comb begin
-        owner_d[q][w]    = owner_q[q][w];
-        ovc_prio_d[q][w] = ovc_prio_q[q][w];
-        if (commit_now[q]) owner_d[q][w].fresh = 1'b0;
-        if (taken) begin
-          owner_d[q][w].valid  = 1'b1;
-          owner_d[q][w].shared = owner_q[q][w].valid && !ended;
-          owner_d[q][w].fresh  = 1'b1;
-          owner_d[q][w].port   = taker_port;
-          ovc_prio_d[q][w]     = taker_prio;
-        end else if (!port_up[q]) begin
-          owner_d[q][w] = '0;
+        owner_take.valid  = 1'b1;
+        owner_take.shared = owner_q[q][w].valid && !ended;
+        owner_take.fresh  = 1'b1;
+        owner_take.port   = taker_port;
+
+        owner_keep = owner_q[q][w];
+        if (commit_now[q]) owner_keep.fresh = 1'b0;
+        if (!port_up[q]) begin
+          owner_keep = '0;
         end else if (ended) begin
           if (owner_q[q][w].shared) begin
-            owner_d[q][w].shared = 1'b0;
+            owner_keep.shared = 1'b0;
           end else begin
-            owner_d[q][w] = '0;
+            owner_keep = '0;
           end
         end
+      end
+
+      assign owner_d[q][w]    = taken ? owner_take : owner_keep;
+      assign ovc_prio_d[q][w] = taken ? taker_prio : ovc_prio_q[q][w];
+
+      // Ports that may take the output VC in the next cycle: any while it is
+      // free, else its owner while no other connection shares it and it was
+      // taken with the live tables. The grant register keeps only these, so
+      // the acceptance does not test the owner after the take of the cycle
+      // before. Both cases are built ahead of the late take, which selects
+      // between them at the grant register.
+      assign ovc_taken[q][w] = taken;
+
+      for (genvar p = 0; p < NUM_PORTS; p++) begin : g_open
+        logic owner_is;
+        logic grant_is;
+
+        assign owner_is = owner_q[q][w].port == PORT_W'(p);
+        assign grant_is = port_encode(grant_s4[q][w]) == PORT_W'(p);
+
+        assign ovc_open_take[q][w][p] = !owner_take.shared && (passed ? owner_is : grant_is);
+        assign ovc_open_keep[q][w][p] = !owner_keep.valid ||
+                                        (!owner_keep.shared && owner_keep.fresh &&
+                                         owner_keep.port == PORT_W'(p));
       end
     end
   end

@@ -5,6 +5,7 @@
 module grm_conn_rsv
   import grm_pkg::*;
   import grm_sched_pkg::*;
+  import grm_conn_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -43,16 +44,10 @@ module grm_conn_rsv
       assign port_gnt[p][n] = vn_gnt[n][p];
     end
 
-    grm_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_arb (
-        .req (vn_ask[n]),
-        .prio(vn_prio_q[n]),
-        .gnt (vn_gnt[n])
-    );
-
-    // The pointer rests on the port chosen
-    assign vn_prio_d[n] = (vn_ask[n] != '0) ? ~(vn_gnt[n] - NUM_PORTS'(1)) : vn_prio_q[n];
+    // Prefix terms rather than a borrow chain, with the pointer resting on
+    // the port chosen
+    assign vn_gnt[n]    = port_pick(vn_ask[n], vn_prio_q[n]);
+    assign vn_prio_d[n] = (vn_ask[n] != '0) ? vn_gnt[n] | port_above(vn_gnt[n]) : vn_prio_q[n];
   end
 
   // ==========================================================================

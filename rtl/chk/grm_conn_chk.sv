@@ -14,7 +14,9 @@ module grm_conn_chk
     input logic                                                       rst_n,
     input logic       [NUM_LOOKUPS-1:0]                               res_doom,
     input lookup_res_t [NUM_LOOKUPS-1:0]                              hdr_conn_result,
+    input logic       [COMMIT_CNT_W-1:0]                              cfg_conn_commit_cnt,
     input logic       [NUM_PORTS-1:0]                                 commit_now,
+    input logic       [NUM_PORTS-1:0]                                 commit_q,
     input logic       [NUM_PORTS-1:0]                                 ibuf_conn_flush,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  xsch_conn_eep_full,
     input logic       [NUM_LOOKUPS-1:0]                               res_pass,
@@ -49,6 +51,7 @@ module grm_conn_chk
   logic err_rsv_holder;
   logic err_two_rsv;
   logic err_grant;
+  logic err_grant_owner;
   logic err_mcast_part;
   logic err_gar_count;
   logic err_count_full;
@@ -56,6 +59,7 @@ module grm_conn_chk
   logic err_single_ports;
   logic err_eep_owner;
   logic err_commit_accept;
+  logic err_commit_step;
   logic err_flush_take;
   logic err_flush_kept;
   logic err_flush_relookup;
@@ -67,15 +71,29 @@ module grm_conn_chk
   // no waiting request is accepted in the cycle a commit is seen, and a
   // flushed port takes no lookup result and keeps no request that is not
   // granted, nor a reservation, past a cycle of its flush.
-  logic [NUM_PORTS-1:0] flush_q;
+  logic [   NUM_PORTS-1:0] flush_q;
+  logic [COMMIT_CNT_W-1:0] commit_cnt_q;
+  logic [   NUM_PORTS-1:0] commit_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_q <= '0;
+      flush_q       <= '0;
+      commit_cnt_q  <= '0;
+      commit_seen_q <= '0;
     end else begin
-      flush_q <= ibuf_conn_flush;
+      flush_q       <= ibuf_conn_flush;
+      commit_cnt_q  <= cfg_conn_commit_cnt;
+      commit_seen_q <= {NUM_PORTS{cfg_conn_commit_cnt != commit_cnt_q}};
     end
   end
+
+  // The allocator sees a commit by the lowest bit of the count, so the count
+  // must step by at most one per cycle. Every port's copy of the comparison
+  // and of its registered form must match the whole count.
+  assign err_commit_step = (cfg_conn_commit_cnt != commit_cnt_q &&
+                            cfg_conn_commit_cnt != commit_cnt_q + COMMIT_CNT_W'(1)) ||
+                           commit_now != {NUM_PORTS{cfg_conn_commit_cnt != commit_cnt_q}} ||
+                           commit_q != commit_seen_q;
 
   always_comb begin
     ovc_set_t taken;
@@ -137,6 +155,7 @@ module grm_conn_chk
     err_rsv_holder      = 1'b0;
     err_two_rsv         = 1'b0;
     err_grant           = 1'b0;
+    err_grant_owner     = 1'b0;
     err_mcast_part      = 1'b0;
     err_gar_count       = 1'b0;
     err_count_full      = 1'b0;
@@ -150,6 +169,15 @@ module grm_conn_chk
         by_cur[q][w]      = 1'b0;
         by_next[q][w]     = 1'b0;
         if (!$onehot0(grant_s4[q][w])) err_grant = 1'b1;
+
+        // A registered grant names a free output VC or its lone fresh owner
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (grant_s4[q][w][p] && owner_q[q][w].valid &&
+              (owner_q[q][w].shared || !owner_q[q][w].fresh ||
+               owner_q[q][w].port != PORT_W'(p))) begin
+            err_grant_owner = 1'b1;
+          end
+        end
       end
     end
     for (int n = 0; n < NUM_VNS; n++) vn_holders[n] = 0;
@@ -257,6 +285,9 @@ module grm_conn_chk
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) !err_grant)
   else $error("output VC granted to two input ports");
+  a_grant_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_grant_owner)
+  else $error("grant held for an output VC owned by another connection");
   a_mcast_whole :
   assert property (@(posedge clk) disable iff (!rst_n) !err_mcast_part)
   else $error("multicast accepted without all of its branches");
@@ -272,6 +303,9 @@ module grm_conn_chk
   a_eep_no_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !err_eep_owner)
   else $error("output VC given to a new owner while it owes too many EEPs");
+  a_commit_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_commit_step)
+  else $error("commit count stepped by more than one or its copies differ");
   a_commit_no_accept :
   assert property (@(posedge clk) disable iff (!rst_n) !err_commit_accept)
   else $error("waiting request accepted in the cycle of a commit");
