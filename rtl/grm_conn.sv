@@ -314,6 +314,7 @@ module grm_conn
         logic                 doom;
         logic                 spill_now;
         logic                 take_live;
+        logic                 take_open;
         logic                 req_load;
         logic                 req_keep;
         logic                 req_doom;
@@ -417,14 +418,15 @@ module grm_conn
         // A VC that takes a result has no request, so it accepts nothing, and
         // the hand-over at the result decides only where the result goes.
         take_live = take_now && !doom;
-        req_load  = take_live && !(pass_now && cur_empty);
+        take_open = take_live && !cur_empty;
+        req_load  = pass_now ? take_open : take_live;
         req_keep  = !take_live && (accept[p][v] ? !cur_empty :
                                    !(promote || (spill_now && !cur_spill) || doom || req_drop));
         req_doom  = doom && !(spill_now && !cur_spill);
 
-        req_d[p][v].valid    = req_load || (req_keep && req_q[p][v].valid) || req_doom;
-        req_d[p][v].granted  = (take_live && pass_now && !cur_empty) ||
-                               (req_keep && (accept[p][v] || req_q[p][v].granted));
+        req_d[p][v].valid    = req_doom || (req_keep && req_q[p][v].valid) || req_load;
+        req_d[p][v].granted  = (req_keep && (accept[p][v] || req_q[p][v].granted)) ||
+                               (pass_now && take_open);
         req_d[p][v].doomed   = (req_keep && req_q[p][v].doomed) || req_doom;
         req_d[p][v].lost     = req_keep && (req_q[p][v].lost || next_cut != '0);
         req_d[p][v].mode     = req_load ? res.mode : req_keep ? req_q[p][v].mode : MODE_SINGLE;
@@ -435,10 +437,10 @@ module grm_conn
         req_d[p][v].del_mask = ({NUM_PORTS{req_load}} & res.del_mask) |
                                ({NUM_PORTS{req_keep}} & req_q[p][v].del_mask);
         req_d[p][v].vn       = ({VN_W{req_load}} & res.vn) | ({VN_W{req_keep}} & req_q[p][v].vn);
-        req_d[p][v].branches = ({NUM_PORTS{take_live && pass_now && !cur_empty}} & pass_want) |
-                               ({NUM_PORTS{req_keep && accept[p][v]}} & take_ports[p][v]) |
+        req_d[p][v].branches = ({NUM_PORTS{req_keep && accept[p][v]}} & take_ports[p][v]) |
                                ({NUM_PORTS{req_keep && !accept[p][v]}} &
-                                req_q[p][v].branches & ~next_cut);
+                                req_q[p][v].branches & ~next_cut) |
+                               ({NUM_PORTS{pass_now && take_open}} & pass_want);
 
         // Spill wait: the buffer shows the spill from the second cycle after
         // the request, and the rest of the packet must not be matched

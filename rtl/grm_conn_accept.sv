@@ -57,17 +57,19 @@ module grm_conn_accept
   for (genvar q = 0; q < NUM_PORTS; q++) begin : g_solo_port
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_solo_vc
       logic [NUM_PORTS-1:0][NUM_VCS-1:0] others;
+      logic                              handable;
 
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
         for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-          assign others[p][v] = pend_open[p][v] && req_q[p][v].ports[q] &&
-                                req_q[p][v].out_vc[q] == VC_W'(w) &&
-                                owner_q[q][w].port != PORT_W'(p);
+          assign others[p][v] = &{pend_open[p][v], req_q[p][v].ports[q],
+                                  req_q[p][v].out_vc[q] == VC_W'(w),
+                                  owner_q[q][w].port != PORT_W'(p)};
         end
       end
 
-      assign solo[q][w] = owner_q[q][w].valid && !owner_q[q][w].shared && owner_q[q][w].fresh &&
-                          !xsch_conn_eep_full[q][w] && others == '0;
+      assign handable   = &{owner_q[q][w].valid, !owner_q[q][w].shared, owner_q[q][w].fresh,
+                            !xsch_conn_eep_full[q][w]};
+      assign solo[q][w] = handable && others == '0;
     end
   end
 
@@ -79,7 +81,6 @@ module grm_conn_accept
       for (int q = 0; q < NUM_PORTS; q++) begin
         logic [VC_W-1:0] w;
         w          = hdr_conn_result[k].out_vc[q];
-        own[q]     = solo[q][w] && owner_q[q][w].port == hdr_conn_result[k].in_port;
         crossed[q] = 1'b0;
         for (int j = 0; j < NUM_LOOKUPS; j++) begin
           if (j != k) begin
@@ -87,11 +88,13 @@ module grm_conn_accept
                           hdr_conn_result[j].in_port != hdr_conn_result[k].in_port;
           end
         end
+        own[q] = solo[q][w] &&
+                 (owner_q[q][w].port == hdr_conn_result[k].in_port && !crossed[q]);
       end
     end
 
     assign res_pass[k] = res_live[k] && hdr_conn_result[k].mode != MODE_GAR &&
-                         &(~res_want[k] | (own & ~crossed));
+                         &(~res_want[k] | own);
     assign pass_set[k] = res_pass[k] ? res_ask[k] : '0;
   end
 

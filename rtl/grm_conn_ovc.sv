@@ -133,7 +133,8 @@ module grm_conn_ovc
         assign owner_is = owner_q[q][w].port == PORT_W'(p);
         assign grant_is = port_encode(grant_s4[q][w]) == PORT_W'(p);
 
-        assign ovc_open_take[q][w][p] = !owner_take.shared && (passed ? owner_is : grant_is);
+        assign ovc_open_take[q][w][p] = passed ? !owner_take.shared && owner_is :
+                                                 !owner_take.shared && grant_is;
         assign ovc_open_keep[q][w][p] = !owner_keep.valid ||
                                         (!owner_keep.shared && owner_keep.fresh &&
                                          owner_keep.port == PORT_W'(p));

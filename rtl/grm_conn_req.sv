@@ -108,8 +108,8 @@ module grm_conn_req
         logic dead;
         dead            = route_dead(req_q[p][v].mode, req_q[p][v].ports, port_up);
         pending[p][v]   = req_q[p][v].valid && !req_q[p][v].granted && !req_q[p][v].doomed;
-        pend_open[p][v] = pending[p][v] && !pend_stop[p] && !commit_now[p] &&
-                          req_q[p][v].mode != MODE_RSVD;
+        pend_open[p][v] = &{req_q[p][v].valid, !req_q[p][v].granted, !req_q[p][v].doomed,
+                            !pend_stop[p], !commit_now[p], req_q[p][v].mode != MODE_RSVD};
         pend_live[p][v] = pend_open[p][v] && !dead;
         pend_drop[p][v] = pend_open[p][v] && dead;
         want[p][v]      = route_want(req_q[p][v].mode, req_q[p][v].ports, port_up);
