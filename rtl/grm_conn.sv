@@ -75,20 +75,35 @@ module grm_conn
   // In the cycle the new count is seen (commit_now) they ask for nothing and
   // are neither accepted, doomed nor reserved. They are cleared and looked
   // up again in the cycle after, from a registered copy of the comparison
-  // (commit_q), which keeps the comparison off the wide request logic. Both
-  // are written per port so that each copy drives one port's VCs.
+  // (commit_q), which keeps the comparison off the wide request logic.
+  //
+  // The commit count steps by one per commit, so a new count is seen as a
+  // change of its lowest bit. Each port keeps its own copy of that bit and
+  // of commit_q, which drive only its own VCs and output VCs, and the copies
+  // are kept apart in synthesis.
   //
   // A flush drops the port's waiting requests, lookup results and
   // reservations in every cycle it lasts, so nothing looked up before or
   // during it is granted. A granted next connection is kept and is closed
   // by the aborts of the flush once it is current.
-  logic [COMMIT_CNT_W-1:0] commit_cnt_q;
-  logic [   NUM_PORTS-1:0] commit_now;
-  logic [   NUM_PORTS-1:0] commit_q;
-  logic [   NUM_PORTS-1:0] pend_stop;
+  logic [NUM_PORTS-1:0] commit_bit_q;
+  logic [NUM_PORTS-1:0] commit_now;
+  logic [NUM_PORTS-1:0] commit_q;
+  logic [NUM_PORTS-1:0] pend_stop;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit
-    assign commit_now[p] = cfg_conn_commit_cnt != commit_cnt_q;
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_bit_q[p] <= 1'b0;
+        commit_q[p]     <= 1'b0;
+      end else begin
+        commit_bit_q[p] <= cfg_conn_commit_cnt[0];
+        commit_q[p]     <= commit_now[p];
+      end
+    end
+
+    assign commit_now[p] = cfg_conn_commit_cnt[0] != commit_bit_q[p];
     assign pend_stop[p]  = commit_q[p] || ibuf_conn_flush[p];
   end
 
@@ -147,6 +162,9 @@ module grm_conn
   // Grant stage
   // ==========================================================================
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                ovc_taken;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_open_take;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_open_keep;
 
   grm_conn_grant u_grant (
       .clk               (clk),
@@ -156,6 +174,9 @@ module grm_conn
       .ovc_state         (owner_q),
       .ovc_prio          (ovc_prio_q),
       .xsch_conn_eep_full(xsch_conn_eep_full),
+      .ovc_taken         (ovc_taken),
+      .ovc_open_take     (ovc_open_take),
+      .ovc_open_keep     (ovc_open_keep),
       .conn_grant_s4     (grant_s4)
   );
 
@@ -254,7 +275,10 @@ module grm_conn
       .release_set         (release_set),
       .close_set           (close_set),
       .owner_q             (owner_q),
-      .ovc_prio_q          (ovc_prio_q)
+      .ovc_prio_q          (ovc_prio_q),
+      .ovc_taken           (ovc_taken),
+      .ovc_open_take       (ovc_open_take),
+      .ovc_open_keep       (ovc_open_keep)
   );
 
   // ==========================================================================
@@ -290,6 +314,7 @@ module grm_conn
         logic                 doom;
         logic                 spill_now;
         logic                 take_live;
+        logic                 take_open;
         logic                 req_load;
         logic                 req_keep;
         logic                 req_doom;
@@ -393,14 +418,15 @@ module grm_conn
         // A VC that takes a result has no request, so it accepts nothing, and
         // the hand-over at the result decides only where the result goes.
         take_live = take_now && !doom;
-        req_load  = take_live && !(pass_now && cur_empty);
+        take_open = take_live && !cur_empty;
+        req_load  = pass_now ? take_open : take_live;
         req_keep  = !take_live && (accept[p][v] ? !cur_empty :
                                    !(promote || (spill_now && !cur_spill) || doom || req_drop));
         req_doom  = doom && !(spill_now && !cur_spill);
 
-        req_d[p][v].valid    = req_load || (req_keep && req_q[p][v].valid) || req_doom;
-        req_d[p][v].granted  = (take_live && pass_now && !cur_empty) ||
-                               (req_keep && (accept[p][v] || req_q[p][v].granted));
+        req_d[p][v].valid    = req_doom || (req_keep && req_q[p][v].valid) || req_load;
+        req_d[p][v].granted  = (req_keep && (accept[p][v] || req_q[p][v].granted)) ||
+                               (pass_now && take_open);
         req_d[p][v].doomed   = (req_keep && req_q[p][v].doomed) || req_doom;
         req_d[p][v].lost     = req_keep && (req_q[p][v].lost || next_cut != '0);
         req_d[p][v].mode     = req_load ? res.mode : req_keep ? req_q[p][v].mode : MODE_SINGLE;
@@ -411,10 +437,10 @@ module grm_conn
         req_d[p][v].del_mask = ({NUM_PORTS{req_load}} & res.del_mask) |
                                ({NUM_PORTS{req_keep}} & req_q[p][v].del_mask);
         req_d[p][v].vn       = ({VN_W{req_load}} & res.vn) | ({VN_W{req_keep}} & req_q[p][v].vn);
-        req_d[p][v].branches = ({NUM_PORTS{take_live && pass_now && !cur_empty}} & pass_want) |
-                               ({NUM_PORTS{req_keep && accept[p][v]}} & take_ports[p][v]) |
+        req_d[p][v].branches = ({NUM_PORTS{req_keep && accept[p][v]}} & take_ports[p][v]) |
                                ({NUM_PORTS{req_keep && !accept[p][v]}} &
-                                req_q[p][v].branches & ~next_cut);
+                                req_q[p][v].branches & ~next_cut) |
+                               ({NUM_PORTS{pass_now && take_open}} & pass_want);
 
         // Spill wait: the buffer shows the spill from the second cycle after
         // the request, and the rest of the packet must not be matched
@@ -490,8 +516,6 @@ module grm_conn
       waited_q           <= '0;
       held_q             <= '0;
       route_cnt_q        <= '0;
-      commit_cnt_q       <= '0;
-      commit_q           <= '0;
       conn_ibuf_relookup <= '0;
       conn_ibuf_spill    <= '0;
       conn_ibuf_cut      <= '0;
@@ -505,8 +529,6 @@ module grm_conn
       waited_q           <= waited_d;
       held_q             <= held_d;
       route_cnt_q        <= route_cnt_d;
-      commit_cnt_q       <= cfg_conn_commit_cnt;
-      commit_q           <= commit_now;
       conn_ibuf_relookup <= relookup_d;
       conn_ibuf_spill    <= spill_d;
       conn_ibuf_cut      <= cut_d;

@@ -57,17 +57,19 @@ module grm_conn_accept
   for (genvar q = 0; q < NUM_PORTS; q++) begin : g_solo_port
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_solo_vc
       logic [NUM_PORTS-1:0][NUM_VCS-1:0] others;
+      logic                              handable;
 
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
         for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-          assign others[p][v] = pend_open[p][v] && req_q[p][v].ports[q] &&
-                                req_q[p][v].out_vc[q] == VC_W'(w) &&
-                                owner_q[q][w].port != PORT_W'(p);
+          assign others[p][v] = &{pend_open[p][v], req_q[p][v].ports[q],
+                                  req_q[p][v].out_vc[q] == VC_W'(w),
+                                  owner_q[q][w].port != PORT_W'(p)};
         end
       end
 
-      assign solo[q][w] = owner_q[q][w].valid && !owner_q[q][w].shared && owner_q[q][w].fresh &&
-                          !xsch_conn_eep_full[q][w] && others == '0;
+      assign handable   = &{owner_q[q][w].valid, !owner_q[q][w].shared, owner_q[q][w].fresh,
+                            !xsch_conn_eep_full[q][w]};
+      assign solo[q][w] = handable && others == '0;
     end
   end
 
@@ -79,7 +81,6 @@ module grm_conn_accept
       for (int q = 0; q < NUM_PORTS; q++) begin
         logic [VC_W-1:0] w;
         w          = hdr_conn_result[k].out_vc[q];
-        own[q]     = solo[q][w] && owner_q[q][w].port == hdr_conn_result[k].in_port;
         crossed[q] = 1'b0;
         for (int j = 0; j < NUM_LOOKUPS; j++) begin
           if (j != k) begin
@@ -87,32 +88,30 @@ module grm_conn_accept
                           hdr_conn_result[j].in_port != hdr_conn_result[k].in_port;
           end
         end
+        own[q] = solo[q][w] &&
+                 (owner_q[q][w].port == hdr_conn_result[k].in_port && !crossed[q]);
       end
     end
 
     assign res_pass[k] = res_live[k] && hdr_conn_result[k].mode != MODE_GAR &&
-                         (res_want[k] & ~(own & ~crossed)) == '0;
+                         &(~res_want[k] | own);
     assign pass_set[k] = res_pass[k] ? res_ask[k] : '0;
   end
 
   // ==========================================================================
   // Acceptance (s4)
   // ==========================================================================
-  // A grant counts only while its output VC is still free, or still held
-  // alone by the asking port's VC, because the grant stage did not see the
-  // acceptances of the cycle before. It is dropped while the output VC owes
-  // too many EEPs for another close.
+  // The grant register holds only grants whose output VC is still free, or
+  // still held alone by the asking port's VC, after the takes of the cycle
+  // before. A grant is dropped while the output VC owes too many EEPs for
+  // another close.
   ovc_set_t [NUM_PORTS-1:0] grant_ok;
 
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
-        logic handable;
-        handable = owner_q[q][w].valid && !owner_q[q][w].shared && owner_q[q][w].fresh;
         for (int p = 0; p < NUM_PORTS; p++) begin
-          grant_ok[p][q][w] = grant_s4[q][w][p] && !xsch_conn_eep_full[q][w] &&
-                              (!owner_q[q][w].valid ||
-                               (handable && owner_q[q][w].port == PORT_W'(p)));
+          grant_ok[p][q][w] = grant_s4[q][w][p] && !xsch_conn_eep_full[q][w];
         end
       end
     end
@@ -137,7 +136,7 @@ module grm_conn_accept
       assign got[p][v] = up_ports[p][v] & granted;
 
       assign ready[p][v] = (req_q[p][v].mode == MODE_MCAST) ?
-                           up_ports[p][v] != '0 && (up_ports[p][v] & ~granted) == '0 :
+                           up_ports[p][v] != '0 && &(granted | ~up_ports[p][v]) :
                            got[p][v] != '0;
 
       assign gar_pick[p][v]   = port_pick(got[p][v], gar_prio_q[p][v]);
