@@ -133,7 +133,7 @@ module grm_xsch_req
         word_sec[v][j] = word_second(word[v].desc.head, word[v].desc.tail,
                                      word[v].desc.tail_past0, conn[v].del_mask[j]);
         ready[v][j]    = !held && (!word_chg[v][j] || avail);
-        hungry[v][j]   = word_chg[v][j] && none;
+        hungry[v][j]   = (word_chg[v][j] || held) && none;
       end
     end
   end
@@ -186,10 +186,10 @@ module grm_xsch_req
   // ==========================================================================
   // Only the owner of an output VC names it, so the branches starved of
   // credit are gathered per output VC for the sink timers. A word held back
-  // behind an owed word still runs its timer, because the owed word too
-  // waits for the credit. The source timer
-  // runs while an open packet has no grant in flight and no word that no
-  // branch has received, in the window or behind it.
+  // behind an owed word runs the timer even when it takes no credit itself
+  // (a deleted head), because the owed word ahead of it waits for one. The
+  // source timer runs while an open packet has no grant in flight and no
+  // word that no branch has received, in the window or behind it.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       starved[j] = '0;

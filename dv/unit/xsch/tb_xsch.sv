@@ -1404,9 +1404,11 @@ module tb_xsch;
   // Input VC (4,1) owns output VC (7,2) and starves, its sink timer closes
   // it, and input VC (8,2) waits for the same output VC. The EEP must wait
   // for a credit and go ahead of the new owner, while other VCs of port 7
-  // keep flowing.
+  // keep flowing. The new owner's head is deleted and takes no credit, but
+  // it waits behind the EEP, so its own sink timer must close it too.
   task automatic directed_owed_eep();
     logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    int     behind;
     int     eeps_before;
     int     others_before;
     int     closes_before;
@@ -1422,7 +1424,7 @@ module tb_xsch;
     void'(new_packet(4, 1, 40, NUM_PORTS'(1 << 7), out_vc, '0, -1));
     repeat (12) step();
     hold[7][2] = 1'b1;
-    void'(new_packet(8, 2, 6, NUM_PORTS'(1 << 7), out_vc, NUM_PORTS'(1 << 7), 1));
+    behind = new_packet(8, 2, 6, NUM_PORTS'(1 << 7), out_vc, NUM_PORTS'(1 << 7), 1);
     for (int vc = 0; vc < vc_count; vc++) begin
       if (vc == 2) continue;
       out_vc[7] = VC_W'(vc);
@@ -1436,6 +1438,8 @@ module tb_xsch;
     if (count_closes == closes_before) fail("owed EEP: the sink timer never closed (7,2)");
     if (count_eeps != eeps_before) fail("owed EEP: EEP granted while credits were held");
     if (eep_owed[7][2] == 0) fail("owed EEP: no EEP owed after the close");
+    if (!packets[behind].cut[7]) fail("owed EEP: the owner waiting behind the EEP was never closed");
+    if (count_closes - closes_before < 2) fail("owed EEP: fewer than two closes of (7,2)");
     if (slots_used[7] - others_before < 135) begin
       fail($sformatf("owed EEP: port 7 used only %0d of 150 slots",
                      slots_used[7] - others_before));
