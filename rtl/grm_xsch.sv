@@ -147,44 +147,31 @@ module grm_xsch
   end
 
   // Closes owe EEPs: a sink close on its output VC, an abort on every branch
-  // of the input VC's packet that is still up
-  always_comb begin
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      sink_close[j] = '0;
-      if (tmo_xsch_close[j].valid) begin
-        sink_close[j][tmo_xsch_close[j].out_vc] = 1'b1;
-      end
-      close_vc[j] = sink_close[j];
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      logic [NUM_PORTS-1:0]           abort_branches;
-      logic [NUM_PORTS-1:0][VC_W-1:0] abort_out_vc;
-      abort_branches = conn[i][tmo_xsch_abort[i].vc].valid ?
-                       conn[i][tmo_xsch_abort[i].vc].branches : '0;
-      abort_out_vc   = conn[i][tmo_xsch_abort[i].vc].out_vc;
-      if (tmo_xsch_abort[i].valid) begin
-        for (int j = 0; j < NUM_PORTS; j++) begin
-          if (abort_branches[j] && port_up[j]) begin
-            close_vc[j][abort_out_vc[j]] = 1'b1;
-          end
-        end
-      end
-    end
-  end
+  // of the input VC's packet that is still up. Both terms of each output VC
+  // are reduced as trees, because they gather over every input port and VC.
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_close
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      logic [          NUM_PORTS-1:0] aborts;
+      logic [NUM_PORTS*NUM_VCS-1:0] owners;
 
-  // Output VCs named by a current connection, which a sink close cuts
-  always_comb begin
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      named[j] = '0;
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int j = 0; j < NUM_PORTS; j++) begin
-          if (conn[i][v].valid && conn[i][v].branches[j]) begin
-            named[j][conn[i][v].out_vc[j]] = 1'b1;
+      always_comb begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          // verilator lint_off UNUSEDSIGNAL
+          conn_t aborted;
+          // verilator lint_on UNUSEDSIGNAL
+          aborted   = conn[i][tmo_xsch_abort[i].vc];
+          aborts[i] = tmo_xsch_abort[i].valid && aborted.valid && aborted.branches[j] &&
+                      aborted.out_vc[j] == VC_W'(w);
+          for (int v = 0; v < NUM_VCS; v++) begin
+            owners[i*NUM_VCS+v] = conn[i][v].valid && conn[i][v].branches[j] &&
+                                  conn[i][v].out_vc[j] == VC_W'(w);
           end
         end
       end
+
+      assign sink_close[j][w] = tmo_xsch_close[j].valid && tmo_xsch_close[j].out_vc == VC_W'(w);
+      assign close_vc[j][w]   = sink_close[j][w] || (port_up[j] && aborts != '0);
+      assign named[j][w]      = owners != '0;
     end
   end
 
@@ -243,31 +230,55 @@ module grm_xsch
     end
   end
 
+  // Pointers move on first-iteration accepts only. The registers hold them
+  // before the accepts of the last match, which are applied here from
+  // first_q, so the update stays off the end of the iteration.
+  logic [NUM_VCS-1:0] vc_prio[NUM_PORTS];
+  logic [NUM_PORTS-1:0] out_prio[NUM_PORTS];
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic [NUM_VCS-1:0] accepted;
+      logic [NUM_VCS-1:0] above;
+      accepted = '0;
+      accepted[first_q[i].vc] = first_q[i].valid && !first_q[i].pop_only;
+      above = '0;
+      for (int v = 1; v < NUM_VCS; v++) above[v] = above[v-1] | accepted[v-1];
+      vc_prio[i] = accepted != '0 ? above : vc_prio_q[i];
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      logic [NUM_PORTS-1:0] won;
+      logic [NUM_PORTS-1:0] above;
+      for (int i = 0; i < NUM_PORTS; i++) won[i] = first_q[i].outs[j];
+      above = '0;
+      for (int i = 1; i < NUM_PORTS; i++) above[i] = above[i-1] | won[i-1];
+      out_prio[j] = won != '0 ? above : out_prio_q[j];
+    end
+    vc_prio_d  = vc_prio;
+    out_prio_d = out_prio;
+  end
+
   in_match_t            match1   [NUM_PORTS];
   logic [  NUM_VCS-1:0] acc1     [NUM_PORTS];
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] won1     [NUM_PORTS];
+  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] last1;
+  logic [NUM_PORTS-1:0] cut1;
 
   grm_xsch_iter u_iter1 (
       .req     (req),
-      .vc_prio (vc_prio_q),
-      .out_prio(out_prio_q),
+      .vc_prio (vc_prio),
+      .out_prio(out_prio),
       .owed    (owed),
+      .cut_out (port_hit),
+      .cut_vc  (kill_vc),
       .in_match(match1),
+      .cut     (cut1),
       .vc_acc  (acc1),
       .out_won (won1),
       .last    (last1)
   );
-
-  // Pointers move on first-iteration accepts only
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      vc_prio_d[i] = match1[i].valid ? vc_prio_after(acc1[i]) : vc_prio_q[i];
-    end
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      out_prio_d[j] = won1[j] != '0 ? port_prio_after(won1[j]) : out_prio_q[j];
-    end
-  end
 
   // A hit of a grant in flight kills it and every later grant of its VC.
   // The requests left over for iteration 2 were formed in the same cycle, so
@@ -303,7 +314,7 @@ module grm_xsch
         first_d[i].vc     = match1[i].vc;
         first_d[i].outs   = match1[i].outs;
         first_d[i].last   = last1[i];
-        first_d[i].killed = kill_vc[i][match1[i].vc] || (match1[i].outs & port_hit) != '0;
+        first_d[i].killed = cut1[i];
       end
     end
     for (int j = 0; j < NUM_PORTS; j++) begin
@@ -322,12 +333,10 @@ module grm_xsch
   logic [NUM_PORTS-1:0] owed2    [NUM_PORTS][NUM_VCS];
 
   always_comb begin
-    out_taken = '0;
     for (int j = 0; j < NUM_PORTS; j++) begin
-      out_taken[j] = pay_first_q[j].valid;
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      out_taken = out_taken | first_q[i].outs;
+      logic [NUM_PORTS-1:0] column;
+      for (int i = 0; i < NUM_PORTS; i++) column[i] = first_q[i].outs[j];
+      out_taken[j] = pay_first_q[j].valid || column != '0;
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -337,23 +346,51 @@ module grm_xsch
     end
   end
 
-  in_match_t            match2[NUM_PORTS];
+  in_match_t            match2   [NUM_PORTS];
+  logic [  NUM_VCS-1:0] acc2     [NUM_PORTS];
   // verilator lint_off UNUSEDSIGNAL
-  logic [  NUM_VCS-1:0] acc2  [NUM_PORTS];
-  logic [NUM_PORTS-1:0] won2  [NUM_PORTS];
+  logic [NUM_PORTS-1:0] won2     [NUM_PORTS];
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] last2;
+  logic [NUM_PORTS-1:0] cut2;
+  logic [NUM_PORTS-1:0] port_hit2;
+  logic [  NUM_VCS-1:0] kill_vc2 [NUM_PORTS];
+
+  // A grant of iteration 2 was requested a cycle ago, so the cuts of that
+  // cycle reach it as well
+  always_comb begin
+    port_hit2 = port_hit | port_hit_prev_q;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      kill_vc2[i] = kill_vc[i] | kill_prev_q[i];
+    end
+  end
 
   grm_xsch_iter u_iter2 (
       .req     (req2),
-      .vc_prio (vc_prio_q),
-      .out_prio(out_prio_q),
+      .vc_prio (vc_prio),
+      .out_prio(out_prio),
       .owed    (owed2),
+      .cut_out (port_hit2),
+      .cut_vc  (kill_vc2),
       .in_match(match2),
+      .cut     (cut2),
       .vc_acc  (acc2),
       .out_won (won2),
       .last    (last2)
   );
+
+  // The record of an iteration 2 grant is selected by its one-hot accept
+  req_rec_t rec2[NUM_PORTS];
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_rec2
+    for (genvar b = 0; b < $bits(req_rec_t); b++) begin : g_bit
+      logic [NUM_VCS-1:0] column;
+      for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+        assign column[v] = rec_q[i][v][b];
+      end
+      assign rec2[i][b] = (acc2[i] & column) != '0;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -367,16 +404,16 @@ module grm_xsch
       if (first_q[i].valid) begin
         grant        = first_q[i];
         grant.killed = first_q[i].killed || kill_vc[i][first_q[i].vc];
+        rec          = rec_q[i][first_q[i].vc];
       end else begin
         grant          = '0;
         grant.valid    = match2[i].valid;
         grant.vc       = match2[i].vc;
         grant.outs     = match2[i].outs;
         grant.last     = last2[i];
-        grant.killed   = kill_vc[i][match2[i].vc] || kill_prev_q[i][match2[i].vc] ||
-                         (match2[i].outs & (port_hit | port_hit_prev_q)) != '0;
+        grant.killed   = cut2[i];
+        rec            = rec2[i];
       end
-      rec = rec_q[i][grant.vc];
 
       final_d[i].grant      = grant;
       final_d[i].head       = rec.head;
@@ -406,7 +443,8 @@ module grm_xsch
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       live[i] = final_q[i].grant.valid && !final_q[i].grant.killed &&
-                !kill_final[i][final_q[i].grant.vc];
+                !(tmo_xsch_abort[i].valid && tmo_xsch_abort[i].vc == final_q[i].grant.vc) &&
+                (final_q[i].grant.outs & port_hit) == '0;
 
       xsch_ibuf_commit_s7[i].valid = live[i] && final_q[i].grant.last;
       xsch_ibuf_commit_s7[i].vc    = final_q[i].grant.vc;
@@ -439,37 +477,61 @@ module grm_xsch
     end
   end
 
-  // Output slots, credits and owed words
+  // Output slots, credits and owed words. At most one live grant holds each
+  // output, so its fields are gathered as one-hot ORs over the inputs.
+  typedef struct packed {
+    logic [PORT_W-1:0] in_port;
+    logic [VC_W-1:0]   in_vc;
+    logic [VC_W-1:0]   out_vc;
+    logic              head;
+    logic              tail;
+    logic              tail_past0;
+    logic              del;
+    logic              chg;
+    logic              sec;
+  } slot_fields_t;
+
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      out_grant_t word_grant;
-      word_grant      = '0;
-      word_grant.kind = SLOT_IDLE;
-      release_d[j]    = '0;
-      charge_valid[j] = 1'b0;
-      charge_vc[j]    = '0;
-      second_valid[j] = 1'b0;
-      second_vc[j]    = '0;
+      logic         [NUM_PORTS-1:0] sel;
+      slot_fields_t                 fields [NUM_PORTS];
+      slot_fields_t                 taken;
+      out_grant_t                   word_grant;
 
       for (int i = 0; i < NUM_PORTS; i++) begin
-        if (live[i] && final_q[i].grant.outs[j]) begin
-          word_grant.valid      = 1'b1;
-          word_grant.kind       = SLOT_WORD;
-          word_grant.in_port    = PORT_W'(i);
-          word_grant.in_vc      = final_q[i].grant.vc;
-          word_grant.out_vc     = final_q[i].out_vc[j];
-          word_grant.head       = final_q[i].head;
-          word_grant.tail       = final_q[i].tail;
-          word_grant.tail_past0 = final_q[i].tail_past0;
-          word_grant.del        = final_q[i].del[j];
-          charge_valid[j]       = final_q[i].chg[j];
-          charge_vc[j]          = final_q[i].out_vc[j];
-          second_valid[j]       = final_q[i].sec[j];
-          second_vc[j]          = final_q[i].out_vc[j];
-          release_d[j].valid    = final_q[i].tail;
-          release_d[j].out_vc   = final_q[i].out_vc[j];
-        end
+        sel[i]                   = live[i] && final_q[i].grant.outs[j];
+        fields[i].in_port        = PORT_W'(i);
+        fields[i].in_vc          = final_q[i].grant.vc;
+        fields[i].out_vc         = final_q[i].out_vc[j];
+        fields[i].head           = final_q[i].head;
+        fields[i].tail           = final_q[i].tail;
+        fields[i].tail_past0     = final_q[i].tail_past0;
+        fields[i].del            = final_q[i].del[j];
+        fields[i].chg            = final_q[i].chg[j];
+        fields[i].sec            = final_q[i].sec[j];
       end
+      for (int b = 0; b < $bits(slot_fields_t); b++) begin
+        logic [NUM_PORTS-1:0] column;
+        for (int i = 0; i < NUM_PORTS; i++) column[i] = fields[i][b];
+        taken[b] = (sel & column) != '0;
+      end
+
+      word_grant            = '0;
+      word_grant.valid      = sel != '0;
+      word_grant.kind       = sel != '0 ? SLOT_WORD : SLOT_IDLE;
+      word_grant.in_port    = taken.in_port;
+      word_grant.in_vc      = taken.in_vc;
+      word_grant.out_vc     = taken.out_vc;
+      word_grant.head       = taken.head;
+      word_grant.tail       = taken.tail;
+      word_grant.tail_past0 = taken.tail_past0;
+      word_grant.del        = taken.del;
+      charge_valid[j]       = taken.chg;
+      charge_vc[j]          = taken.out_vc;
+      second_valid[j]       = taken.sec;
+      second_vc[j]          = taken.out_vc;
+      release_d[j].valid    = taken.tail;
+      release_d[j].out_vc   = taken.out_vc;
 
       paid_valid[j] = pay_final_q[j].valid && !pay_final_q[j].killed && !port_hit[j];
       if (paid_valid[j]) begin
@@ -494,20 +556,18 @@ module grm_xsch
   // is owed behind a word that has already gone
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      sink_run_d[j] = second_starved[j];
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        sink_run_d[j] = sink_run_d[j] | starved[i][j];
-      end
-      sink_run_d[j] = sink_run_d[j] & ~codec_xsch_credit[j] & ~txp_xsch_credit_return[j];
-      if (!port_up[j]) begin
-        sink_run_d[j] = '0;
+      for (int w = 0; w < NUM_VCS; w++) begin
+        logic [NUM_PORTS-1:0] column;
+        for (int i = 0; i < NUM_PORTS; i++) column[i] = starved[i][j][w];
+        sink_run_d[j][w] = (second_starved[j][w] || column != '0) && port_up[j] &&
+                           !codec_xsch_credit[j][w] && !txp_xsch_credit_return[j][w];
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
-      src_run_d[i] = src_run[i];
-      if (first_d[i].valid) begin
-        src_run_d[i][first_d[i].vc] = 1'b0;
-      end
+      logic [NUM_VCS-1:0] popped;
+      popped = '0;
+      popped[pop_vc[i]] = pop_valid[i];
+      src_run_d[i] = src_run[i] & ~popped & ~acc1[i];
     end
   end
 
@@ -561,13 +621,19 @@ module grm_xsch
   end
 
   // The done of the last commit, by VC, while conn takes the next connection
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      done_vc[i] = '0;
-      if (xsch_conn_done_s7[i].valid) begin
-        done_vc[i][xsch_conn_done_s7[i].vc] = 1'b1;
+  logic [NUM_VCS-1:0] done_vc_q[NUM_PORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_PORTS; i++) done_vc_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        done_vc_q[i] <= '0;
+        done_vc_q[i][done_d[i].vc] <= done_d[i].valid;
       end
     end
   end
+
+  assign done_vc = done_vc_q;
 
 endmodule

@@ -101,6 +101,14 @@ module grm_xsch_credit
   // close that meets a second word owed drops it and ends that packet with
   // its EEP, and owes one more when it also cuts the new owner of the
   // output VC.
+  //
+  // The count moves by at most two either way in a cycle. The moved counts
+  // and the thresholds are prepared from the register, and the commit only
+  // selects among them, to keep the adder off the end of the commit.
+  logic [2:0] step  [NUM_VCS];
+  logic [5:0] at_least[NUM_VCS];
+  logic [2:0] ge_next [NUM_VCS];
+
   always_comb begin
     for (int w = 0; w < NUM_VCS; w++) begin
       logic charging;
@@ -110,8 +118,24 @@ module grm_xsch_credit
       paying   = paid_valid && paid_vc == VC_W'(w);
       dropping = sink_close_vc[w] && second_owed_q[w];
 
-      credit_d[w] = credit_q[w] + credit_t'(codec_credit[w]) + credit_t'(credit_return[w]) -
-                    credit_t'(charging) - credit_t'(paying);
+      for (int n = 0; n < 6; n++) at_least[w][n] = credit_q[w] >= credit_t'(n);
+      step[w] = 3'd2 + 3'(codec_credit[w]) + 3'(credit_return[w]) - 3'(charging) - 3'(paying);
+      unique case (step[w])
+        3'd0:    credit_d[w] = credit_q[w] - credit_t'(2);
+        3'd1:    credit_d[w] = credit_q[w] - credit_t'(1);
+        3'd2:    credit_d[w] = credit_q[w];
+        3'd3:    credit_d[w] = credit_q[w] + credit_t'(1);
+        default: credit_d[w] = credit_q[w] + credit_t'(2);
+      endcase
+      for (int k = 1; k <= 3; k++) begin
+        unique case (step[w])
+          3'd0:    ge_next[w][k-1] = at_least[w][k+2];
+          3'd1:    ge_next[w][k-1] = at_least[w][k+1];
+          3'd2:    ge_next[w][k-1] = at_least[w][k];
+          3'd3:    ge_next[w][k-1] = at_least[w][k-1];
+          default: ge_next[w][k-1] = k <= 2 || at_least[w][k-2];
+        endcase
+      end
 
       eep_count_d[w] = eep_count_q[w] + eep_cnt_t'(close_vc[w]) +
                        eep_cnt_t'(dropping && owner_named[w]) -
@@ -130,6 +154,7 @@ module grm_xsch_credit
       credit_d      = '0;
       eep_count_d   = '0;
       second_owed_d = '0;
+      ge_next       = '{default: '0};
     end
   end
 
@@ -147,9 +172,9 @@ module grm_xsch_credit
       eep_count_q   <= eep_count_d;
       second_owed_q <= second_owed_d;
       for (int w = 0; w < NUM_VCS; w++) begin
-        ge1_q[w]      <= credit_d[w] >= credit_t'(1);
-        ge2_q[w]      <= credit_d[w] >= credit_t'(2);
-        ge3_q[w]      <= credit_d[w] >= credit_t'(3);
+        ge1_q[w]      <= ge_next[w][0];
+        ge2_q[w]      <= ge_next[w][1];
+        ge3_q[w]      <= ge_next[w][2];
         eep_full_q[w] <= eep_count_d[w] >= EEP_FULL;
       end
     end

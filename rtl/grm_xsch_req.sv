@@ -45,15 +45,11 @@ module grm_xsch_req
   // Each grant names its VC's actual next word, so the words and branches
   // that the grants in flight take are counted from the VC's committed
   // state. A VC whose request was left for the previous match's second
-  // iteration may still win there and makes no request now.
-  // verilator lint_off UNUSEDSIGNAL
-  req_rec_t           first_rec;
-  // verilator lint_on UNUSEDSIGNAL
+  // iteration may still win there and makes no request now. A grant of
+  // iteration 1 is always for the record its VC made in the last match.
   logic [NUM_VCS-1:0] first_hit;
   logic [NUM_VCS-1:0] final_hit;
   logic [NUM_VCS-1:0] left;
-
-  assign first_rec = prev_rec[first.vc];
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -91,7 +87,7 @@ module grm_xsch_req
       final_word = final_hit[v] && final_grant.grant.last;
       first_word = first_hit[v] && first.last;
       final_pkt  = final_word && final_grant.tail;
-      first_pkt  = first_word && first_rec.tail;
+      first_pkt  = first_word && prev_rec[v].tail;
       switched   = done[v] || final_pkt || first_pkt;
       twice      = (done[v] && (final_pkt || first_pkt)) || (final_pkt && first_pkt);
       index      = 2'(final_word) + 2'(first_word);
@@ -105,7 +101,7 @@ module grm_xsch_req
       end
       if (first_hit[v]) begin
         taken  = first_word ? '0 : taken | first.outs;
-        opened = first_pkt ? 1'b0 : opened || first_rec.head;
+        opened = first_pkt ? 1'b0 : opened || prev_rec[v].head;
       end
 
       conn[v]    = switched ? next[v] : cur[v];
@@ -122,12 +118,12 @@ module grm_xsch_req
         logic            held;
         out_vc         = conn[v].out_vc[j];
         flight         = 2'(final_hit[v] && final_grant.chg[j]) +
-                         2'(first_hit[v] && first.outs[j] && first_rec.chg[j]);
+                         2'(first_hit[v] && first.outs[j] && prev_rec[v].chg[j]);
         avail          = flight == 2'd0 ? ovc_ge1[j][out_vc] :
                          flight == 2'd1 ? ovc_ge2[j][out_vc] : ovc_ge3[j][out_vc];
         none           = !ovc_ge1[j][out_vc];
         held           = ovc_owed[j][out_vc] || (final_hit[v] && final_grant.sec[j]) ||
-                         (first_hit[v] && first.outs[j] && first_rec.sec[j]);
+                         (first_hit[v] && first.outs[j] && prev_rec[v].sec[j]);
         word_chg[v][j] = word_charge(word[v].desc.head, word[v].desc.tail,
                                      word[v].desc.tail_past0, conn[v].del_mask[j]) != '0;
         word_sec[v][j] = word_second(word[v].desc.head, word[v].desc.tail,
@@ -150,10 +146,10 @@ module grm_xsch_req
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      closed_word[v] = cur[v].valid && !done[v] && !first_hit[v] && !final_hit[v] && !left[v] &&
-                       win[v][0].valid && !win[v][0].desc.tail && served[v] != '0 &&
-                       (cur[v].branches & port_up) != '0 &&
-                       (cur[v].branches & port_up & ~served[v]) == '0;
+      closed_word[v] = ((cur[v].valid && !done[v]) && (!first_hit[v] && !final_hit[v])) &&
+                       ((!left[v] && win[v][0].valid) && (!win[v][0].desc.tail && served[v] != '0)) &&
+                       ((cur[v].branches & port_up) != '0 &&
+                        (cur[v].branches & port_up & ~served[v]) == '0);
     end
     closed_pick = closed_word & (~closed_word + NUM_VCS'(1));
   end
@@ -192,11 +188,12 @@ module grm_xsch_req
   // word that no branch has received, in the window or behind it.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      starved[j] = '0;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (owed[v][j] && hungry[v][j]) begin
-          starved[j] = starved[j] | (NUM_VCS'(1) << conn[v].out_vc[j]);
+      for (int w = 0; w < NUM_VCS; w++) begin
+        logic [NUM_VCS-1:0] column;
+        for (int v = 0; v < NUM_VCS; v++) begin
+          column[v] = owed[v][j] && hungry[v][j] && conn[v].out_vc[j] == VC_W'(w);
         end
+        starved[j][w] = column != '0;
       end
     end
     for (int v = 0; v < NUM_VCS; v++) begin
