@@ -98,7 +98,9 @@ The unit testbenches are listed in the following table.
        re-requests, spill with its rate, ECC errors through the RAM
        backdoor, integrity flushes, and one spill count per packet that
        loses words to a spill, a lost branch, an uncorrectable read or a
-       discarded second word, each packet marked by the testbench
+       discarded second word, each packet marked by the testbench. Second
+       words are reported for packets one to three tails back, for the
+       oldest packet still kept and for packets already forgotten.
    * - ``unit_tmo``
      - Random run conditions on all 160 timers against a behavioural timer
        model, with limit changes while running, every timer of a port
@@ -141,7 +143,10 @@ The unit testbenches are listed in the following table.
      - Deleted and whole packets of every end-marker position and length,
        VCs interleaved, second words granted later with their own credit,
        ECC-fatal words, closes and port-down pulses, the sent byte stream
-       checked per VC
+       checked per VC. Each discarded second word must be reported with the
+       packet number taken with its tail and the packet's age at the input,
+       which the testbench follows without wrapping while the open numbers
+       advance at random rates and inputs are flushed.
    * - ``unit_cfg``
      - Every register against a register model, VN_MAP and ROUTE rejection,
        strobe rejection, commit of written entries only with a forced upset

@@ -39,8 +39,9 @@ module grm_ibuf
     input  rd_commit_t                                xsch_ibuf_commit_s7,
     output rd_data_t                                  ibuf_xbar_rd_s7,
 
-    // Second words of deleted tails discarded at the outputs, per input VC
-    input logic [NUM_VCS-1:0] txp_ibuf_second_spill,
+    // Second words of deleted tails discarded at the outputs
+    input  second_hits_t   txp_ibuf_second_spill,
+    output pkt_seq_state_t ibuf_txp_seq,
 
     // Status
     output logic         ibuf_cfg_integrity_err,
@@ -55,12 +56,9 @@ module grm_ibuf
   localparam int unsigned FLUSH_CYCLES = 24;
   localparam int unsigned FLUSH_QUIET = 4;
   localparam int unsigned FLUSH_CNT_W = $clog2(FLUSH_CYCLES);
-  localparam int unsigned SPILL_WAIT_W = 3;
-  localparam int unsigned PKT_SEQ_W = 2;
-  localparam int unsigned PKT_SLOTS = 1 << PKT_SEQ_W;
+  localparam int unsigned SPILL_WAIT_W = 5;
 
   typedef logic [BANK_ADDR_W:0] bank_count_t;
-  typedef logic [PKT_SEQ_W-1:0] pkt_seq_t;
 
   typedef struct packed {
     logic [VC_W-1:0] vc;
@@ -487,15 +485,14 @@ module grm_ibuf
   // Spill counts
   // ==========================================================================
   // A packet counts once, so every loss marks the packet it belongs to and
-  // only the first mark counts. Each VC numbers its packets in the order their
-  // tails leave the window and keeps the marks of the packet whose tail left
-  // last, the open packet and the two after it. A spilled word and a branch
-  // lost in the allocator belong to the open packet, an ECC read error to the
-  // packet of its word, and a second word discarded at an output to the
-  // packet whose tail left last.
+  // only the first mark counts. A spilled word and a branch lost in the
+  // allocator belong to the open packet, an ECC read error to the packet of
+  // its word, and a second word discarded at an output to the packet number
+  // that the output took with the tail.
   pkt_seq_t [NUM_VCS-1:0]                   open_seq_q;
   logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] counted_q;
   logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] loss_hit;
+  logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] gone_hit;
   pkt_seq_t                                 read_seq_q;
   logic     [   VC_W-1:0]                   read_vc_q;
   pkt_seq_t                                 read_ahead;
@@ -532,20 +529,33 @@ module grm_ibuf
 
   assign read_fatal = ibuf_xbar_rd_s7.valid && ibuf_xbar_rd_s7.ecc_fatal;
 
-  // Losses of this cycle
+  // Losses of this cycle. An output that saw its packet as the oldest kept
+  // one reports it a cycle later, when it may have been forgotten, so it
+  // counts without a mark unless it is still the oldest.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      pkt_seq_t             oldest;
       logic [PKT_SLOTS-1:0] fresh;
+      oldest      = open_seq_q[v] - pkt_seq_t'(PKT_KEPT);
       loss_hit[v] = '0;
+      gone_hit[v] = '0;
       if (!flush_q) begin
+        loss_hit[v]                 = txp_ibuf_second_spill.live[v];
+        loss_hit[v][oldest]        |= txp_ibuf_second_spill.oldest[v][oldest];
         loss_hit[v][open_seq_q[v]] |= spill_pop[v] || conn_ibuf_cut[v];
-        loss_hit[v][open_seq_q[v]-pkt_seq_t'(1)] |= txp_ibuf_second_spill[v];
-        loss_hit[v][read_seq_q] |= read_fatal && read_vc_q == VC_W'(v);
+        loss_hit[v][read_seq_q]    |= read_fatal && read_vc_q == VC_W'(v);
+        gone_hit[v]                 = txp_ibuf_second_spill.gone[v];
+        for (int unsigned slot = 0; slot < PKT_SLOTS; slot++) begin
+          if (pkt_seq_t'(slot) != oldest) begin
+            gone_hit[v][slot] |= txp_ibuf_second_spill.oldest[v][slot];
+          end
+        end
       end
       fresh        = loss_hit[v] & ~counted_q[v];
       spill_new[v] = '0;
       for (int unsigned slot = 0; slot < PKT_SLOTS; slot++) begin
-        spill_new[v] = spill_new[v] + SPILL_WAIT_W'(fresh[slot]);
+        spill_new[v] = spill_new[v] + SPILL_WAIT_W'(fresh[slot])
+                     + SPILL_WAIT_W'(gone_hit[v][slot]);
       end
     end
   end
@@ -568,6 +578,18 @@ module grm_ibuf
         end
         counted_q[v] <= (counted_q[v] | loss_hit[v]) & ~opening;
       end
+    end
+  end
+
+  // Packet numbers for the outputs that hold second words
+  always_comb begin
+    ibuf_txp_seq.flush    = flush_q;
+    ibuf_txp_seq.rd_seq   = read_seq_q;
+    ibuf_txp_seq.open_seq = open_seq_q;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      pkt_seq_t oldest;
+      oldest = open_seq_q[v] - pkt_seq_t'(PKT_KEPT);
+      ibuf_txp_seq.oldest_counted[v] = counted_q[v][oldest] || loss_hit[v][oldest];
     end
   end
 

@@ -338,13 +338,52 @@ package grm_pkg;
     logic [VC_W-1:0] vc;
   } src_abort_t;
 
+  // --------------------------------------------------------------------------
+  // Packet numbers for the spill count
+  // --------------------------------------------------------------------------
+  // Each input VC numbers its packets in the order their tails leave the
+  // window. The input buffer keeps the marks of the open packet, the two
+  // after it and the PKT_KEPT whose tails left last.
+  localparam int unsigned PKT_SEQ_W = 3;
+  localparam int unsigned PKT_SLOTS = 1 << PKT_SEQ_W;
+  localparam int unsigned PKT_KEPT  = PKT_SLOTS - 3;
+
+  typedef logic [PKT_SEQ_W-1:0] pkt_seq_t;
+
+  // ibuf to txp, per input port. rd_seq is the packet of the word in
+  // ibuf_xbar_rd_s7, and oldest_counted is the mark of packet
+  // open_seq - PKT_KEPT, the next to be forgotten.
+  typedef struct packed {
+    logic                   flush;
+    pkt_seq_t               rd_seq;
+    pkt_seq_t [NUM_VCS-1:0] open_seq;
+    logic     [NUM_VCS-1:0] oldest_counted;
+  } pkt_seq_state_t;
+
+  // Age of a packet with a second word held at an output
+  typedef enum logic [1:0] {
+    PKT_LIVE   = 2'd0,
+    PKT_OLDEST = 2'd1,
+    PKT_GONE   = 2'd2
+  } pkt_age_e;
+
   // txp to ibuf, per output port: a close discarded the second word of a
-  // deleted tail, so the packet of this input VC counts as spilled
+  // deleted tail. A live packet is marked by its number. An oldest or gone
+  // packet is reported only if it was not yet counted.
   typedef struct packed {
     logic              valid;
     logic [PORT_W-1:0] in_port;
     logic [VC_W-1:0]   in_vc;
+    pkt_seq_t          seq;
+    pkt_age_e          age;
   } second_spill_t;
+
+  // Reports of all outputs gathered per input port, by VC and packet number
+  typedef struct packed {
+    logic [NUM_VCS-1:0][PKT_SLOTS-1:0] live;
+    logic [NUM_VCS-1:0][PKT_SLOTS-1:0] oldest;
+    logic [NUM_VCS-1:0][PKT_SLOTS-1:0] gone;
+  } second_hits_t;
 
   // --------------------------------------------------------------------------
   // Events counted by grm_stat, one vector per port and cycle

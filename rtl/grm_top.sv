@@ -199,14 +199,24 @@ module grm_top
   port_events_t [NUM_PORTS-1:0]                txp_stat_events;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   txp_xsch_credit_return;
   second_spill_t [NUM_PORTS-1:0]               txp_second_spill;
-  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   txp_ibuf_second_spill;
+  second_hits_t  [NUM_PORTS-1:0]               txp_ibuf_second_spill;
+  pkt_seq_state_t [NUM_PORTS-1:0]              ibuf_txp_seq;
 
   // Discarded second words reported by the outputs, gathered per input VC
+  // and packet number, so that reports of one packet count once
   always_comb begin
     txp_ibuf_second_spill = '0;
     for (int unsigned q = 0; q < NUM_PORTS; q++) begin
-      if (txp_second_spill[q].valid) begin
-        txp_ibuf_second_spill[txp_second_spill[q].in_port][txp_second_spill[q].in_vc] = 1'b1;
+      second_spill_t report;
+      report = txp_second_spill[q];
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (report.valid && report.in_port == PORT_W'(p)) begin
+          case (report.age)
+            PKT_LIVE:   txp_ibuf_second_spill[p].live[report.in_vc][report.seq] = 1'b1;
+            PKT_OLDEST: txp_ibuf_second_spill[p].oldest[report.in_vc][report.seq] = 1'b1;
+            default:    txp_ibuf_second_spill[p].gone[report.in_vc][report.seq] = 1'b1;
+          endcase
+        end
       end
     end
   end
@@ -255,6 +265,7 @@ module grm_top
       .xsch_ibuf_commit_s7   (xsch_ibuf_commit_s7[p]),
       .ibuf_xbar_rd_s7       (ibuf_xbar_rd_s7[p]),
       .txp_ibuf_second_spill (txp_ibuf_second_spill[p]),
+      .ibuf_txp_seq          (ibuf_txp_seq[p]),
       .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err[p]),
       .ibuf_stat_events      (ibuf_stat_events[p])
     );
@@ -379,6 +390,7 @@ module grm_top
       .txp_port_up      (port_up[p]),
       .codec_txp_link_up(codec_link_up[p]),
       .codec_txp_credit (codec_tx_credit[p]),
+      .ibuf_txp_seq     (ibuf_txp_seq),
       .txp_codec_word   (txp_codec_word[p]),
       .txp_xsch_credit_return(txp_xsch_credit_return[p]),
       .txp_ibuf_spill   (txp_second_spill[p]),

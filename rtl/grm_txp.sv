@@ -18,6 +18,8 @@ module grm_txp
     input logic                   codec_txp_link_up,
     input logic     [NUM_VCS-1:0] codec_txp_credit,
 
+    input pkt_seq_state_t [NUM_PORTS-1:0] ibuf_txp_seq,
+
     output link_word_t                 txp_codec_word,
     output logic         [NUM_VCS-1:0] txp_xsch_credit_return,
     output second_spill_t              txp_ibuf_spill,
@@ -94,6 +96,9 @@ module grm_txp
   logic      [NUM_VCS-1:0]                second_valid;
   logic      [NUM_VCS-1:0][   PORT_W-1:0] second_port;
   logic      [NUM_VCS-1:0][     VC_W-1:0] second_vc;
+  pkt_seq_t  [NUM_VCS-1:0]                second_seq;
+  pkt_age_e  [NUM_VCS-1:0]                second_age;
+  logic      [NUM_VCS-1:0]                second_counted;
 
   vc_state_e                          state_now;
   vc_state_e                          state_next;
@@ -105,6 +110,7 @@ module grm_txp
   logic                               second_load;
   logic                               second_clear;
   logic                               second_spill;
+  logic                               second_report;
 
   logic                               send_valid;
   word_t                              send_word;
@@ -196,6 +202,59 @@ module grm_txp
   end
 
   // ==========================================================================
+  // Packet numbers of held second words
+  // ==========================================================================
+  // The input buffer forgets a packet's mark once PKT_KEPT later tails have
+  // left. A held second word follows its packet's age there, takes the mark
+  // while the packet is the oldest kept, and from then on is reported only
+  // if the packet was not yet counted.
+  pkt_seq_t                read_seq;
+  pkt_seq_t [NUM_VCS-1:0] held_open;
+  logic     [NUM_VCS-1:0] held_counted;
+  logic     [NUM_VCS-1:0] held_flush;
+  logic     [NUM_VCS-1:0] at_oldest;
+  pkt_age_e [NUM_VCS-1:0] age_next;
+  logic     [NUM_VCS-1:0] counted_next;
+
+  always_comb begin
+    read_seq = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (grant.in_port == PORT_W'(p)) read_seq = ibuf_txp_seq[p].rd_seq;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      held_open[v]    = '0;
+      held_counted[v] = 1'b0;
+      held_flush[v]   = 1'b0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (second_port[v] == PORT_W'(p)) begin
+          held_open[v]    = ibuf_txp_seq[p].open_seq[second_vc[v]];
+          held_counted[v] = ibuf_txp_seq[p].oldest_counted[second_vc[v]];
+          held_flush[v]   = ibuf_txp_seq[p].flush;
+        end
+      end
+
+      at_oldest[v] = (second_age[v] != PKT_GONE)
+                  && (held_open[v] - second_seq[v] == pkt_seq_t'(PKT_KEPT));
+      counted_next[v] = second_counted[v] || (at_oldest[v] && held_counted[v]);
+      if (held_flush[v]) begin
+        age_next[v] = PKT_GONE;
+      end else if (at_oldest[v]) begin
+        age_next[v] = PKT_OLDEST;
+      end else if (second_age[v] == PKT_OLDEST) begin
+        age_next[v] = PKT_GONE;
+      end else begin
+        age_next[v] = second_age[v];
+      end
+    end
+  end
+
+  assign second_report = second_spill
+                      && (age_next[out_vc] == PKT_LIVE || !counted_next[out_vc]);
+
+  // ==========================================================================
   // State registers
   // ==========================================================================
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
@@ -240,9 +299,24 @@ module grm_txp
       if (!rst_n) begin
         second_port[v] <= '0;
         second_vc[v]   <= '0;
+        second_seq[v]  <= '0;
       end else if (this_vc && second_load) begin
         second_port[v] <= grant.in_port;
         second_vc[v]   <= grant.in_vc;
+        second_seq[v]  <= read_seq;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        second_age[v]     <= PKT_LIVE;
+        second_counted[v] <= 1'b0;
+      end else if (this_vc && second_load) begin
+        second_age[v]     <= PKT_LIVE;
+        second_counted[v] <= 1'b0;
+      end else begin
+        second_age[v]     <= age_next[v];
+        second_counted[v] <= counted_next[v];
       end
     end
   end
@@ -334,10 +408,12 @@ module grm_txp
     if (!rst_n) begin
       txp_ibuf_spill <= '0;
     end else begin
-      txp_ibuf_spill.valid <= second_spill;
-      if (second_spill) begin
+      txp_ibuf_spill.valid <= second_report;
+      if (second_report) begin
         txp_ibuf_spill.in_port <= second_port[out_vc];
         txp_ibuf_spill.in_vc   <= second_vc[out_vc];
+        txp_ibuf_spill.seq     <= second_seq[out_vc];
+        txp_ibuf_spill.age     <= age_next[out_vc];
       end
     end
   end

@@ -76,7 +76,8 @@ module tb_ibuf;
   logic         [  NUM_VCS-1:0]                   relookup;
   logic         [  NUM_VCS-1:0]                   spill;
   logic         [  NUM_VCS-1:0]                   spilling_out;
-  logic         [  NUM_VCS-1:0]                   second_rep;
+  second_hits_t                                   second_rep;
+  pkt_seq_state_t                                 seq_state;
   logic         [  NUM_VCS-1:0]                   cut;
   win_entry_t   [  NUM_VCS-1:0][   WIN_DEPTH-1:0] win;
   logic         [  NUM_VCS-1:0]                   more;
@@ -113,6 +114,7 @@ module tb_ibuf;
       .xsch_ibuf_commit_s7   (commit),
       .ibuf_xbar_rd_s7       (rd_data),
       .txp_ibuf_second_spill (second_rep),
+      .ibuf_txp_seq          (seq_state),
       .ibuf_cfg_integrity_err(integrity_err),
       .ibuf_stat_events      (events)
   );
@@ -198,6 +200,10 @@ module tb_ibuf;
   int                     cut_counts = 0;
   int                     flush_quiet = 0;
   int                     second_counts = 0;
+  int                     second_kinds   [3];
+  int                     second_due_pkt [NUM_VCS];
+  int                     tails_left     [NUM_VCS];
+  int                     tail_pkt_at    [NUM_VCS] [int];
   int                     spill_expected [NUM_VCS];
   int                     spill_counted  [NUM_VCS];
   bit                     reserve_due    [NUM_VCS];
@@ -272,6 +278,47 @@ module tb_ibuf;
     pkt_marked[v][pkt] = 1'b1;
     spill_expected[v]++;
     return 1'b1;
+  endfunction
+
+  // Discarded second words, each for a packet whose tail left the window.
+  // A live packet is one to three tails back. The oldest kept is found from
+  // the buffer's own open number, because an output sees it exactly when it
+  // is PKT_KEPT tails back. A gone packet is seven or more back. Outputs
+  // report the last two only for a packet not yet counted.
+  function automatic second_hits_t report_second();
+    second_hits_t hits;
+    hits = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      int       kind;
+      int       back;
+      int       index;
+      pkt_seq_t seq;
+      if (flush || spilling[v] || ($urandom % 1000) >= second_per_1000) continue;
+      kind  = $urandom % 3;
+      index = -1;
+      if (kind == PKT_LIVE) begin
+        back  = ($urandom % 2 == 0) ? 1 : 1 + $urandom % 3;
+        index = tails_left[v] - back;
+      end else if (kind == PKT_OLDEST) begin
+        seq = seq_state.open_seq[v] - pkt_seq_t'(PKT_KEPT);
+        for (int k = tails_left[v] - int'(PKT_KEPT) - 1; k <= tails_left[v] - int'(PKT_KEPT) + 1;
+             k++)
+          if (k >= 0 && pkt_seq_t'(k) == seq) index = k;
+      end else begin
+        index = tails_left[v] - 7 - int'($urandom % 8);
+      end
+      if (index < 0 || !tail_pkt_at[v].exists(index)) continue;
+      if (kind != PKT_LIVE && pkt_marked[v].exists(tail_pkt_at[v][index])) continue;
+      seq = pkt_seq_t'(index);
+      case (kind)
+        PKT_LIVE:   hits.live[v][seq] = 1'b1;
+        PKT_OLDEST: hits.oldest[v][seq] = 1'b1;
+        default:    hits.gone[v][seq] = 1'b1;
+      endcase
+      second_due_pkt[v] = tail_pkt_at[v][index];
+      second_kinds[kind]++;
+    end
+    return hits;
   endfunction
 
   function automatic int in_flight(input int v);
@@ -388,12 +435,12 @@ module tb_ibuf;
       free_next[v] = 0;
     end
 
-    // A discarded second word belongs to the packet whose tail left the
-    // window last, and a lost branch to the packet at the front
+    // A discarded second word belongs to the packet it was reported for
     for (v = 0; v < NUM_VCS; v++) begin
-      if (second_rep[v]) begin
+      if (second_due_pkt[v] >= 0) begin
         second_reports++;
-        if (mark_lost(v, last_tail_pkt[v])) second_counts++;
+        if (mark_lost(v, second_due_pkt[v])) second_counts++;
+        second_due_pkt[v] = -1;
       end
     end
 
@@ -439,6 +486,7 @@ module tb_ibuf;
           spilling[v]      = 1'b0;
           last_tail_pkt[v] = e.pkt;
           oldest_live[v]   = e.pkt + 1;
+          tail_pkt_at[v][tails_left[v]++] = e.pkt;
         end
         void'(mark_lost(v, e.pkt));
       end
@@ -530,6 +578,9 @@ module tb_ibuf;
         spilling[v]       = 1'b0;
         reserve_due[v]    = 1'b0;
         last_tail_pkt[v]  = -1;
+        tails_left[v]     = 0;
+        tail_pkt_at[v].delete();
+        second_due_pkt[v] = -1;
         ack_timer[v]      = 0;
         lookup_wait[v]    = 0;
       end
@@ -714,6 +765,7 @@ module tb_ibuf;
       if (e.tail) begin
         last_tail_pkt[v] = e.pkt;
         oldest_live[v]   = e.pkt + 1;
+        tail_pkt_at[v][tails_left[v]++] = e.pkt;
       end
       free_next[v]++;
     end
@@ -758,10 +810,9 @@ module tb_ibuf;
     // A VC being spilled is left out, because its tail leaves the window a
     // cycle before the model sees it. A lost branch names the packet at the
     // front after this cycle's pops.
+    second_rep <= report_second();
     for (v = 0; v < NUM_VCS; v++) begin
       bit cut_now;
-      second_rep[v] <= !flush && !spilling[v] && last_tail_pkt[v] >= 0
-                    && ($urandom % 1000) < second_per_1000;
       cut_now = !flush && !allow_flush && !spilling[v] && model[v].size() > 0
              && ($urandom % 1000) < cut_per_1000;
       cut[v] <= cut_now;
@@ -1307,6 +1358,11 @@ module tb_ibuf;
              second_reports, second_counts);
     if (second_counts == 0 || second_reports == second_counts)
       fail("random: no second word reported twice for one packet");
+    $display("[%0d] random: second words of live %0d, oldest %0d and gone %0d packets", cycle,
+             second_kinds[PKT_LIVE], second_kinds[PKT_OLDEST], second_kinds[PKT_GONE]);
+    if (second_kinds[PKT_LIVE] == 0 || second_kinds[PKT_OLDEST] == 0 ||
+        second_kinds[PKT_GONE] == 0)
+      fail("random: a packet age of discarded second words was never reported");
     $display("[%0d] random: %0d lost branches reported, %0d counted", cycle, cut_reports,
              cut_counts);
     if (cut_counts == 0 || cut_reports == cut_counts)
@@ -1336,7 +1392,10 @@ module tb_ibuf;
       rerequested[v]  = 1'b0;
       send_pkt[v]      = 0;
       last_tail_pkt[v] = -1;
+      tails_left[v]     = 0;
+      second_due_pkt[v] = -1;
     end
+    foreach (second_kinds[k]) second_kinds[k] = 0;
     set_all(1'b0, 1'b0);
     share_limit = SHARE_W'(MAX_SHARE);
     rst_n       = 1'b0;

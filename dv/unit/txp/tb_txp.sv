@@ -24,6 +24,7 @@ module tb_txp;
   logic         [NUM_VCS-1:0] credit_return;
   second_spill_t              second_spill;
   port_events_t               events;
+  pkt_seq_state_t [NUM_PORTS-1:0] seq_state;
 
   grm_txp #(
       .PORT(TEST_PORT)
@@ -34,6 +35,7 @@ module tb_txp;
       .txp_port_up           (port_up),
       .codec_txp_link_up     (link_up),
       .codec_txp_credit      (codec_credit),
+      .ibuf_txp_seq          (seq_state),
       .txp_codec_word        (tx_word),
       .txp_xsch_credit_return(credit_return),
       .txp_ibuf_spill        (second_spill),
@@ -117,6 +119,18 @@ module tb_txp;
   packet_c                   second_pkt     [   NUM_VCS];
   second_spill_t             second_src     [   NUM_VCS];
   second_spill_t             spill_due      [          $];
+
+  // Packet numbers at the inputs, counted without wrapping. A held second
+  // word is live until its packet is PKT_KEPT tails behind the open one,
+  // the oldest kept while exactly that far behind, and gone after that or
+  // after a flush of its input.
+  int                        open_count     [NUM_PORTS] [NUM_VCS];
+  int                        flush_left     [NUM_PORTS];
+  int                        advance_per_16;
+  int                        held_packet    [   NUM_VCS];
+  logic                      held_flushed   [   NUM_VCS];
+  logic                      held_counted   [   NUM_VCS];
+  pkt_age_e                  held_age       [   NUM_VCS];
   int unsigned               spill_due_cycle[          $];
   int                        stale_slots;
   logic                      port_up_q;
@@ -130,6 +144,8 @@ module tb_txp;
   int unsigned               num_second_close;
   int unsigned               num_down;
   int unsigned               num_stale;
+  int unsigned               num_report     [         3];
+  int unsigned               num_quiet;
 
   task automatic fail(string msg);
     $display("tb_txp: cycle %0d: %s", cycle, msg);
@@ -189,6 +205,54 @@ module tb_txp;
     for (int i = first; i <= last; i++) exp.bytes.push_back(pkt.bytes[i]);
     return exp;
   endfunction
+
+  // ==========================================================================
+  // Input packet numbers
+  // ==========================================================================
+  function automatic pkt_seq_t seq_of(int count);
+    return pkt_seq_t'(((count % PKT_SLOTS) + PKT_SLOTS) % PKT_SLOTS);
+  endfunction
+
+  // Open packets advance at a rate that changes every 256 cycles, inputs
+  // are flushed now and then, and the oldest marks are random
+  task automatic drive_seq();
+    if (cycle % 256 == 0) advance_per_16 = $urandom % 12;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (flush_left[p] > 0) begin
+        flush_left[p]--;
+      end else if (($urandom % 4000) == 0) begin
+        flush_left[p] = 1 + $urandom % 4;
+      end
+      seq_state[p].flush  = flush_left[p] > 0;
+      seq_state[p].rd_seq = pkt_seq_t'($urandom);
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (flush_left[p] > 0) open_count[p][v] = 0;
+        else if (($urandom % 16) < advance_per_16) open_count[p][v]++;
+        seq_state[p].open_seq[v]       = seq_of(open_count[p][v]);
+        seq_state[p].oldest_counted[v] = ($urandom % 4) == 0;
+      end
+    end
+  endtask
+
+  // Age of each held second word in this cycle, and its count so far
+  task automatic age_held();
+    for (int c = 0; c < NUM_VCS; c++) begin
+      int p, v, behind;
+      if (!second_due[c]) continue;
+      p = second_src[c].in_port;
+      v = second_src[c].in_vc;
+      if (seq_state[p].flush) held_flushed[c] = 1'b1;
+      behind = open_count[p][v] - held_packet[c];
+      if (held_flushed[c] || behind > int'(PKT_KEPT)) begin
+        held_age[c] = PKT_GONE;
+      end else if (behind == int'(PKT_KEPT)) begin
+        held_age[c] = PKT_OLDEST;
+        held_counted[c] |= seq_state[p].oldest_counted[v];
+      end else begin
+        held_age[c] = PKT_LIVE;
+      end
+    end
+  endtask
 
   // ==========================================================================
   // Matcher model
@@ -259,8 +323,17 @@ module tb_txp;
       slot.grant    = grant;
       second_due[v] = 1'b0;
       expected[v][$] = expect_of(second_pkt[v], 1'b1);
-      spill_due.push_back(second_src[v]);
-      spill_due_cycle.push_back(cycle + 1);
+      if (held_age[v] == PKT_LIVE || !held_counted[v]) begin
+        second_spill_t report;
+        report     = second_src[v];
+        report.seq = seq_of(held_packet[v]);
+        report.age = held_age[v];
+        spill_due.push_back(report);
+        spill_due_cycle.push_back(cycle + 1);
+        num_report[held_age[v]]++;
+      end else begin
+        num_quiet++;
+      end
       num_second_close++;
       return;
     end
@@ -319,12 +392,20 @@ module tb_txp;
     end
     pkt.granted++;
 
+    // The tail's packet is at most one behind and two ahead of the open one
     if (pkt.del && !grant.head && grant.tail && grant.tail_past0) begin
+      int p = grant.in_port;
       second_due[v]         = 1'b1;
       second_pkt[v]         = pkt;
+      second_src[v]         = '0;
       second_src[v].valid   = 1'b1;
       second_src[v].in_port = grant.in_port;
       second_src[v].in_vc   = grant.in_vc;
+      held_packet[v]        = open_count[p][grant.in_vc] - 1 + $urandom % 4;
+      held_flushed[v]       = 1'b0;
+      held_counted[v]       = 1'b0;
+      held_age[v]           = PKT_LIVE;
+      seq_state[p].rd_seq   = seq_of(held_packet[v]);
     end
     if (grant.tail) begin
       int size = pkt.bytes.size();
@@ -501,6 +582,12 @@ module tb_txp;
     num_second_close = 0;
     num_down       = 0;
     num_stale      = 0;
+    num_quiet      = 0;
+    advance_per_16 = 2;
+    foreach (num_report[k]) num_report[k] = 0;
+    foreach (open_count[p, v]) open_count[p][v] = 0;
+    foreach (flush_left[p]) flush_left[p] = 0;
+    seq_state      = '0;
     port_up_q      = 1'b0;
     link_up_q      = 1'b0;
     up_run         = 0;
@@ -563,6 +650,8 @@ module tb_txp;
         waiting[v].push_back(make_packet());
       end
 
+      drive_seq();
+      age_held();
       grant_slot();
       drive_credits();
       port_up_q = port_up;
@@ -598,9 +687,15 @@ module tb_txp;
         num_down == 0 || num_stale == 0) begin
       fail("an error, close, second slot or port-down case was never exercised");
     end
+    if (num_report[PKT_LIVE] == 0 || num_report[PKT_OLDEST] == 0 || num_report[PKT_GONE] == 0 ||
+        num_quiet == 0) begin
+      fail("a discarded second word of some packet age was never reported or left out");
+    end
     $display("tb_txp: %0d packets, %0d uncorrectable words, %0d closes, %0d second slots",
              packets_done, num_fatal, num_close, num_second);
     $display("tb_txp: %0d second words discarded by a close", num_second_close);
+    $display("tb_txp: reported live %0d, oldest %0d, gone %0d, already counted %0d",
+             num_report[PKT_LIVE], num_report[PKT_OLDEST], num_report[PKT_GONE], num_quiet);
     $display("tb_txp: %0d port-down pulses, %0d stale slots, %0d cycles", num_down, num_stale,
              cycle);
     $display("TEST PASSED");
