@@ -462,6 +462,13 @@ The top-level tests are listed in the following table.
      - The second word of a deleted tail discarded by the sink timer while
        a later packet of the same input VC finishes whole, is spilled at
        its lookup, or both. Every SPILL counter is compared with the model.
+   * - ``pipe_spill_interleaved``
+     - Deleted packets of one input VC held at two or three clogged outputs,
+       whose sink timers discard their second words. The outputs expire and
+       are released in either order, with up to seven later packets of the
+       VC, whole or spilled at their lookup, before, between and after the
+       releases. Every SPILL counter is compared with the model. Three
+       seeds.
    * - ``pipe_source_limit``
      - Source limits of 2 to 8 cycles, with the words of a packet spaced
        from one cycle up to the limit on the pins. No packet may be cut.

@@ -670,6 +670,81 @@ task automatic test_pipe_spill_second_word();
 endtask
 
 // ============================================================================
+// pipe_spill_interleaved
+// ============================================================================
+// Deleted packets of 20 bytes from one input VC to two or three clogged
+// outputs, each leaving a second word that its sink timer discards. The
+// outputs are released one at a time, in an order of their own, so the
+// discards are reported in either order, and the same input VC finishes
+// later packets before, between and after them. With five or more later
+// packets a report comes after its packet's mark has been forgotten at the
+// input. Every SPILL counter must agree with the model.
+localparam int PIPE_SPILL_SRC = 1;
+localparam int PIPE_SPILL_VC  = 5;
+
+// Later packets of the input VC, whole to port 4 or spilled at their lookup
+task automatic pipe_spill_later(input int packets);
+  for (int i = 0; i < packets; i++)
+    send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet($urandom_range(3) == 0 ? 15 : 4,
+                                                   24 + 8 * $urandom_range(3)));
+endtask
+
+task automatic pipe_spill_phase(input int held[$], input int limits[$], input int order[$],
+                                input int later[$], input string what);
+  int cuts;
+
+  foreach (held[i]) tmo_set(held[i], 0, limits[i]);
+  cfg_commit();
+  foreach (held[i]) tmo_clog(held[i], 2);
+  cuts = model_cut_count();
+
+  foreach (held[i]) begin
+    send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(held[i], 20));
+    pipe_spill_later(later[i]);
+  end
+  repeat (300) @(posedge clk);
+
+  foreach (order[k]) begin
+    tmo_unclog(held[order[k]]);
+    pipe_spill_later(later[held.size() + k]);
+    repeat (100) @(posedge clk);
+  end
+  expect_quiet(what);
+  tmo_check_cuts(what, cuts, held.size());
+  $display("PIPE SPILL %s: model counts %0d spilled packets on <%0d,%0d>", what,
+           model_spill_count(PIPE_SPILL_SRC, PIPE_SPILL_VC), PIPE_SPILL_SRC, PIPE_SPILL_VC);
+  tmo_check_spills(what);
+
+  foreach (held[i]) begin
+    tmo_set(held[i], 0, 0);
+    codec_restart(held[i], 32);
+  end
+  cfg_commit();
+endtask
+
+task automatic test_pipe_spill_interleaved();
+  int later[$];
+
+  pipe_spill_phase('{6, 7}, '{60, 100}, '{0, 1}, '{1, 0, 1, 0},
+                   "pipe_spill_interleaved, first expires and is released first");
+  pipe_spill_phase('{6, 7}, '{100, 60}, '{1, 0}, '{2, 0, 0, 0},
+                   "pipe_spill_interleaved, second expires and is released first");
+  pipe_spill_phase('{6, 7}, '{60, 100}, '{1, 0}, '{0, 6, 3, 0},
+                   "pipe_spill_interleaved, released after the marks are forgotten");
+  pipe_spill_phase('{6, 7}, '{60, 100}, '{0, 1}, '{0, 4, 1, 2},
+                   "pipe_spill_interleaved, released about the oldest mark");
+
+  later.delete();
+  repeat (6) later.push_back($urandom_range(4));
+  pipe_spill_phase('{6, 7, 8}, '{120, 60, 90}, '{2, 0, 1}, later,
+                   "pipe_spill_interleaved, three outputs, later packets at random");
+  later.delete();
+  repeat (6) later.push_back($urandom_range(7));
+  pipe_spill_phase('{8, 6, 7}, '{50, 150, 100}, '{1, 2, 0}, later,
+                   "pipe_spill_interleaved, three outputs, more later packets");
+endtask
+
+// ============================================================================
 // pipe_source_limit
 // ============================================================================
 // Source limits of a few cycles, with the words of each packet spaced at
@@ -726,6 +801,7 @@ task automatic run_pipe_test(input string name, output bit handled);
     "pipe_repeated_close":    test_pipe_repeated_close();
     "pipe_many_closes":       test_pipe_many_closes();
     "pipe_spill_second_word": test_pipe_spill_second_word();
+    "pipe_spill_interleaved": test_pipe_spill_interleaved();
     "pipe_source_limit":      test_pipe_source_limit();
     default:                  handled = 1'b0;
   endcase
