@@ -1,0 +1,525 @@
+// ============================================================================
+// test_pipe_dv.svh : matcher pipeline aborts, link losses and stress
+// ============================================================================
+
+// Included in grm_tb_top.
+
+localparam int PIPE_LA_ABORT = 143;
+localparam int PIPE_LA_DOWN  = 144;
+localparam int PIPE_LA_FORK  = 145;
+localparam int PIPE_LA_RUN   = 146;
+
+localparam int unsigned PIPE_STRESS_ROUNDS  = 8;
+localparam int unsigned PIPE_STRESS_PACKETS = 160;
+
+// ============================================================================
+// Helpers
+// ============================================================================
+// Bytes that a branch carries before the EEP of a packet closed after its
+// first words input words. A deleting branch holds back the last seven bytes,
+// and a close discards them.
+function automatic int pipe_cut_bytes(input int words, input bit deleted);
+  return deleted ? 8 * (words - 1) : 8 * words;
+endfunction
+
+// The logged EEP deliveries of a sent packet on one output VC must be exactly
+// one, ending after the given number of input words
+function automatic void pipe_check_cut(input string what, input int sink, input int out_vc,
+                                       input grm_packet sent, input bit deleted,
+                                       input int words);
+  grm_port_ctl ctl;
+  int want, found, skip;
+  string lengths;
+
+  ctl = port_ctl(sink);
+  want = pipe_cut_bytes(words, deleted);
+  skip = deleted ? 1 : 0;
+  found = 0;
+  lengths = "";
+  foreach (ctl.rx_log[i]) begin
+    grm_packet got;
+    bit same;
+    got = ctl.rx_log[i];
+    if (got.vc != out_vc || got.end_marker != CTRL_EEP) continue;
+    same = got.bytes.size() + skip <= sent.bytes.size();
+    if (same)
+      foreach (got.bytes[j])
+        if (got.bytes[j] != sent.bytes[j + skip]) same = 1'b0;
+    if (!same) continue;
+    if (got.bytes.size() == want) found++;
+    lengths = {lengths, $sformatf(" %0d", got.bytes.size())};
+  end
+  if (found != 1)
+    sb.error($sformatf("%s: cut packet on <%0d,%0d> not delivered once with %0d bytes before its EEP (EEP deliveries of it, in bytes:%s)",
+                       what, sink, out_vc, want, lengths == "" ? " none" : lengths));
+endfunction
+
+task automatic pipe_wait_eep(input string what, input int port, input int vc, input int eeps,
+                             input int unsigned timeout);
+  for (int unsigned c = 0; c < timeout && tmo_eeps[port][vc] == eeps; c++) @(posedge clk);
+  if (tmo_eeps[port][vc] == eeps)
+    sb.error($sformatf("%s: no EEP on <%0d,%0d> within %0d cycles, the source timer never expired",
+                       what, port, vc, timeout));
+endtask
+
+function automatic void pipe_check_eep_count(input string what, input int port, input int vc,
+                                             input int eeps, input int count);
+  if (tmo_eeps[port][vc] - eeps != count)
+    sb.error($sformatf("%s: %0d EEPs on <%0d,%0d>, expected %0d", what,
+                       tmo_eeps[port][vc] - eeps, port, vc, count));
+endfunction
+
+// Every packet of an input VC that the model ended with EEP at a link loss
+// shows as one logged EEP delivery on the output VC that its branch takes.
+// The log is counted, not the EEP words on the pins, because a deleting
+// branch carries the closing EEP at byte 7.
+function automatic void pipe_check_closed(input string what, input int in_port, input int in_vc,
+                                          input int rx_eeps, input int out_port,
+                                          input int out_vc);
+  grm_port_ctl ctl;
+  int closed, logged;
+
+  ctl = port_ctl(out_port);
+  closed = model_packet_count(PACKETS_RX_EEP, in_port, in_vc) - rx_eeps;
+  logged = 0;
+  foreach (ctl.rx_log[i])
+    if (ctl.rx_log[i].vc == out_vc && ctl.rx_log[i].end_marker == CTRL_EEP) logged++;
+  if (logged != closed)
+    sb.error($sformatf("%s: %0d EEP deliveries on <%0d,%0d> for %0d packets of <%0d,%0d> ended at the link loss",
+                       what, logged, out_port, out_vc, closed, in_port, in_vc));
+endfunction
+
+function automatic void pipe_log(input int ports, input bit on);
+  for (int p = 1; p < NUM_PORTS; p++)
+    if (ports[p]) begin
+      port_ctl(p).rx_log.delete();
+      port_ctl(p).log_rx = on;
+    end
+endfunction
+
+// ============================================================================
+// pipe_abort_inflight
+// ============================================================================
+// The source of <1,5> sends the first words of a packet to port 4 and stops.
+// The codec of port 4 holds two credits per VC, and for a swept time it
+// returns none on the packet's output VC, so later words wait in the buffer
+// and the source timer must not run. Once the last word is granted the timer
+// of a few cycles expires with that grant and the grants of other traffic in
+// flight. One-word packets keep the other VCs of port 1 busy, because a
+// packet of one word is never open and the short limit cannot cut it. Port 3
+// waits for the same output VC, and port 2 loads the output port.
+task automatic pipe_abort_round(input int unsigned limit, input int words,
+                                input int unsigned hold, input bit deleted);
+  localparam int SRC   = 1;
+  localparam int VC    = 5;
+  localparam int SINK  = 4;
+  localparam int RIVAL = 3;
+  grm_port_ctl sink_ctl;
+  grm_packet pkt;
+  int out_vc, cuts, eeps;
+  string what;
+
+  what = $sformatf("pipe_abort_inflight, limit %0d, %0d words, held %0d cycles%s", limit, words,
+                   hold, deleted ? ", deleted" : "");
+  sink_ctl = port_ctl(SINK);
+  out_vc = model_out_vc(SRC, VC, SINK);
+  sink_ctl.rx_log.delete();
+  sink_ctl.log_rx = 1'b1;
+  cuts = model_cut_count();
+  eeps = tmo_eeps[SINK][out_vc];
+
+  // the first words, back to back
+  pkt = new_packet(deleted ? SINK : PIPE_LA_ABORT, 8 * words + 60);
+  if (hold != 0) sink_ctl.starve[out_vc] = 1'b1;
+  send(SRC, VC, tmo_piece(pkt, 0, words));
+  tmo_wait_sent(SRC);
+
+  // other traffic on both ports
+  for (int i = 0; i < 12; i++) begin
+    for (int v = 0; v < 3; v++)
+      send(SRC, v, new_packet(i % 2 == 0 ? SINK : PIPE_LA_ABORT, 1 + $urandom_range(6)));
+    send(SRC, 3, new_packet(6, 1 + $urandom_range(6)));
+  end
+  send(RIVAL, VC, new_packet(PIPE_LA_ABORT, 50));
+  send(2, 6, new_packet(SINK, 150));
+  send(2, 7, new_packet(PIPE_LA_ABORT, 150));
+
+  if (hold != 0) begin
+    repeat (hold) @(posedge clk);
+    sink_ctl.starve[out_vc] = 1'b0;
+  end
+  pipe_wait_eep(what, SINK, out_vc, eeps, 2000);
+
+  // the rest is spilled, and the next packet of the VC is whole
+  send(SRC, VC, tmo_piece(pkt, words, pkt.words.size() - words));
+  send(SRC, VC, new_packet(SINK, 33));
+  expect_quiet(what);
+  sink_ctl.log_rx = 1'b0;
+
+  tmo_check_cuts(what, cuts, 1);
+  pipe_check_eep_count(what, SINK, out_vc, eeps, 1);
+  pipe_check_cut(what, SINK, out_vc, pkt, deleted, words);
+endtask
+
+task automatic test_pipe_abort_inflight();
+  int unsigned limits[2] = '{2, 4};
+  int unsigned holds[3] = '{0, 3, 40};
+
+  cfg_route(PIPE_LA_ABORT, 1 << 4, MODE_SINGLE, 0);
+  cfg_commit();
+  codec_restart(4, 2);
+  port_ctl(1).pace = 1'b0;
+
+  foreach (limits[l]) begin
+    tmo_set(1, limits[l], 0);
+    cfg_commit();
+    for (int words = 1; words <= 6; words++)
+      foreach (holds[h])
+        pipe_abort_round(limits[l], words, holds[h], words >= 2 && (words + h) % 2 == 0);
+  end
+
+  tmo_set(1, 0, 0);
+  cfg_commit();
+  tmo_check_spills("pipe_abort_inflight");
+  fault_counters("pipe_abort_inflight");
+  codec_restart(4, 32);
+  port_ctl(1).pace = 1'b1;
+endtask
+
+// ============================================================================
+// pipe_down_inflight
+// ============================================================================
+// Output side: the link of port 5 falls at a swept cycle after the first
+// word of a packet from <1,7> to it, with grants in flight to the port from
+// three inputs and out of it to ports 6 and 7. Port 5's open input packets
+// must end with EEP after the words it accepted, and what was under way to
+// port 5 may arrive whole or not at all.
+task automatic pipe_down_output(input int offset, inout int closed_total);
+  localparam int DOWN = 5;
+  grm_packet mark;
+  int closed;
+  int rx_eeps[2];
+  string what;
+
+  what = $sformatf("pipe_down_inflight, port %0d down %0d cycles after the first word to it",
+                   DOWN, offset + 4);
+  closed = model_count(COUNT_CLOSED);
+  foreach (rx_eeps[v]) rx_eeps[v] = model_packet_count(PACKETS_RX_EEP, DOWN, v);
+  pipe_log((1 << 6) | (1 << 7), 1'b1);
+
+  send(DOWN, 0, new_packet(6, 240));
+  send(DOWN, 1, new_packet(PIPE_LA_FORK, 240));
+  send(3, 1, new_packet(DOWN, 160));
+  send(3, 2, new_packet(PIPE_LA_DOWN, 160));
+  send(1, 0, new_packet(6, 100));
+  mark = new_packet(offset % 2 == 0 ? DOWN : PIPE_LA_DOWN, 200);
+  send(1, 7, mark);
+  send(2, 7, new_packet(DOWN, 40));
+
+  for (int c = 0; c < 2000 && mark.first_cycle < 0; c++) @(posedge clk);
+  while (longint'(tb_cycle) < mark.first_cycle + 4 + offset) @(posedge clk);
+  model_set_uncertain(DOWN, 1);
+  port_ctl_h[DOWN].link_req = 1'b0;
+  repeat (30) @(posedge clk);
+  port_ctl_h[DOWN].link_req = 1'b1;
+  wait_port_up(DOWN);
+  model_set_uncertain(DOWN, 0);
+  wait_quiet(20000);
+
+  // every path through the port again
+  send(1, 7, new_packet(DOWN, 33));
+  send(2, 7, new_packet(PIPE_LA_DOWN, 45));
+  send(3, 1, new_packet(DOWN, 9));
+  send(DOWN, 0, new_packet(6, 20));
+  send(DOWN, 1, new_packet(PIPE_LA_FORK, 27));
+  expect_quiet(what);
+  closed_total += model_count(COUNT_CLOSED) - closed;
+  pipe_check_closed(what, DOWN, 0, rx_eeps[0], 6, 0);
+  pipe_check_closed(what, DOWN, 1, rx_eeps[1], 6, 1);
+  pipe_check_closed(what, DOWN, 1, rx_eeps[1], 7, 1);
+  pipe_log((1 << 6) | (1 << 7), 1'b0);
+endtask
+
+// Input side: the link of port 2 falls at a swept cycle after the first word
+// of a packet from <2,0> to port 4, with packets of <2,1> (multicast to ports
+// 6 and 7, deleted on 7) and <2,2> under way, a rival for the same output VC
+// of port 4, and traffic into port 2.
+task automatic pipe_down_input(input int offset, inout int closed_total);
+  localparam int DOWN = 2;
+  grm_packet mark;
+  int closed;
+  int rx_eeps[3];
+  string what;
+
+  what = $sformatf("pipe_down_inflight, port %0d down %0d cycles after its first word", DOWN,
+                   offset + 4);
+  closed = model_count(COUNT_CLOSED);
+  foreach (rx_eeps[v]) rx_eeps[v] = model_packet_count(PACKETS_RX_EEP, DOWN, v);
+  pipe_log((1 << 4) | (1 << 6) | (1 << 7), 1'b1);
+
+  mark = new_packet(offset % 2 == 0 ? 4 : PIPE_LA_ABORT, 200);
+  send(DOWN, 0, mark);
+  send(DOWN, 1, new_packet(PIPE_LA_FORK, 220));
+  send(DOWN, 2, new_packet(6, 180));
+  send(3, 0, new_packet(4, 60));
+  send(8, 1, new_packet(6, 120));
+  send(7, 5, new_packet(DOWN, 150));
+
+  for (int c = 0; c < 2000 && mark.first_cycle < 0; c++) @(posedge clk);
+  while (longint'(tb_cycle) < mark.first_cycle + 4 + offset) @(posedge clk);
+  model_set_uncertain(DOWN, 1);
+  port_ctl_h[DOWN].link_req = 1'b0;
+  repeat (30) @(posedge clk);
+  port_ctl_h[DOWN].link_req = 1'b1;
+  wait_port_up(DOWN);
+  model_set_uncertain(DOWN, 0);
+  wait_quiet(20000);
+
+  send(DOWN, 0, new_packet(4, 30));
+  send(DOWN, 1, new_packet(PIPE_LA_FORK, 30));
+  send(3, 0, new_packet(PIPE_LA_ABORT, 25));
+  send(7, 5, new_packet(DOWN, 40));
+  expect_quiet(what);
+  closed_total += model_count(COUNT_CLOSED) - closed;
+  pipe_check_closed(what, DOWN, 0, rx_eeps[0], 4, 0);
+  pipe_check_closed(what, DOWN, 1, rx_eeps[1], 6, 1);
+  pipe_check_closed(what, DOWN, 1, rx_eeps[1], 7, 1);
+  pipe_check_closed(what, DOWN, 2, rx_eeps[2], 6, 2);
+  pipe_log((1 << 4) | (1 << 6) | (1 << 7), 1'b0);
+endtask
+
+task automatic test_pipe_down_inflight();
+  int closed;
+
+  cfg_route(PIPE_LA_ABORT, 1 << 4, MODE_SINGLE, 0);
+  cfg_route(PIPE_LA_DOWN, 1 << 5, MODE_SINGLE, 0);
+  cfg_route(PIPE_LA_FORK, (1 << 6) | (1 << 7), MODE_MCAST, 1 << 7);
+  cfg_commit();
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    port_ctl(p).pace = 1'b0;
+    port_ctl(p).loosen_on_down = 1'b1;
+  end
+
+  closed = 0;
+  for (int offset = 0; offset < 12; offset++) pipe_down_output(offset, closed);
+  if (closed == 0)
+    sb.error("pipe_down_inflight: no packet of port 5 was open when its link fell");
+  $display("PIPE DOWN output side: %0d input packets of port 5 ended with EEP", closed);
+  fault_counters("pipe_down_inflight, output side");
+
+  closed = 0;
+  for (int offset = 0; offset < 12; offset++) pipe_down_input(offset, closed);
+  if (closed == 0)
+    sb.error("pipe_down_inflight: no packet of port 2 was open when its link fell");
+  $display("PIPE DOWN input side: %0d input packets of port 2 ended with EEP", closed);
+  fault_counters("pipe_down_inflight, input side");
+
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    port_ctl(p).pace = 1'b1;
+    port_ctl(p).loosen_on_down = 1'b0;
+  end
+endtask
+
+// ============================================================================
+// pipe_source_run
+// ============================================================================
+// Source limits of two to four cycles on <1,4>, which sends to port 3 at line
+// rate. Gaps on the pins stay within the limit, and a word in the write path
+// or in the buffer behind a slow output keeps the timer stopped. One gap
+// longer than the limit must cut the packet after exactly the words before
+// it, also when those words wait in the buffer through the gap and are read
+// by following its links.
+task automatic pipe_run_stream(input int unsigned limit, input bit slow, input string what);
+  localparam int SRC  = 1;
+  localparam int VC   = 4;
+  localparam int SINK = 3;
+  int out_vc, cuts, eeps;
+
+  out_vc = model_out_vc(SRC, VC, SINK);
+  cuts = model_cut_count();
+  eeps = tmo_eeps[SINK][out_vc];
+  pipe_gap_clear(SRC, VC);
+  port_ctl_h[SINK].withhold_pct = slow ? 60 : 0;
+
+  for (int i = 0; i < 6; i++)
+    send(SRC, VC, new_packet(i % 2 == 0 ? SINK : PIPE_LA_RUN,
+                             slow ? 200 + $urandom_range(100) : 64 + $urandom_range(240)));
+  if (slow) begin
+    repeat (100) @(posedge clk);
+    port_ctl_h[SINK].starve[out_vc] = 1'b1;
+    repeat (60) @(posedge clk);
+    port_ctl_h[SINK].starve[out_vc] = 1'b0;
+  end
+  expect_quiet(what);
+  port_ctl_h[SINK].withhold_pct = 0;
+
+  $display("%s: largest gap %0d cycles on the pins", what, pipe_rx_gap[SRC][VC]);
+  if (!slow && pipe_rx_gap[SRC][VC] > limit)
+    sb.error($sformatf("%s: a gap of %0d cycles on the pins, so the source did not run at line rate",
+                       what, pipe_rx_gap[SRC][VC]));
+  tmo_check_cuts(what, cuts, 0);
+  pipe_check_eep_count(what, SINK, out_vc, eeps, 0);
+endtask
+
+task automatic pipe_run_gap(input int unsigned limit, input int words, input bit held,
+                            input bit deleted, input string what);
+  localparam int SRC  = 1;
+  localparam int VC   = 4;
+  localparam int SINK = 3;
+  grm_packet pkt;
+  int out_vc, cuts, eeps;
+
+  out_vc = model_out_vc(SRC, VC, SINK);
+  cuts = model_cut_count();
+  eeps = tmo_eeps[SINK][out_vc];
+  port_ctl_h[SINK].rx_log.delete();
+  port_ctl_h[SINK].log_rx = 1'b1;
+
+  pkt = new_packet(deleted ? SINK : PIPE_LA_RUN, 8 * words + 100);
+  if (held) port_ctl_h[SINK].starve[out_vc] = 1'b1;
+  send(SRC, VC, tmo_piece(pkt, 0, words));
+  tmo_wait_sent(SRC);
+  repeat (limit + 40) @(posedge clk);
+  if (held) begin
+    repeat (2 * limit + 20) @(posedge clk);
+    port_ctl_h[SINK].starve[out_vc] = 1'b0;
+  end
+  pipe_wait_eep(what, SINK, out_vc, eeps, 1000);
+
+  send(SRC, VC, tmo_piece(pkt, words, pkt.words.size() - words));
+  send(SRC, VC, new_packet(PIPE_LA_RUN, 41));
+  expect_quiet(what);
+  port_ctl_h[SINK].log_rx = 1'b0;
+
+  tmo_check_cuts(what, cuts, 1);
+  pipe_check_eep_count(what, SINK, out_vc, eeps, 1);
+  pipe_check_cut(what, SINK, out_vc, pkt, deleted, words);
+endtask
+
+task automatic test_pipe_source_run();
+  cfg_route(PIPE_LA_RUN, 1 << 3, MODE_SINGLE, 0);
+  cfg_commit();
+  codec_restart(3, 8);
+  port_ctl(1).pace = 1'b1;
+
+  for (int unsigned limit = 2; limit <= 4; limit++) begin
+    string label;
+    label = $sformatf("pipe_source_run, limit %0d", limit);
+    tmo_set(1, limit, 0);
+    cfg_commit();
+    pipe_run_stream(limit, 1'b0, {label, ", free output"});
+    pipe_run_stream(limit, 1'b1, {label, ", slow output"});
+    for (int i = 0; i < 4; i++) begin
+      int words;
+      words = 4 + 4 * i + $urandom_range(3);
+      pipe_run_gap(limit, words, 1'b0, i % 2 != 0,
+                   $sformatf("%s, gap after %0d words", label, words));
+      pipe_run_gap(limit, words + 4, 1'b1, i % 2 == 0,
+                   $sformatf("%s, gap after %0d words held in the buffer", label, words + 4));
+    end
+  end
+
+  tmo_set(1, 0, 0);
+  cfg_commit();
+  tmo_check_spills("pipe_source_run");
+  fault_counters("pipe_source_run");
+  codec_restart(3, 32);
+endtask
+
+// ============================================================================
+// pipe_stress
+// ============================================================================
+// Random traffic from every link port on every VC, over a new VN map and new
+// routes in each round, so the rounds together use every VN. Codecs withhold
+// credits and drain slowly, output VCs are starved for a while at random,
+// source and sink limits are short, and one link falls and returns in each
+// round. The model checks every delivery, and every packet it owes must
+// arrive whole or cut by a live timer.
+task automatic pipe_stress_timers();
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    int pick, src, sink;
+    pick = $urandom_range(3);
+    src = pick == 0 ? 0 : (pick == 1 ? 2 + $urandom_range(4) : 12 + $urandom_range(68));
+    sink = $urandom_range(4) < 2 ? 0 : 20 + $urandom_range(130);
+    tmo_set(p, src, sink);
+  end
+  cfg_commit();
+endtask
+
+task automatic pipe_stress_starve(input int unsigned events);
+  for (int unsigned i = 0; i < events; i++) begin
+    int p, v;
+    repeat ($urandom_range(300)) @(posedge clk);
+    p = 1 + $urandom_range(NUM_PORTS - 2);
+    v = $urandom_range(NUM_VCS - 1);
+    port_ctl(p).starve[v] = 1'b1;
+    repeat (20 + $urandom_range(300)) @(posedge clk);
+    port_ctl(p).starve[v] = 1'b0;
+  end
+endtask
+
+task automatic test_pipe_stress();
+  int all_ports;
+  int links;
+
+  all_ports = 10'h3FE;
+  links = 0;
+  for (int round = 0; round < PIPE_STRESS_ROUNDS; round++) begin
+    string what;
+    what = $sformatf("pipe_stress, round %0d", round);
+
+    sys_map_phase(round);
+    fault_routes();
+    cfg_commit();
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      port_ctl(p).loosen_on_down = 1'b1;
+      port_ctl(p).withhold_pct = $urandom_range(50);
+      port_ctl(p).drain_pct = 30 + $urandom_range(70);
+      port_ctl(p).pace = 1'($urandom_range(1));
+      codec_restart(p, 2 + $urandom_range(30));
+    end
+    pipe_stress_timers();
+
+    fork
+      fault_traffic(all_ports, all_ports, PIPE_STRESS_PACKETS);
+      pipe_stress_starve(10);
+      begin
+        repeat (200 + $urandom_range(1500)) @(posedge clk);
+        fault_link(fault_pick(all_ports));
+        links++;
+      end
+    join
+    for (int p = 1; p < NUM_PORTS; p++) port_ctl(p).starve = '{default: 1'b0};
+    expect_quiet(what, 400000);
+    fault_counters(what);
+    $display("PIPE STRESS %s: %0d deliveries checked, %0d branches cut, %0d flushed or optional",
+             what, sb.checked, model_cut_count(), model_count(COUNT_FLUSHED));
+  end
+  check_all_ports("pipe_stress");
+  if (model_cut_count() == 0) sb.error("pipe_stress: no branch was cut by a timer in any round");
+  $display("PIPE STRESS %0d rounds, %0d link losses, %0d branches cut, %0d flushed or optional",
+           PIPE_STRESS_ROUNDS, links, model_cut_count(), model_count(COUNT_FLUSHED));
+
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    tmo_set(p, 0, 0);
+    port_ctl(p).loosen_on_down = 1'b0;
+    port_ctl(p).withhold_pct = 0;
+    port_ctl(p).drain_pct = 100;
+    port_ctl(p).pace = 1'b1;
+  end
+  cfg_commit();
+endtask
+
+// ============================================================================
+// Dispatcher
+// ============================================================================
+task automatic run_pipe_dv_test(input string name, output bit handled);
+  handled = 1'b1;
+  case (name)
+    "pipe_abort_inflight": test_pipe_abort_inflight();
+    "pipe_down_inflight":  test_pipe_down_inflight();
+    "pipe_source_run":     test_pipe_source_run();
+    "pipe_stress":         test_pipe_stress();
+    default:               handled = 1'b0;
+  endcase
+endtask
