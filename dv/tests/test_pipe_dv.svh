@@ -15,9 +15,9 @@ localparam int unsigned PIPE_STRESS_PACKETS = 160;
 // ============================================================================
 // Helpers
 // ============================================================================
-// Bytes that a branch carries before the EEP of a packet closed after its
-// first words input words. A deleting branch holds back the last seven bytes,
-// and a close discards them.
+// Bytes that a branch carries before the EEP when its packet is closed after
+// the given number of input words. A deleting branch holds back the last
+// seven bytes, and the close discards them.
 function automatic int pipe_cut_bytes(input int words, input bit deleted);
   return deleted ? 8 * (words - 1) : 8 * words;
 endfunction
@@ -150,8 +150,11 @@ task automatic pipe_abort_round(input int unsigned limit, input int words,
   end
   pipe_wait_eep(what, SINK, out_vc, eeps, 2000);
 
-  // the rest is spilled, and the next packet of the VC is whole
+  // The rest is spilled, and the next packet of the VC is whole. It is sent
+  // alone, because words of the VC spaced out by other VCs would let the
+  // short limit cut it.
   send(SRC, VC, tmo_piece(pkt, words, pkt.words.size() - words));
+  tmo_wait_sent(SRC);
   send(SRC, VC, new_packet(SINK, 33));
   expect_quiet(what);
   sink_ctl.log_rx = 1'b0;
