@@ -116,7 +116,7 @@ latency: top
 # Performance figures, each a long run outside make test
 # ============================================================================
 # A missed target fails the target after its figures are printed
-FIGURE_LINES := '^(RATE|THROUGHPUT|ISOLATION|MIN_PACKET)|^ERROR|TEST PASSED'
+FIGURE_LINES := '^(RATE|THROUGHPUT|ISOLATION|MIN_PACKET|BREAKDOWN)|^ERROR|TEST PASSED'
 
 rate: top
 	set -o pipefail; $(BUILD)/top/Vtb +test=rate_one_vc +seed=$(SEED) +max_errors=100 | grep -E $(FIGURE_LINES)
