@@ -161,10 +161,16 @@ set start [clock seconds]
 report_state $report synth
 puts "synth state timed in [expr {[clock seconds] - $start}] s"
 
+# The command and its run time go into the summary with the figures
+set repair_args {-pre_placement}
+puts $report "buffering repair_design $repair_args"
+
 set start [clock seconds]
 remove_buffers
-repair_design -pre_placement
-puts "buffered in [expr {[clock seconds] - $start}] s"
+repair_design {*}$repair_args
+set buffer_time [expr {[clock seconds] - $start}]
+puts "buffered in $buffer_time s"
+puts $report "buffering_time $buffer_time"
 
 set start [clock seconds]
 report_state $report buffered

@@ -99,6 +99,14 @@ awk '
     resets = NF - 1
     next
   }
+  /^buffering repair_design( -[a-z_]+( [0-9.]+)?)+$/ {
+    method = substr($0, 11)
+    next
+  }
+  /^buffering_time [0-9]+$/ {
+    buffer_time = $2
+    next
+  }
   /^[a-z]+ cells [0-9]+ buffers [0-9]+ area [0-9]+$/ {
     known($1)
     cells[$1] = $3
@@ -147,6 +155,8 @@ awk '
   END {
     if (failed) exit 1
     if (resets == 0) fail("no reset source in sta_summary.txt")
+    if (method == "") fail("no buffering method in sta_summary.txt")
+    if (buffer_time == "") fail("no buffering time in sta_summary.txt")
     split("synth buffered", states, " ")
     split("slow setup_wns,slow hold_wns,slow setup_tns,fast setup_wns,fast hold_wns,fast setup_tns", keys, ",")
     for (s = 1; s <= 2; s++) {
@@ -158,6 +168,7 @@ awk '
       for (i = 1; i <= count; i++) if (!((state " " order[i]) in setup)) fail("no " state " figure for " order[i] " in sta_summary.txt")
     }
 
+    printf "\nbuffered by %s in %d s\n", method, buffer_time
     printf "\n%-9s %9s %9s %10s %24s\n", "netlist", "cells", "buffers", "area_um2", "over slew/cap/fanout"
     for (s = 1; s <= 2; s++) {
       state = states[s]
