@@ -5,6 +5,7 @@
 SHELL     := /bin/bash
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
+TOP_JOBS  ?= $(JOBS)
 VERILATOR ?= verilator
 SEED      ?= 1
 
@@ -29,7 +30,7 @@ TB_F  := dv/tb/tb.f
 # is built once, with line and cover coverage, and each test run writes its
 # data for make coverage.
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-          --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+          --x-assign unique --x-initial unique \
           --coverage-line --coverage-user \
           --output-split 20000 --output-split-cfuncs 1000 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
@@ -71,17 +72,20 @@ formal:
 $(BUILD)/unit/%/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/unit/*/* dv/formal/*.sv)
 	mkdir -p $(@D)
 	start=$$SECONDS; \
-	$(BACKGROUND) $(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) \
+	$(BACKGROUND) $(VERILATOR) $(VFLAGS) --build-jobs $(JOBS) -f $(RTL_F) -f $(CHK_F) \
 	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp) \
 	  $(if $(wildcard dv/unit/$*/extra.f),-f dv/unit/$*/extra.f) \
 	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "built $@ in $$((SECONDS - start)) s"
 
+# The top level leaves make's job server and compiles with TOP_JOBS of its
+# own. Under the server it would get only the slots that the unit builds,
+# the proofs and the mutant copies leave, and it is the longest build.
 $(BUILD)/top/Vtb: $(shell cat $(RTL_F) $(CHK_F)) $(wildcard dv/tb/* dv/tests/* dv/model/*)
 	mkdir -p $(@D)
 	start=$$SECONDS; \
-	$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) $(wildcard dv/model/*.c) \
+	MAKEFLAGS= $(VERILATOR) $(VFLAGS) --build-jobs $(TOP_JOBS) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) $(wildcard dv/model/*.c) \
 	  --top-module grm_tb_top -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "built $@ in $$((SECONDS - start)) s"

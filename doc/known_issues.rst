@@ -21,13 +21,16 @@ The gaps below remain in the units as they stand.
    * - Gap
      - State today
    * - Spill count of a discarded second word
-     - The input buffer marks a packet as spilled once, whatever the loss.
-       The second word of a deleted tail discarded at an output is reported
-       with its input VC only, so it marks the packet of that VC whose tail
-       left the window last. When another packet of the VC has finished
-       while the second word waited for its sink timer, the later packet is
-       marked in its place, so the older one may go uncounted and the later
-       one counted although it arrived whole.
+     - Each input VC numbers its packets in the order their tails leave the
+       window, and the number of the packet travels with each word read to
+       the outputs, so a second word discarded at an output marks its own
+       packet. The input buffer keeps the marks of the last five packets
+       that left and reports a later discard only if its packet was not yet
+       counted. A multicast packet whose branches discard second words at
+       two outputs after five more packets of its input VC have left, or
+       whose first discard falls in the cycle its mark is dropped, can be
+       counted twice. A second word dropped because its output port goes
+       down is not reported.
    * - Lookups of one VC
      - A VC raises no lookup in the two cycles after an acknowledge, nor
        while the allocator holds one of its results waiting for output VCs,
@@ -50,10 +53,16 @@ The gaps below remain in the units as they stand.
        from the committed state, so nothing is lost, but each such event
        costs the port up to three slots.
    * - Timing of the rebuilt matcher and allocator
-     - The pipelined matcher has not been synthesized, and the allocator's
-       longest register-to-register path is 41 Yosys generic levels
-       (``owner_q`` through the acceptance back into ``owner_q``), against
-       about 35 for one cycle. See Synthesis and Timing.
+     - Neither unit has been mapped by ABC on this release. By Yosys
+       generic levels (the unit flattened, ``synth -noabc``, longest path to
+       a flop or an output), the matcher's second iteration and read launch
+       take 35 levels and its commit 34, but its first stage, the requests
+       and iteration 1, takes 48 (20 for the requests, 28 for the
+       iteration), against about 35 for one cycle at 96 MHz. The
+       allocator's longest path is 36 levels, through the hand-over test
+       into ``req_q`` (41 before this release), measured before a last
+       reordering of the hand-over and acceptance terms that was not
+       measured again. See Synthesis and Timing.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
@@ -81,11 +90,6 @@ list stays current. A name without a seed covers every seed of the test.
        paid through the whole matcher pipeline before the next packet's
        head may use the output VC. From four words on, packets without
        such a tail reach one word per cycle. See the missed targets.
-   * - ``known-fail:pipe_spill_second_word``
-     - The second word of a deleted tail, discarded by the sink timer while
-       a later packet of the same input VC is spilled at its lookup, leaves
-       the older packet uncounted. The SPILL counter of <1,2> reads 2 where
-       3 are due on seed 1. See the open design gaps.
    * - ``known-fail:pipe_repeated_close``
      - After a sink-stall close on <6,3>, the next owner waits behind the
        owed EEP with a path-addressed head, which is deleted and takes no
@@ -547,7 +551,7 @@ buffers that ABC inserted on the way.
        ``route_index_q[48]`` to ``prdata[2]`` over 14 levels (-113.8 ns
        before). The figure after buffering was not obtained, because
        ``repair_design`` on the 322,138 cells had not finished after
-       29 min.
+       1 h 53 min on shared cores.
    * - Output ports
      - ``penable`` to ``pslverr``
      - -73.832
@@ -576,9 +580,12 @@ buffers that ABC inserted on the way.
        iteration, and the allocator's connection update follows them. In
        this release the matcher drives done and release from flip-flops set
        at its commit, so this path is gone. The allocator's own longest path
-       is 41 Yosys generic levels (``owner_q`` through the acceptance back
-       into ``owner_q``), against about 35 for one cycle, and it was not
-       mapped (its ABC run takes over two hours).
+       was 41 Yosys generic levels (``owner_q`` through the acceptance back
+       into ``owner_q``). The grant register now holds only grants whose
+       output VC is still open, a commit is seen by the lowest bit of the
+       commit count with a copy per port, and the longest path is 36 levels.
+       ``make synth SYN_TOP=grm_conn`` was stopped in ABC's mapping after
+       50 min on shared cores, so no slack was obtained.
    * - ``grm_ibuf``
      - ``g_port[3].u_rxp/rxp_port_up`` to
        ``g_port[3].u_ibuf/ibuf_xsch_bank_veto[1]``
@@ -607,8 +614,14 @@ buffers that ABC inserted on the way.
        This release rebuilds the matcher as a pipeline in which every stage
        starts from flip-flops: requests and iteration 1 in one cycle,
        iteration 2 and the read launch in the next, the commit in the third.
-       The rebuilt matcher has not been synthesized yet, so whether its
-       request and iteration 1 stage meets 96 MHz is not known.
+       ``make synth SYN_TOP=grm_xsch`` on the rebuilt matcher was still in
+       ABC's mapping after two hours on shared cores and gave no slack. By
+       Yosys generic levels its stages take 48 (requests and iteration 1),
+       35 (iteration 2 and the read launch) and 34 (the commit), down from
+       69, 58 and 176 (the owed-EEP count) after trees replaced the chained
+       gathers, the commit and iteration 2 selects became one-hot and the
+       credit flags were selected from counts prepared a cycle ahead. The
+       first stage is still over the budget of about 35 levels.
 
 Every hold violation is at an input of an SRAM macro (address, data and
 enables), -0.349 ns at the fast corner and -0.789 ns at the slow corner. A

@@ -550,14 +550,18 @@ endtask
 // ============================================================================
 // Owners of output VC 3 of port 6 are closed one after another by the sink
 // timer while the codec holds back every credit of that VC, so EEPs pile up
-// owed. Once credits return, every closed packet must end with its own EEP.
+// owed until the output VC takes no new owner. Once credits return, every
+// closed packet must end with its own EEP and the others arrive whole.
+localparam int PIPE_EEP_HOLD = 5;
+localparam int PIPE_EEP_MOST = 7;
+
 task automatic pipe_closes(input int packets, input string what);
   localparam int HELD  = 6;
   localparam int VC    = 3;
   localparam int LIMIT = 40;
   int sources[8] = '{1, 2, 3, 4, 5, 7, 8, 9};
   int spilled_before[8];
-  int eeps, cuts, spilled;
+  int eeps, cuts, spilled, fewest, most;
   longint start;
 
   cfg_route(PIPE_LA_WHOLE, 1 << HELD, MODE_SINGLE, 0);
@@ -596,19 +600,25 @@ task automatic pipe_closes(input int packets, input string what);
       spilled = total;
     end
   end
-  if (spilled != packets)
-    sb.error($sformatf("%s: %0d of %0d owners closed after %0d cycles without credit, limit %0d",
-                       what, spilled, packets, tb_cycle - start, LIMIT));
+  // An output VC that owes five EEPs takes no new owner, so five owners are
+  // closed without credit, up to seven with owners taken on in flight, and
+  // the packets after them wait whole for the credits
+  fewest = packets < PIPE_EEP_HOLD ? packets : PIPE_EEP_HOLD;
+  most   = packets < PIPE_EEP_MOST ? packets : PIPE_EEP_MOST;
+  if (spilled < fewest || spilled > most)
+    sb.error($sformatf({"%s: %0d of %0d owners closed after %0d cycles without credit, ",
+                        "limit %0d, expected %0d to %0d"}, what, spilled, packets,
+                       tb_cycle - start, LIMIT, fewest, most));
   if (tmo_eeps[HELD][VC] != eeps)
     sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> before any credit", what,
                        tmo_eeps[HELD][VC] - eeps, HELD, VC));
 
   port_ctl_h[HELD].starve[VC] = 1'b0;
   expect_quiet(what);
-  if (tmo_eeps[HELD][VC] - eeps != packets)
+  if (tmo_eeps[HELD][VC] - eeps != spilled)
     sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> for %0d closed packets", what,
-                       tmo_eeps[HELD][VC] - eeps, HELD, VC, packets));
-  tmo_check_cuts(what, cuts, packets);
+                       tmo_eeps[HELD][VC] - eeps, HELD, VC, spilled));
+  tmo_check_cuts(what, cuts, spilled);
 
   // the output VC carries whole packets again
   send(2, VC, new_packet(HELD, 50));

@@ -41,7 +41,7 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 | SECDED on buffered words | built, unit test |
 | Two header lookups per cycle, table parity | built, unit test |
 | Output-VC ownership in a two-stage allocator, per-VN round robin | built, unit and top-level tests |
-| Pipelined request, grant and accept matcher: requests and iteration 1, iteration 2 with the read launch, then the commit, with fan-out splitting | built, unit test on five seeds against its own model, top-level tests, random tests on three seeds |
+| Pipelined request, grant and accept matcher: requests and iteration 1, iteration 2 with the read launch, then the commit, with fan-out splitting | built, unit test against its own model (seed 1 in `make test`, seeds 1 to 5 run for this release), top-level tests, random and stress tests on three seeds |
 | Multicast all-or-none, one reservation per VN, group adaptive routing | built, unit and top-level tests |
 | Source-stall and sink-stall timeouts, owed EEPs, spilling | built, unit and top-level tests |
 | Port down, disable and integrity flush | built, unit and top-level tests, random fault tests on three seeds |
@@ -222,20 +222,21 @@ listed in `doc/known_issues.rst`.
 ## Use
 
 The test command is `make -j4 lint test elab mutants formal coverage`, which
-CI runs through `.ci/run`. Every testbench is built once, with coverage, and
-`make coverage` merges the data that the runs of `make test` wrote. The run
-time of the full command has not yet been measured to its end.
+CI runs through `.ci/run` with `JOBS` set to a quarter of the cores and
+`TOP_JOBS`, the compiler jobs of the top-level build, to half of them. Every
+testbench is built once, with coverage, and `make coverage` merges the data
+that the runs of `make test` wrote.
 
 | Target | Function |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build, slang also with the bound checkers |
 | `make test` | unit testbenches and top-level tests on fixed seeds, random tests on three seeds, with assertions and coverage on, each run writing its own coverage data |
 | `make elab` | Yosys elaboration: undriven and multiply driven nets module by module, no latch, no combinational loop in the flattened design |
-| `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` to copies of the source |
+| `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` to copies of the source, `MUTANT_JOBS` copies at a time, and names the check that caught each |
 | `make latency`, `make release` | measure the unloaded latency and the release of stalled wormholes |
 | `make rate`, `make throughput`, `make isolation`, `make min_packet` | measure the performance figures (outside CI, each fails when its target is missed) |
 | `make formal` | SymbiYosys proofs at three ports and two VCs, four tasks side by side, each with its result and depth |
-| `make coverage` | runs `make test`, merges its coverage data and checks line and branch coverage of the shipped RTL (90 %), the exclusions of `dv/coverage/exclusions.tsv` and the cover points of the bound checkers |
+| `make coverage` | runs `make test`, merges its coverage data and checks line and branch coverage of the shipped RTL apart (90 % each), the exclusions of `dv/coverage/exclusions.tsv` and the cover points of the bound checkers |
 | `make synth` | synthesis with the OpenROAD flow and timing at two corners, `SYN_TOP=grm_conn` for one unit (outside CI) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache where
