@@ -451,13 +451,15 @@ The top-level tests are listed in the following table.
        other ports, each checked by the model, before the output VC is
        freed
    * - ``pipe_repeated_close``
-     - Two, five and seven owners of one output VC closed one after another
-       by the sink timer while the codec withholds every credit of the VC.
-       Each close is seen on the SPILL counters before any credit returns,
-       and once credits return exactly one EEP per closed packet must
-       leave.
+     - Two, five and seven packets sent one close apart to one output VC
+       whose codec withholds every credit, so the sink timer closes their
+       owners one after another. Each close is seen on the SPILL counters
+       before any credit returns, and there must be as many closes as
+       packets up to five, never more than seven, because an output VC that
+       owes five EEPs takes no new owner. Once credits return exactly one
+       EEP per closed packet must leave, and the other packets arrive whole.
    * - ``pipe_many_closes``
-     - As ``pipe_repeated_close`` with twelve closed owners
+     - As ``pipe_repeated_close`` with twelve packets
    * - ``pipe_spill_second_word``
      - The second word of a deleted tail discarded by the sink timer while
        a later packet of the same input VC finishes whole, is spilled at
@@ -472,6 +474,35 @@ The top-level tests are listed in the following table.
    * - ``pipe_source_limit``
      - Source limits of 2 to 8 cycles, with the words of a packet spaced
        from one cycle up to the limit on the pins. No packet may be cut.
+   * - ``pipe_abort_inflight``
+     - Source limits of 2 and 4 cycles on an input VC that sends one to six
+       words to a port and stops, while the output VC is starved for 0, 3
+       or 40 cycles, other VCs of the input send one-word packets, a second
+       input loads the port and a third waits for the same output VC.
+       Exactly one branch is cut, with exactly the words sent before the
+       pause ahead of its EEP, the rest is spilled, the next packet arrives
+       whole, and every counter is compared with the model.
+   * - ``pipe_down_inflight``
+     - An output port and then an input port lose their link 4 to 15 cycles
+       after the first word of a packet, with grants in flight from three
+       inputs and out of the port, unicast and multicast branches, deleted
+       included. Each packet that the model ends with an EEP shows exactly
+       one EEP delivery on every branch, paths through the port carry whole
+       packets once the link returns, and every counter is compared with
+       the model.
+   * - ``pipe_source_run``
+     - Source limits of 2, 3 and 4 cycles on an input VC sending at line
+       rate, to a free output and to one whose codec withholds most credits
+       so that words are read back from the link RAM. No packet may be cut.
+       A single pause of the limit plus 40 cycles must cut the packet after
+       exactly the words sent before it.
+   * - ``pipe_stress``
+     - Eight rounds of 160 random packets, each round with a new VN map
+       (all 64 VNs over the rounds) and new random routes, under random
+       credit withholding, draining, pacing and output VC starves, random
+       source and sink limits and one link loss per round. Model and
+       scoreboard check every delivery and every counter each round. Three
+       seeds.
 
 Every top-level test checks the receive credits of every port at the pins.
 No credit is pulsed from reset until the port is first ready, and at most

@@ -577,8 +577,13 @@ task automatic pipe_closes(input int packets, input string what);
     tmo_read_counter(320 + 8 * sources[i] + VC, value);
     spilled_before[i] = int'(value);
   end
-  for (int i = 0; i < packets; i++)
+  // A close sends nothing before its EEP, so the scoreboard gives each bare
+  // EEP to the oldest packet it waits for. The packets are spaced by a close
+  // so that they become owners in the order they are sent.
+  for (int i = 0; i < packets; i++) begin
     send(sources[i % 8], VC, new_packet(i % 2 == 0 ? PIPE_LA_WHOLE : HELD, 24 + 8 * i));
+    repeat (LIMIT + TMO_BOUND + 24) @(posedge clk);
+  end
 
   // other VCs of the port keep moving meanwhile
   for (int v = 0; v < NUM_VCS; v++)
