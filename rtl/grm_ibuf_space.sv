@@ -72,27 +72,20 @@ module grm_ibuf_space
   // Pool use
   // ==========================================================================
   // The pool sum is two stages behind held_q. Pool words taken in those two
-  // cycles are added back and pool words freed in them are taken off, and
-  // the room flags are kept for each net count, so a freed word is offered
-  // again at once and the pool is never granted past its size. A free is
-  // counted only up to the VC's pool words in held_q, which never counts
-  // more than the pool sum will lose.
+  // cycles are added back through pool_taken, and the room flags are kept
+  // for each count, so the pool is never granted past its size. Words freed
+  // in those cycles come back to the pool two cycles later.
   localparam int unsigned TAKEN_MAX = 4;
-  localparam int unsigned BACK_MAX = 2 * NUM_FREES;
-  localparam int unsigned NET_SPAN = TAKEN_MAX + BACK_MAX + 1;
 
-  typedef logic [$clog2(NET_SPAN)-1:0] net_t;
+  typedef logic [$clog2(TAKEN_MAX+1)-1:0] taken_t;
 
-  held_t [ NUM_VCS-1:0] over_q;
+  held_t  [NUM_VCS-1:0] over_q;
   pool_t                pool_used;
-  logic  [NET_SPAN-1:0] pool_room_q;
-  logic  [         1:0] pool_step;
-  logic  [         1:0] pool_step_q;
-  logic  [         1:0] pool_step_s2_q;
-  logic  [         1:0] pool_back;
-  logic  [         1:0] pool_back_q;
-  logic  [         1:0] pool_back_s2_q;
-  net_t                 pool_net;
+  logic   [TAKEN_MAX:0] pool_room_q;
+  logic   [        1:0] pool_step;
+  logic   [        1:0] pool_step_q;
+  logic   [        1:0] pool_step_s2_q;
+  taken_t               pool_taken;
   logic                 pool_free;
 
   always_comb begin
@@ -108,27 +101,21 @@ module grm_ibuf_space
       pool_room_q    <= '0;
       pool_step_q    <= '0;
       pool_step_s2_q <= '0;
-      pool_back_q    <= '0;
-      pool_back_s2_q <= '0;
     end else begin
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
         over_q[v] <= (held_q[v] > held_t'(QUOTA_WORDS)) ? held_q[v] - held_t'(QUOTA_WORDS) : '0;
       end
-      for (int unsigned net = 0; net < NET_SPAN; net++) begin
-        pool_room_q[net] <= pool_used < pool_t'(POOL_WORDS + BACK_MAX - net);
+      for (int unsigned taken = 0; taken <= TAKEN_MAX; taken++) begin
+        pool_room_q[taken] <= pool_used < pool_t'(POOL_WORDS - taken);
       end
       pool_step_q    <= pool_step;
       pool_step_s2_q <= pool_step_q;
-      pool_back_q    <= pool_back;
-      pool_back_s2_q <= pool_back_q;
     end
   end
 
-  // Words taken less words given back, offset by BACK_MAX
-  assign pool_net = net_t'(BACK_MAX) + net_t'(pool_step_q[0]) + net_t'(pool_step_q[1])
-                  + net_t'(pool_step_s2_q[0]) + net_t'(pool_step_s2_q[1])
-                  - net_t'(pool_back_q) - net_t'(pool_back_s2_q);
-  assign pool_free = pool_room_q[pool_net];
+  assign pool_taken = taken_t'(pool_step_q[0]) + taken_t'(pool_step_q[1])
+                    + taken_t'(pool_step_s2_q[0]) + taken_t'(pool_step_s2_q[1]);
+  assign pool_free = pool_room_q[pool_taken];
 
   // ==========================================================================
   // Credit issue
@@ -204,18 +191,6 @@ module grm_ibuf_space
   // Pool words taken this cycle, by a pool credit or by a word without one
   assign pool_step[0] = |(issue & pool_gnt);
   assign pool_step[1] = |(arrive & ~credited);
-
-  // Pool words given back this cycle. At most NUM_FREES words are freed.
-  always_comb begin
-    pool_back = '0;
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      for (int unsigned count = 1; count <= NUM_FREES; count++) begin
-        if (freed[v] >= 2'(count) && held_q[v] >= held_t'(QUOTA_WORDS + count)) begin
-          pool_back = pool_back + 2'd1;
-        end
-      end
-    end
-  end
 
   // Outstanding credits are dropped while the port is down, the words stay
   always_ff @(posedge clk or negedge rst_n) begin
