@@ -480,22 +480,22 @@ timing are listed in the following table.
    * - Point
      - State
    * - Full block
-     - Not yet timed with buffering. A full ``make synth`` of commit eb9ae82
-       (the RTL at the start of this release, before the matcher was
-       rebuilt) took about 2 h 27 min on shared cores, of which ABC's
-       mapping of ``grm_conn`` took 2 h 22 min and of ``grm_xsch``
-       1 h 11 min.
-       As synthesized it has 1,805,538 cells (766,466 of them ABC buffers)
-       and 23.12 mm\ :sup:`2` with 52 SRAM macros of 4.13 mm\ :sup:`2`, and
-       its worst setup slack is -113.778 ns at the slow corner and -47.845 ns
-       at the fast corner, with hold at -0.789 ns and -0.349 ns, all at
-       SRAM inputs. The worst setup per unit is -113.778 ns in ``grm_cfg``,
-       -100.023 ns at the output ports, -97.650 ns in ``grm_bcst``,
-       -55.460 ns in ``grm_conn``, -24.647 ns in ``grm_ibuf``, -20.072 ns in
-       ``grm_xsch``, and 2.015 ns or more in the other units. These are the
-       paths of the table below, which this release changes. Its netlists
-       can be timed without synthesis by ``make synth_timing SYN_WORK=<its
-       folder>``.
+     - Not yet timed with buffering. A full ``make synth`` of commit ed4318e
+       (the RTL at the start of this release, with the pipelined matcher)
+       reached its timing as synthesized after 2 h 22 min on shared cores,
+       with 1,972,062 cells (841,692 of them ABC buffers), 24.92
+       mm\ :sup:`2`, and a worst setup slack of -44.036 ns at the slow
+       corner and -9.119 ns at the fast corner (-113.778 ns and -47.845 ns
+       at commit eb9ae82). Every unit's worst path starts at the
+       ``rxp_port_up`` flop of one port, which drives thousands of loads
+       unbuffered: -44.036 ns in ``grm_xsch``, -36.704 ns in ``grm_conn``,
+       -33.440 ns in ``grm_ibuf``, -29.927 ns in ``grm_cfg``, -19.795 ns
+       at the output ports, -19.387 ns in ``grm_txp``, -18.098 ns in
+       ``grm_bcst`` and -17.280 ns in ``grm_rxp``. ``grm_hdr``
+       (+1.409 ns), ``grm_stat``, ``grm_tmo`` and ``grm_xbar`` meet setup
+       as synthesized. Its buffered timing was still running when this
+       release was made. A copy of ``port_up`` per unit, or per group of
+       VCs, driven from flops of its own, is not yet in the RTL.
    * - Buffering run time
      - ``repair_design -pre_placement`` updates the delays after each net it
        buffers, so its run time grows faster than the cell count. It took

@@ -164,6 +164,39 @@ macro (`u_ram.g_512x32.u_ram/A_DIN[1]`), which a flop drives directly, so
 yet been timed with buffering, for the reasons given in the known-issues
 list (section Synthesis and Timing).
 
+A full `make synth` of the RTL at the start of this release (commit
+ed4318e, with the pipelined matcher but before the changes of this release
+to the allocator, the matcher's paths and the spill count) ran 2 h 22 min on
+shared cores up to the timing as synthesized, with ABC's mapping of
+`grm_conn` taking 66 min. Its buffered timing had not finished when this
+release was made. The figures as synthesized are given in the following
+table.
+
+| Figure | Measured |
+|---|---|
+| Cells | 1,972,062, of which 841,692 are ABC buffers |
+| Cell area, macros included | 24.92 mm² |
+| Worst setup slack, slow and fast corner | -44.036 ns and -9.119 ns |
+| Worst hold slack, slow and fast corner | -0.708 ns and -0.320 ns |
+
+The worst setup slack per unit at the slow corner is given in the following
+table. Every path listed starts at the `rxp_port_up` flop of one port, a net
+of thousands of loads that synthesis leaves unbuffered.
+
+| Unit | Setup slack, slow (ns) | Logic levels and ABC buffers | End point |
+|---|---|---|---|
+| `grm_xsch` | -44.036 | 39 and 52 | `xsch_tmo_src_run[51]` |
+| `grm_conn` | -36.704 | 22 and 17 | `u_ovc.ovc_prio_q[283]` |
+| `grm_ibuf` | -33.440 | 26 and 12 | `u_descq.req_addr_byte[7]` |
+| `grm_cfg` | -29.927 | 11 and 11 | `u_inband.in_credit_q[32]` |
+| Output ports | -19.795 | 4 and 3 | `bc_tx_msg[329]` |
+| `grm_txp` | -19.387 | 4 and 0 | `vc_state[11]` |
+| `grm_bcst` | -18.098 | 16 and 9 | `entry_s1[14]` |
+| `grm_rxp` | -17.280 | 15 and 2 | `outstanding_q[31]` |
+| `grm_hdr` | +1.409 | 29 and 38 | `hdr_conn_result[47]`, from `pick_valid_q[0]` |
+| `grm_stat` | +3.397 | 0 and 0 | `ram_data_s2[0]`, from the SRAM output |
+| `grm_tmo` | +4.961 | 22 and 17 | `src_prio_q[4]`, from `cfg_timeout[281]` |
+
 The block figures below were measured by `make synth` before the second
 figure was added, on the RTL at the start of this release, before the
 register port was decoded a cycle ahead, the allocator was split and the
