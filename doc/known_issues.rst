@@ -40,12 +40,6 @@ The gaps below remain in the units as they stand.
        packet is looked up only once the packet ahead has its output VCs.
        This limits back-to-back packets of one to three words on one VC
        (see the missed targets).
-   * - Sink timer behind an owed word
-     - An owner whose next word is a deleted head takes no credit for it, so
-       while that head waits behind an EEP or second word owed on its output
-       VC, and the codec returns no credit, the owner's sink timer does not
-       run and the owner is never closed. The owed word itself still runs
-       the timer for a second word, not for an EEP.
    * - Cuts on a busy port
      - A sink-stall close or a port going down cancels every grant that the
        matcher has in flight on that output port, of any input VC, and every
@@ -98,15 +92,15 @@ list stays current. A name without a seed covers every seed of the test.
        been found. The RTL before this release's allocator, matcher and
        spill-count changes fails the same way in the same cycle. Seeds 1
        and 2 pass.
-   * - ``known-fail:pipe_repeated_close``
-     - After a sink-stall close on <6,3>, the next owner waits behind the
-       owed EEP with a path-addressed head, which is deleted and takes no
-       credit itself, so its sink timer does not run and it is never closed
-       while the codec withholds its credits. With a limit of 40 cycles, one
-       of five owners is closed after 624 cycles without credit (seed 1).
    * - ``known-fail:pipe_many_closes``
-     - Fails as ``pipe_repeated_close`` does, two of twelve owners closed
-       after 1,200 cycles without credit.
+     - Twelve packets are sent one close apart to an output VC whose codec
+       withholds its credits. Five owners are closed before any credit
+       returns, as the owed-EEP limit allows, and the other seven wait. Once
+       credits return, a whole packet of 88 bytes from <1,3>, the second of
+       that input VC, arrives where the scoreboard no longer waits for it
+       (seed 1). The two packets of one input VC on the output VC are
+       suspected to be matched out of order with the closed packets' bare
+       EEPs, which has not been confirmed.
 
 Cover Points Never Hit
 ======================
