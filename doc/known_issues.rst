@@ -191,6 +191,20 @@ The lookups of one VC are spaced by three cycles and wait while a result of
 the VC waits for its output VCs (see the open design gaps), which limits
 back-to-back packets of one to three words on one VC.
 
+Two levers of the input buffer were tried in this release and left out. With
+the pool count taking freed words back at once instead of two cycles late,
+``make throughput`` gave 89.32 % on the worst output and ``make isolation``
+8.63 % on seed 1, so the change was taken back. Pool credits given only to
+VCs that hold words or an open packet failed the input buffer's unit test
+on its stream rate (811 to 846 grants per 1,000 cycles where 850 are
+required), because heads behind the five-entry descriptor queue wait for
+the chase before their lookup. A VC's next lookup cannot usefully come
+sooner than it does, because the allocator takes a result of that VC only
+from the cycle after it promotes the VC's waiting request, and an earlier
+result would be refused and looked up again. The one-VC rates need the
+allocator to take a result in the cycle of the promotion and to hold a
+second waiting request per VC.
+
 The breakdown below was measured on the RTL before the matcher was rebuilt.
 
 Breakdown of the Lost Load

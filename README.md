@@ -53,8 +53,12 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-The figures below were measured on the RTL of this release by the make
-target named, on seed 1.
+The figures below were measured by the make target named, on seed 1. The
+latency and release figures were taken on the RTL of this release, and the
+performance figures on the RTL at the start of this release (commit
+ed4318e). The allocator and matcher changes of this release shorten paths
+and are meant to grant exactly as before, which the performance targets
+have not been run again to confirm.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
