@@ -960,8 +960,13 @@ checked there by slang.
 
 ``make coverage`` is part of the test command. The testbenches are built
 once, with coverage, and the coverage step merges the data of the test run.
-The run time of the full test command has not been measured since it
-joined.
+A run of ``.ci/run`` in a clean clone took 40 min 42 s on eight cores
+shared with one other job, against the half-hour aim. The top-level build
+took 35 min of it (verilation 11 min, then compilation with four jobs, one
+object alone taking over 20 min), and ``make test`` and ``make coverage``
+ran 5 min 15 s after it. ``make mutants`` took 20 min 12 s and the proofs
+ended 27 min after the start, both beside the top-level build. The aim is
+missed by the top-level build.
 
 ``make elab`` checks the RAM wrappers as black boxes, because their
 simulation models stand in for IHP macros in the shipped build. Each

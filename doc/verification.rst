@@ -757,8 +757,9 @@ their objects taken from ccache, and every build was done about 42 minutes
 after the first began. The 72 test runs took 16 min 3 s. These builds were
 made apart from those of ``make test`` at the time. The full test command,
 with ``make test`` and ``make coverage`` sharing one build of each
-testbench, has not yet been timed to its end, so whether it meets the
-half-hour aim is not known.
+testbench, took 40 min 42 s in a clean clone through ``.ci/run``, so it
+misses the half-hour aim. The run times of its steps are given in the known
+issues.
 
 
 Formal Proofs
@@ -916,10 +917,8 @@ which no test can tell it from the source, and at most two rows may be
 waived. ``MUTANT_JOBS`` copies are built at a time, half the cores unless
 set, each with two compiler jobs.
 
-The rows and their results are given in the following table. Every row is
-found by its text in the RTL of this release, 16 of them at a moved line.
-Only rows M01, M07, M08, M10 and M17 have been run on this release, each
-on seed 1. The other rows have no result on it yet.
+The rows and their results are given in the following table. Every row was
+run on the RTL of this release by ``make mutants``, each on seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -934,62 +933,62 @@ on seed 1. The other rows have no result on it yet.
      - ``grm_txp.sv``
      - control
      - ``unit_txp``
-     - Killed by a check of the testbench: words charged and sent on VC 1 disagree at cycle 7,497
+     - Killed by a check of the testbench: 584 words charged and 582 sent on VC 4 at cycle 7,424
    * - M02
      - ``grm_ibuf_space.sv``
      - control
      - ``unit_ibuf``
-     - Not run on this release
+     - Killed by the assertion ``a_fifo_matches_words`` of ``grm_ibuf_chk``
    * - M03
      - ``grm_ibuf_free.sv``
      - control
      - ``unit_ibuf``
-     - Not run on this release
+     - Killed by a check of the testbench: an unexpected integrity error at cycle 11,053
    * - M04
      - ``grm_ibuf_free.sv``
      - control
      - ``unit_ibuf``
-     - Not run on this release
+     - Killed by the assertion ``a_fifo_no_overflow`` of ``grm_ibuf_chk``
    * - M05
      - ``grm_ibuf.sv``
      - control
      - ``unit_ibuf``
-     - Not run on this release
+     - Killed by a check of the testbench: an unexpected integrity error at cycle 5
    * - M07
      - ``grm_txp.sv``
      - control
      - ``unit_txp``
-     - Killed by a check of the testbench: a statistics event for a word on VC 5 at cycle 8
+     - Killed by a check of the testbench: a statistics event for a word on VC 4 at cycle 8
    * - M08
      - ``grm_txp.sv``
      - control
      - ``unit_txp``
-     - Killed by a check of the testbench: a word charged and not sent on VC 5 at cycle 8
+     - Killed by a check of the testbench: a word charged and not sent on VC 4 at cycle 8
    * - M10
      - ``grm_secded_enc.sv``
      - data
      - ``unit_secded``
-     - Killed by a check of the testbench: a code word of weight 2
+     - Killed by a check of the testbench: a code word of weight 2 for data bits 41 and 71
    * - M11
      - ``grm_ibuf_free.sv``
      - data
      - ``unit_ibuf``
-     - Not run on this release
+     - Killed by the assertion ``a_occupancy_sum`` of ``grm_ibuf_chk``
    * - M12
      - ``grm_cfg.sv``
      - data
      - ``unit_cfg``
-     - Not run on this release
+     - Killed by a check of the testbench: PSLVERR on a write to 0x0010
    * - M13
      - ``grm_ibuf_free.sv``
      - data
      - ``unit_ibuf``
-     - Not run on this release
+     - Killed by a check of the testbench: an unexpected integrity error at cycle 407
    * - M16
      - ``grm_cfg.sv``
      - data
      - ``unit_cfg``
-     - Not run on this release
+     - Killed by a check of the testbench: an access to 0x2FCC with no wait state where 3 are due
    * - M17
      - ``grm_rxp.sv``
      - data
@@ -999,87 +998,87 @@ on seed 1. The other rows have no result on it yet.
      - ``grm_stat.sv``
      - data
      - ``unit_stat``
-     - Not run on this release
+     - Killed by a check of the testbench: a wrong read of 0x0018 at cycle 494
    * - M19
      - ``grm_tmo_timer.sv``
      - control
      - ``unit_tmo``
-     - Not run on this release
+     - Killed by a check of the testbench: the sink timer of <4,3> not served within 8 cycles
    * - M20
      - ``grm_tmo_timer.sv``
      - data
      - ``unit_tmo``
-     - Not run on this release
+     - Killed by a check of the testbench: the source timer of <4,6> fired with no expiry pending
    * - M21
      - ``grm_bcst.sv``
      - control
      - ``unit_bcst``
-     - Not run on this release
+     - Killed by a check of the testbench: bc_tx_valid of port 2 asserted at cycle 27
    * - M24
      - ``grm_cfg_inband.sv``
      - control
      - ``unit_cfg``
-     - Not run on this release
+     - Killed by a check of the testbench: the in-band engine not done after 40,000 cycles
    * - M26
      - ``grm_cfg_inband.sv``
      - data
      - ``unit_cfg``
-     - Not run on this release
+     - Killed by a check of the testbench: an unexpected reply on VC 2
    * - M29
      - ``grm_bcst.sv``
      - data
      - ``unit_bcst``
-     - Not run on this release
+     - Killed by a check of the testbench: a time strobe event at cycle 3
    * - M30
      - ``grm_xsch_credit.sv``
      - data
      - ``unit_xsch``
-     - Not run on this release
+     - Killed by a check of the testbench: a second word on output VC (8,1) with none owed at cycle 4,636
    * - M31
      - ``grm_cfg_inband.sv``
      - control
      - ``unit_cfg``
-     - Not run on this release
+     - Killed by the assertion ``a_inband_park_free`` of ``grm_cfg_chk``
    * - M32
      - ``grm_conn_ovc.sv``
      - control
      - ``unit_conn``
-     - Not run on this release
+     - Killed by the assertion ``a_owner_known`` of ``grm_conn_chk``
    * - M33
      - ``grm_ibuf.sv``
      - data
      - ``unit_ibuf``
-     - Not run on this release
+     - Killed by a check of the testbench: 89 spilled packets counted on VC 0 where 91 are due
    * - M34
      - ``grm_cfg_inband.sv``
      - data
      - ``unit_cfg``
-     - Not run on this release
+     - Killed by a check of the testbench: the in-band engine not done after 40,000 cycles
    * - M35
      - ``grm_rxp.sv``
      - data
      - ``unit_rxp``
-     - Not run on this release. Waived, because the search reads bits that do not exist as X, takes no branch on them and finds the same VC
+     - Survived and waived, because the search reads bits that do not exist as X, takes no branch on them and finds the same VC
    * - M36
      - ``grm_tmo_timer.sv``
      - control
      - ``unit_tmo``
-     - Not run on this release
+     - Killed by a check of the testbench: the source timer of <4,6> fired with no expiry pending
    * - M37
      - ``grm_conn.sv``
      - control
      - ``unit_conn``
-     - Not run on this release
+     - Killed by a check of the testbench: 11 packets lost a branch where none should
    * - M38
      - ``grm_conn_accept.sv``
      - data
      - ``unit_conn``
-     - Not run on this release
+     - Killed by the assertion ``a_one_accept`` of ``grm_conn_chk``
    * - M39
      - ``grm_ibuf_lists.sv``
      - data
      - ``unit_ibuf``
-     - Not run on this release
+     - Killed by a check of the testbench: a link error not reported once at cycle 13,049
 
 Performance Figures
 ===================

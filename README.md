@@ -262,7 +262,8 @@ The test command is `make -j4 lint test elab mutants formal coverage`, which
 CI runs through `.ci/run` with `JOBS` set to a quarter of the cores and
 `TOP_JOBS`, the compiler jobs of the top-level build, to half of them. Every
 testbench is built once, with coverage, and `make coverage` merges the data
-that the runs of `make test` wrote.
+that the runs of `make test` wrote. A run of `.ci/run` in a clean clone took
+40 min 42 s on eight cores, 35 min of it in the top-level build.
 
 | Target | Function |
 |---|---|
