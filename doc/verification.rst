@@ -691,6 +691,40 @@ table. Each is a cover property in the bound checker named.
 Results
 -------
 
+In the clean-clone run of ``.ci/run`` on the RTL of this release, ``make
+coverage`` counted the passing runs of ``make test`` and split the points
+by type. The shipped RTL reaches 838 of 841 lines (99.6 %) and 835 of 844
+branches (98.9 %). The files below 100 % are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``grm_xsch_credit.sv``
+     - 18 of 20, 90.0 %
+     - 8 of 8
+   * - ``grm_stat.sv``
+     - 37 of 38, 97.4 %
+     - 48 of 48
+   * - ``grm_ibuf_lists.sv``
+     - 37 of 37
+     - 34 of 36, 94.4 %
+   * - ``grm_cfg_scrub.sv``
+     - 35 of 35
+     - 36 of 38, 94.7 %
+   * - ``grm_ibuf_free.sv``
+     - 25 of 25
+     - 21 of 22, 95.5 %
+   * - ``grm_cfg_inband.sv``
+     - 87 of 87
+     - 89 of 92, 96.7 %
+   * - ``grm_cfg_tables.sv``
+     - 124 of 124
+     - 121 of 122, 99.2 %
+
 The figures below were measured by ``make coverage`` on seed 1, with the
 random top-level tests on their listed seeds, on the RTL before the timing
 changes of this release and before the spill, timeout and routing-error
