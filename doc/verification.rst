@@ -40,6 +40,17 @@ traffic the switch may or may not deliver the branches to that port, so
 those branches, and packets routed to the port while the link changes, are
 optional: they are checked when they arrive and not missed when they do
 not.
+
+A branch closed before any of its words has left delivers an EEP alone,
+which does not tell which packet it ends. The model holds each such EEP as a
+claim on its output VC, and every packet routed before the claim and waiting
+on that output VC is a candidate. A claim is given to a packet once the
+deliveries after it leave one choice, either because a later packet of the
+same input arrives or because as many candidates are left as claims. A
+packet that arrives after a claim rules out the later packets of its input
+for that claim, because they would have been closed ahead of it. A claim
+left without a candidate is an error, and so is one still open at the end
+of a test.
 Each link port also has a broadcast model, which offers messages at set
 cycles and takes messages with random ``ready`` withholding or a full stall.
 Separate C models predict the broadcast forwarding rule with its repeat, rate

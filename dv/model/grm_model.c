@@ -44,6 +44,7 @@ typedef struct {
   int in_port;
   int in_vc;
   unsigned seq;
+  unsigned long stamp;
   int kind;
   unsigned cand;
   int out_vc[GRM_PORTS];
@@ -65,6 +66,31 @@ typedef struct {
 } expect_list_t;
 
 static expect_list_t lists[GRM_PORTS][GRM_VCS];
+
+/* Order of routing and of bare EEPs, for the claims below */
+static unsigned long stamp_now;
+
+/* ============================================================================
+ * Bare EEPs
+ * ============================================================================ */
+/* A branch closed before any word of it has left delivers an EEP alone,
+ * which names no packet. Such an EEP is held as a claim on its output VC
+ * and given to a packet once the deliveries after it leave one choice. The
+ * candidates of a claim are packets routed before it and waiting on its
+ * output VC. A whole delivery of packet s of an input after the claim rules
+ * out the input's packets after s, which would have been closed ahead of s. */
+#define MAX_CLAIMS 256
+
+typedef struct {
+  int port;
+  int vc;
+  unsigned long stamp;
+  int limited[GRM_PORTS][GRM_VCS];
+  unsigned limit[GRM_PORTS][GRM_VCS];
+} claim_t;
+
+static claim_t claims[MAX_CLAIMS];
+static int num_claims;
 
 /* ============================================================================
  * Input VC parser
@@ -217,6 +243,8 @@ void model_reset(void) {
   }
   memset(counts, 0, sizeof counts);
   memset(packets, 0, sizeof packets);
+  num_claims = 0;
+  stamp_now = 0;
   matched_input = -1;
   message[0] = '\0';
   model_spill_reset();
@@ -312,6 +340,7 @@ static expect_t *new_expect(int port, int vc, int kind, unsigned cand, const int
   e->in_port = port;
   e->in_vc = vc;
   e->seq = inputs[port][vc].seq;
+  e->stamp = ++stamp_now;
   e->kind = kind;
   e->cand = cand;
   memcpy(e->out_vc, out_vc, sizeof e->out_vc);
@@ -609,6 +638,203 @@ static void take(expect_t *e, int port) {
 }
 
 /* ============================================================================
+ * Claims of bare EEPs
+ * ============================================================================ */
+static char claim_message[512];
+
+static int bare_candidate(const expect_t *e, int port, int vc) {
+  int want_len, want_marker;
+  if (!waits_on(e, port, vc)) return 0;
+  if (e->complete) {
+    want_len = expected_len(e, port);
+    want_marker = e->marker;
+  } else {
+    const input_t *in = &inputs[e->in_port][e->in_vc];
+    want_len = in->len - ((e->del & (1u << port)) && in->len > 0);
+    want_marker = -1;
+  }
+  return model_spill_bare_ok(e->in_port, e->in_vc, port, want_len, want_marker);
+}
+
+static int claim_fits(const claim_t *c, const expect_t *e) {
+  if (e->stamp >= c->stamp) return 0;
+  if (c->limited[e->in_port][e->in_vc] && e->seq >= c->limit[e->in_port][e->in_vc]) return 0;
+  return bare_candidate(e, c->port, c->vc);
+}
+
+/* Packets that the first k claims on the output VC, the k-th at index at,
+ * can have closed. A packet needs one claim more than there are packets of
+ * its input that must arrive there ahead of it. */
+static int claim_candidates(int at, int k, expect_t **out) {
+  const claim_t *c = &claims[at];
+  int p, v, i, n = 0;
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      int rank = 0;
+      for (i = list->head; i < list->tail && rank < k; i++) {
+        expect_t *e = list->item[i];
+        int must;
+        if (!waits_on(e, c->port, c->vc)) continue;
+        must = must_arrive(e, c->port);
+        if (claim_fits(c, e)) {
+          if (out) out[n] = e;
+          n++;
+        } else if (must) {
+          break;
+        }
+        if (must) rank++;
+      }
+    }
+  return n;
+}
+
+static void claim_drop(int at) {
+  memmove(&claims[at], &claims[at + 1], (size_t)(num_claims - at - 1) * sizeof(claim_t));
+  num_claims--;
+}
+
+static void claim_cut(expect_t *e, int port) {
+  model_spill_cut_taken(e->in_port, e->in_vc, e->seq);
+  take(e, port);
+}
+
+/* When the first k claims on an output VC are left with exactly k
+ * candidates, each of those was closed. Returns the number of claims
+ * dropped because they were left with too few. */
+static int claims_settle_vc(int port, int vc) {
+  int dropped = 0, again = 1;
+  while (again) {
+    int at, k = 0;
+    again = 0;
+    for (at = 0; at < num_claims; at++) {
+      expect_t **got;
+      int n, j, left;
+      if (claims[at].port != port || claims[at].vc != vc) continue;
+      k++;
+      n = claim_candidates(at, k, NULL);
+      if (n > k) continue;
+      if (n < k) {
+        snprintf(claim_message, sizeof claim_message,
+                 "an EEP alone on <%d,%d> is left with no packet that it can have closed", port,
+                 vc);
+        claim_drop(at);
+        dropped++;
+        again = 1;
+        break;
+      }
+      got = (expect_t **)malloc((size_t)n * sizeof(expect_t *));
+      if (!got) {
+        fprintf(stderr, "grm_model: out of memory\n");
+        exit(1);
+      }
+      claim_candidates(at, k, got);
+      for (j = 0; j < n; j++) claim_cut(got[j], port);
+      free(got);
+      for (j = 0, left = k; j < num_claims && left > 0;) {
+        if (claims[j].port == port && claims[j].vc == vc) {
+          claim_drop(j);
+          left--;
+        } else {
+          j++;
+        }
+      }
+      again = 1;
+      break;
+    }
+  }
+  return dropped;
+}
+
+static int claims_settle(void) {
+  int busy[GRM_PORTS][GRM_VCS];
+  int at, p, v, dropped = 0;
+  memset(busy, 0, sizeof busy);
+  for (at = 0; at < num_claims; at++) busy[claims[at].port][claims[at].vc] = 1;
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VCS; v++)
+      if (busy[p][v]) dropped += claims_settle_vc(p, v);
+  return dropped;
+}
+
+static int claims_checked(void) {
+  if (claims_settle() == 0) return GRM_CHECK_OK;
+  snprintf(message, sizeof message, "%s", claim_message);
+  return GRM_CHECK_UNEXPECTED;
+}
+
+/* A delivery of packet seq of an input rules out that input's later packets
+ * for the claims made before it */
+static void claims_see(const expect_t *e, int port, int vc) {
+  int at;
+  for (at = 0; at < num_claims; at++) {
+    claim_t *c = &claims[at];
+    if (c->port != port || c->vc != vc) continue;
+    if (!c->limited[e->in_port][e->in_vc] || c->limit[e->in_port][e->in_vc] > e->seq) {
+      c->limited[e->in_port][e->in_vc] = 1;
+      c->limit[e->in_port][e->in_vc] = e->seq;
+    }
+  }
+}
+
+/* Packets of one input ahead of item upto that must arrive on the output VC
+ * were closed if a packet behind them arrives. Each is given the earliest
+ * unused claim it fits. Returns 1 when all fit, and with apply takes them. */
+static int claims_cover(expect_list_t *list, int upto, int port, int vc, int apply) {
+  int used[MAX_CLAIMS];
+  expect_t *ahead[MAX_CLAIMS];
+  int i, at, n = 0;
+  memset(used, 0, sizeof used);
+  for (i = list->head; i < upto; i++) {
+    expect_t *e = list->item[i];
+    if (!waits_on(e, port, vc) || !must_arrive(e, port)) continue;
+    for (at = 0; at < num_claims; at++)
+      if (!used[at] && claims[at].port == port && claims[at].vc == vc &&
+          claim_fits(&claims[at], e))
+        break;
+    if (at == num_claims) return 0;
+    used[at] = 1;
+    ahead[n++] = e;
+  }
+  if (!apply) return 1;
+  for (i = 0; i < n; i++) claim_cut(ahead[i], port);
+  for (at = num_claims - 1; at >= 0; at--)
+    if (used[at]) claim_drop(at);
+  return 1;
+}
+
+/* A new claim needs at least as many candidates as claims on its VC */
+static int claim_new(int port, int vc) {
+  claim_t *c;
+  int at, k = 0, n;
+  if (num_claims == MAX_CLAIMS) return 0;
+  c = &claims[num_claims];
+  memset(c, 0, sizeof *c);
+  c->port = port;
+  c->vc = vc;
+  c->stamp = ++stamp_now;
+  for (at = 0; at <= num_claims; at++)
+    if (claims[at].port == port && claims[at].vc == vc) k++;
+  n = claim_candidates(num_claims, k, NULL);
+  if (n < k) return 0;
+  num_claims++;
+  model_spill_bare_branch();
+  count_packet(GRM_PACKETS_TX, port, vc, GRM_CTRL_EEP);
+  snprintf(message, sizeof message, "EEP alone on <%d,%d>, held for one of %d packets", port, vc,
+           n);
+  return 1;
+}
+
+/* A whole packet taken by the output VC */
+static int deliver(expect_t *e, int port, int vc, int end_marker) {
+  snprintf(message, sizeof message, "from <%d,%d> packet %u", e->in_port, e->in_vc, e->seq);
+  count_packet(GRM_PACKETS_TX, port, vc, end_marker);
+  claims_see(e, port, vc);
+  take(e, port);
+  return claims_checked();
+}
+
+/* ============================================================================
  * Cut and dropped packets
  * ============================================================================ */
 /* A closed branch delivers a prefix of its bytes and an EEP. Only the oldest
@@ -616,14 +842,19 @@ static void take(expect_t *e, int port) {
  * still being received is compared with the bytes accepted so far. */
 static int cut_match(int port, int vc, const svOpenArrayHandle bytes, int len, int end_marker) {
   int p, v, i;
+  if (len == 0) return claim_new(port, vc);
   for (p = 0; p < GRM_PORTS; p++)
     for (v = 0; v < GRM_VCS; v++) {
       expect_list_t *list = &lists[p][v];
+      int behind = 0;
       for (i = list->head; i < list->tail; i++) {
         expect_t *e = list->item[i];
         const unsigned char *want;
         int want_len, want_marker;
         if (!waits_on(e, port, vc)) continue;
+        /* As in the order check, an entry that must arrive here hides the
+         * later ones of its input, unless EEPs alone can have closed it */
+        if (behind && !claims_cover(list, i, port, vc, 0)) break;
         if (e->complete) {
           want = expected_bytes(e, port);
           want_len = expected_len(e, port);
@@ -637,15 +868,15 @@ static int cut_match(int port, int vc, const svOpenArrayHandle bytes, int len, i
         }
         if (model_spill_cut(p, v, e->seq, port, want, want_len, want_marker, bytes, len,
                             end_marker)) {
+          if (behind) claims_cover(list, i, port, vc, 1);
           count_packet(GRM_PACKETS_TX, port, vc, end_marker);
           snprintf(message, sizeof message, "from <%d,%d> packet %u, cut after %d bytes", p, v,
                    e->seq, len);
+          claims_see(e, port, vc);
           take(e, port);
           return 1;
         }
-        /* As in the order check, only an entry that must arrive here hides
-         * the later ones of its input */
-        if (must_arrive(e, port)) break;
+        if (must_arrive(e, port)) behind = 1;
       }
     }
   return 0;
@@ -665,12 +896,15 @@ void model_drop_input(int port) {
     }
     list_trim(list);
   }
+  claims_settle();
 }
 
 int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
                        int end_marker) {
   expect_t *late = NULL, *late_blocker = NULL, *closest = NULL, *loose = NULL;
-  int p, v, i, closest_prefix = -1, pending = 0;
+  expect_t *covered = NULL;
+  expect_list_t *covered_list = NULL;
+  int p, v, i, closest_prefix = -1, pending = 0, covered_at = 0;
 
   matched_input = -1;
   message[0] = '\0';
@@ -690,20 +924,19 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
         pending++;
         prefix = e->complete ? compare(e, port, bytes, len, end_marker) : 0;
         if (prefix < 0) {
-          if (!blocker && must_arrive(e, port)) {
-            snprintf(message, sizeof message, "from <%d,%d> packet %u", e->in_port, e->in_vc,
-                     e->seq);
-            count_packet(GRM_PACKETS_TX, port, vc, end_marker);
-            take(e, port);
-            return GRM_CHECK_OK;
-          }
+          if (!blocker && must_arrive(e, port)) return deliver(e, port, vc, end_marker);
           /* Equal words of an optional or group entry are taken only when no
            * entry that must arrive here matches them. */
           if (!blocker) {
             if (!loose) loose = e;
             continue;
           }
-          if (!late) {
+          /* Packets ahead of it that EEPs alone can have closed */
+          if (!covered && claims_cover(list, i, port, vc, 0)) {
+            covered = e;
+            covered_list = list;
+            covered_at = i;
+          } else if (!late) {
             late = e;
             late_blocker = blocker;
           }
@@ -720,12 +953,11 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
     }
   }
 
-  if (loose) {
-    snprintf(message, sizeof message, "from <%d,%d> packet %u", loose->in_port, loose->in_vc,
-             loose->seq);
-    count_packet(GRM_PACKETS_TX, port, vc, end_marker);
-    take(loose, port);
-    return GRM_CHECK_OK;
+  if (loose) return deliver(loose, port, vc, end_marker);
+
+  if (covered) {
+    claims_cover(covered_list, covered_at, port, vc, 1);
+    return deliver(covered, port, vc, end_marker);
   }
 
   if (late) {
@@ -746,7 +978,7 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
   }
 
   if (end_marker == GRM_CTRL_EEP && cut_match(port, vc, bytes, len, end_marker))
-    return GRM_CHECK_OK;
+    return claims_checked();
 
   for (p = 0; p < GRM_PORTS; p++)
     for (v = 0; v < GRM_VCS; v++) {
@@ -796,8 +1028,10 @@ const char *model_message(void) { return message; }
 int model_matched_input(void) { return matched_input; }
 
 void model_flush_output(int port) {
-  int p, v, i;
+  int p, v, i, at;
   if (!port_ok(port)) return;
+  for (at = num_claims - 1; at >= 0; at--)
+    if (claims[at].port == port) claim_drop(at);
   for (p = 0; p < GRM_PORTS; p++)
     for (v = 0; v < GRM_VCS; v++) {
       expect_list_t *list = &lists[p][v];
@@ -812,6 +1046,7 @@ void model_flush_output(int port) {
       }
       list_trim(list);
     }
+  claims_settle();
 }
 
 /* A port that goes down in random traffic may or may not carry the packets
@@ -831,6 +1066,7 @@ void model_loosen_output(int port) {
         if (!owed_ports(e)) counts[GRM_COUNT_FLUSHED]++;
       }
     }
+  claims_settle();
 }
 
 /* The oldest packet of an input VC that has no branch delivered yet is
@@ -875,6 +1111,7 @@ int model_reroute(int port, int vc) {
     counts[GRM_COUNT_SPILLED]++;
   }
   for (j = 0; j < n; j++) {
+    fresh[j]->stamp = first->stamp;
     fresh[j]->complete = first->complete;
     if (first->complete) {
       fresh[j]->len = first->len;
@@ -905,6 +1142,7 @@ int model_reroute(int port, int vc) {
   }
   free(kept);
   list_trim(list);
+  claims_settle();
   return n;
 }
 
@@ -982,6 +1220,12 @@ int model_unmatched_report(int limit) {
                where);
       }
     }
+  for (i = 0; i < num_claims; i++) {
+    n++;
+    if (n <= limit)
+      printf("MODEL unmatched: EEP alone on <%d,%d> given to no packet\n", claims[i].port,
+             claims[i].vc);
+  }
   fflush(stdout);
   return n;
 }

@@ -120,6 +120,9 @@ void model_spill_lookup(int port, int vc);
 int  model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
                      const unsigned char *want, int want_len, int want_marker,
                      const svOpenArrayHandle bytes, int len, int end_marker);
+void model_spill_cut_taken(int in_port, int in_vc, unsigned seq);
+int  model_spill_bare_ok(int in_port, int in_vc, int out_port, int want_len, int want_marker);
+void model_spill_bare_branch(void);
 
 #ifdef __cplusplus
 }

@@ -62,34 +62,54 @@ void model_spill_lookup(int port, int vc) {
   route_errors[port]++;
 }
 
-/* A delivery of whole words of the branch's bytes followed by an EEP word is
- * a closed branch. It is accepted only where a live timer or a flush of the
- * input port can close the branch, or where an uncorrectable word of the input
- * VC replaced the rest with EEP. The EOP word alone may be the part lost. */
-int model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
-                    const unsigned char *want, int want_len, int want_marker,
-                    const svOpenArrayHandle bytes, int len, int end_marker) {
+/* Whether a branch of the input VC's packet to out_port can have been closed:
+ * by a live timer, a flush of the input port, or an uncorrectable word of the
+ * input VC that replaced the rest with EEP */
+static int cut_possible(int in_port, int in_vc, int out_port) {
+  return live_timeout[in_port].src_stall || live_timeout[out_port].sink_stall ||
+         cut_allowed[in_port] || ecc_cut[in_port][in_vc];
+}
+
+/* A packet with a cut branch counts once as spilled at its input */
+void model_spill_cut_taken(int in_port, int in_vc, unsigned seq) {
   unsigned *slot;
-  int i;
-
-  if (!port_ok(in_port) || !port_ok(out_port) || in_vc < 0 || in_vc >= GRM_VCS) return 0;
-  if (end_marker != GRM_CTRL_EEP || len < 0 || len % 8 != 0 || len > want_len) return 0;
-  if (len == want_len && want_marker == GRM_CTRL_EEP) return 0;
-  if (!live_timeout[in_port].src_stall && !live_timeout[out_port].sink_stall &&
-      !cut_allowed[in_port] && !ecc_cut[in_port][in_vc])
-    return 0;
-  for (i = 0; i < len; i++)
-    if (*(const unsigned char *)svGetArrElemPtr1(bytes, i) != want[i]) return 0;
+  if (!port_ok(in_port) || in_vc < 0 || in_vc >= GRM_VCS) return;
   ecc_cut[in_port][in_vc] = 0;
-
   slot = &cut_seq[in_port][in_vc][seq % SEQ_SLOTS];
   if (*slot != seq + 1) {
     *slot = seq + 1;
     spills[in_port][in_vc]++;
   }
+}
+
+/* A delivery of whole words of the branch's bytes followed by an EEP word is
+ * a closed branch. The EOP word alone may be the part lost. */
+int model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
+                    const unsigned char *want, int want_len, int want_marker,
+                    const svOpenArrayHandle bytes, int len, int end_marker) {
+  int i;
+
+  if (!port_ok(in_port) || !port_ok(out_port) || in_vc < 0 || in_vc >= GRM_VCS) return 0;
+  if (end_marker != GRM_CTRL_EEP || len < 0 || len % 8 != 0 || len > want_len) return 0;
+  if (len == want_len && want_marker == GRM_CTRL_EEP) return 0;
+  if (!cut_possible(in_port, in_vc, out_port)) return 0;
+  for (i = 0; i < len; i++)
+    if (*(const unsigned char *)svGetArrElemPtr1(bytes, i) != want[i]) return 0;
+  model_spill_cut_taken(in_port, in_vc, seq);
   cuts++;
   return 1;
 }
+
+/* An EEP alone, which can close any packet that could be cut before its
+ * first word on the branch. The packet is chosen later, so the branch is
+ * counted now and the spill when it is chosen. */
+int model_spill_bare_ok(int in_port, int in_vc, int out_port, int want_len, int want_marker) {
+  if (!port_ok(in_port) || !port_ok(out_port) || in_vc < 0 || in_vc >= GRM_VCS) return 0;
+  if (want_len == 0 && want_marker == GRM_CTRL_EEP) return 0;
+  return cut_possible(in_port, in_vc, out_port);
+}
+
+void model_spill_bare_branch(void) { cuts++; }
 
 /* ============================================================================
  * Configuration and status
