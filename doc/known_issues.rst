@@ -84,23 +84,6 @@ list stays current. A name without a seed covers every seed of the test.
        paid through the whole matcher pipeline before the next packet's
        head may use the output VC. From four words on, packets without
        such a tail reach one word per cycle. See the missed targets.
-   * - ``known-fail:pipe_stress:3``
-     - In round 5 a deleted packet of 14 bytes sent on <3,4> in cycle 38,896
-       leaves on <2,0> 39 cycles later, where the model waits only for an
-       older packet of <9,6> (34 bytes), so either the order on that output
-       VC or the model's route for the packet differs. The cause has not
-       been found. The RTL before this release's allocator, matcher and
-       spill-count changes fails the same way in the same cycle. Seeds 1
-       and 2 pass.
-   * - ``known-fail:pipe_many_closes``
-     - Twelve packets are sent one close apart to an output VC whose codec
-       withholds its credits. Five owners are closed before any credit
-       returns, as the owed-EEP limit allows, and the other seven wait. Once
-       credits return, a whole packet of 88 bytes from <1,3>, the second of
-       that input VC, arrives where the scoreboard no longer waits for it
-       (seed 1). The two packets of one input VC on the output VC are
-       suspected to be matched out of order with the closed packets' bare
-       EEPs, which has not been confirmed.
 
 Cover Points Never Hit
 ======================
