@@ -471,6 +471,13 @@ The top-level tests are listed in the following table.
        EEP per closed packet must leave, and the other packets arrive whole.
    * - ``pipe_many_closes``
      - As ``pipe_repeated_close`` with twelve packets
+   * - ``pipe_bare_eep``
+     - One to three owners of one output VC closed by the sink timer before
+       any of their words has left, from inputs above and below the input
+       of a packet that waits behind them and arrives whole after the EEPs,
+       two closed packets of one input, and a closed packet and a whole one
+       of one input. Exactly one EEP per close must leave, and every SPILL
+       counter is compared with the model.
    * - ``pipe_spill_second_word``
      - The second word of a deleted tail discarded by the sink timer while
        a later packet of the same input VC finishes whole, is spilled at

@@ -562,7 +562,7 @@ task automatic pipe_closes(input int packets, input string what);
   int sources[8] = '{1, 2, 3, 4, 5, 7, 8, 9};
   int spilled_before[8];
   int eeps, cuts, spilled, fewest, most;
-  longint start;
+  longint start, released;
 
   cfg_route(PIPE_LA_WHOLE, 1 << HELD, MODE_SINGLE, 0);
   tmo_set(HELD, 0, LIMIT);
@@ -618,8 +618,12 @@ task automatic pipe_closes(input int packets, input string what);
     sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> before any credit", what,
                        tmo_eeps[HELD][VC] - eeps, HELD, VC));
 
+  released = longint'(tb_cycle);
   port_ctl_h[HELD].starve[VC] = 1'b0;
   expect_quiet(what);
+  if (tmo_eep_after[HELD][VC] >= released)
+    sb.error($sformatf("%s: a word left on <%0d,%0d> in cycle %0d ahead of an owed EEP", what,
+                       HELD, VC, tmo_eep_after[HELD][VC]));
   if (tmo_eeps[HELD][VC] - eeps != spilled)
     sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> for %0d closed packets", what,
                        tmo_eeps[HELD][VC] - eeps, HELD, VC, spilled));
@@ -800,6 +804,64 @@ task automatic test_pipe_source_limit();
 endtask
 
 // ============================================================================
+// pipe_bare_eep
+// ============================================================================
+// Owners of output VC 3 of port 6 are closed by the sink timer before any of
+// their words has left, so each close sends an EEP alone. The packets that
+// wait behind them come from lower and higher input ports, and the last one
+// is sent after the closes, so an EEP alone can stand for several packets
+// when it arrives. Once credits return, the packets left must arrive whole,
+// and the SPILL counters name the inputs whose packets were closed.
+task automatic pipe_bare_round(input int closed[$], input int whole, input string what);
+  localparam int HELD  = 6;
+  localparam int VC    = 3;
+  localparam int LIMIT = 40;
+  int eeps, cuts;
+  longint released;
+
+  port_ctl_h[HELD].starve[VC] = 1'b1;
+  codec_restart(HELD, 32);
+  eeps = tmo_eeps[HELD][VC];
+  cuts = model_cut_count();
+
+  // one close apart, so each packet is closed as owner in turn
+  foreach (closed[i]) begin
+    send(closed[i], VC, new_packet(PIPE_LA_WHOLE, 24 + 8 * i));
+    repeat (LIMIT + TMO_BOUND + 24) @(posedge clk);
+  end
+
+  // the packet left becomes owner behind the owed EEPs, and the credits
+  // return before its own sink timer can run out
+  send(whole, VC, new_packet(PIPE_LA_WHOLE, 72));
+  repeat (LIMIT / 2) @(posedge clk);
+  released = longint'(tb_cycle);
+  port_ctl_h[HELD].starve[VC] = 1'b0;
+  expect_quiet(what);
+  if (tmo_eep_after[HELD][VC] >= released)
+    sb.error($sformatf("%s: a word left on <%0d,%0d> in cycle %0d ahead of an owed EEP", what,
+                       HELD, VC, tmo_eep_after[HELD][VC]));
+
+  if (tmo_eeps[HELD][VC] - eeps != closed.size())
+    sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> for %0d closed packets", what,
+                       tmo_eeps[HELD][VC] - eeps, HELD, VC, closed.size()));
+  tmo_check_cuts(what, cuts, closed.size());
+  tmo_check_spills(what);
+endtask
+
+task automatic test_pipe_bare_eep();
+  cfg_route(PIPE_LA_WHOLE, 1 << 6, MODE_SINGLE, 0);
+  tmo_set(6, 0, 40);
+  cfg_commit();
+  pipe_bare_round('{9}, 2, "pipe_bare_eep, higher port closed");
+  pipe_bare_round('{2}, 9, "pipe_bare_eep, lower port closed");
+  pipe_bare_round('{8, 8}, 3, "pipe_bare_eep, two packets of one input closed");
+  pipe_bare_round('{7, 4, 9}, 4, "pipe_bare_eep, the last input closed and whole");
+  tmo_set(6, 0, 0);
+  cfg_commit();
+  codec_restart(6, 32);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_pipe_test(input string name, output bit handled);
@@ -815,6 +877,7 @@ task automatic run_pipe_test(input string name, output bit handled);
     "pipe_flush_waiting":     test_pipe_flush_waiting();
     "pipe_repeated_close":    test_pipe_repeated_close();
     "pipe_many_closes":       test_pipe_many_closes();
+    "pipe_bare_eep":          test_pipe_bare_eep();
     "pipe_spill_second_word": test_pipe_spill_second_word();
     "pipe_spill_interleaved": test_pipe_spill_interleaved();
     "pipe_source_limit":      test_pipe_source_limit();
