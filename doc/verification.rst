@@ -40,6 +40,17 @@ traffic the switch may or may not deliver the branches to that port, so
 those branches, and packets routed to the port while the link changes, are
 optional: they are checked when they arrive and not missed when they do
 not.
+
+A branch closed before any of its words has left delivers an EEP alone,
+which does not tell which packet it ends. The model holds each such EEP as a
+claim on its output VC, and every packet routed before the claim and waiting
+on that output VC is a candidate. A claim is given to a packet once the
+deliveries after it leave one choice, either because a later packet of the
+same input arrives or because as many candidates are left as claims. A
+packet that arrives after a claim rules out the later packets of its input
+for that claim, because they would have been closed ahead of it. A claim
+left without a candidate is an error, and so is one still open at the end
+of a test.
 Each link port also has a broadcast model, which offers messages at set
 cycles and takes messages with random ``ready`` withholding or a full stall.
 Separate C models predict the broadcast forwarding rule with its repeat, rate
@@ -460,6 +471,13 @@ The top-level tests are listed in the following table.
        EEP per closed packet must leave, and the other packets arrive whole.
    * - ``pipe_many_closes``
      - As ``pipe_repeated_close`` with twelve packets
+   * - ``pipe_bare_eep``
+     - One to three owners of one output VC closed by the sink timer before
+       any of their words has left, from inputs above and below the input
+       of a packet that waits behind them and arrives whole after the EEPs,
+       two closed packets of one input, and a closed packet and a whole one
+       of one input. Exactly one EEP per close must leave, and every SPILL
+       counter is compared with the model.
    * - ``pipe_spill_second_word``
      - The second word of a deleted tail discarded by the sink timer while
        a later packet of the same input VC finishes whole, is spilled at
