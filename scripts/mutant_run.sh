@@ -2,19 +2,25 @@
 # ============================================================================
 # mutant_run.sh : apply each table fault to a copy and run its test
 # ============================================================================
-# usage: mutant_run.sh BUILD UNIT... (rows whose file belongs to a listed unit)
+# usage: mutant_run.sh [-t TABLE] BUILD UNIT... (rows whose file belongs to a
+# listed unit). A row may name several tests, separated by commas, each as
+# NAME or NAME:SEED, and each runs against the one build of its fault.
 # MUTANT_JOBS rows run at a time, half the cores unless set
 set -uo pipefail
+table=dv/mutants/mutants.tsv
+if [ "${1:-}" = "-t" ]; then
+  table=$2
+  shift 2
+fi
 build=$1
 shift
 units=" $* "
-table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
-out=$build/mutants
+out=$build/$(basename "$table" .tsv)
 mkdir -p "$out"
 
 run_row() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6
   local dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -32,13 +38,11 @@ if line > len(lines) or lines[line - 1].strip() != old:
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
-  local target binary args
-  if [[ $test == unit_* ]]; then
-    target=build/unit/${test#unit_}/Vtb
-    args="+seed=1"
+  local target
+  if [[ $tests == unit_* ]]; then
+    target=build/unit/${tests#unit_}/Vtb
   else
     target=build/top/Vtb
-    args="+test=$test +seed=1"
   fi
   # The copies build outside the calling make's job slots, so that the
   # tests of the same make are not held back behind them
@@ -47,17 +51,29 @@ PY
     echo "$id build-error"
     return
   fi
-  timeout 1200 "$dir/$target" $args > "$dir/run.log" 2>&1
-  local rc=$?
-  if [ $rc -eq 124 ]; then
-    echo "$id timeout"
-  elif [ $rc -gt 128 ]; then
-    echo "$id crashed on signal $((rc - 128))"
-  elif [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$dir/run.log"; then
-    echo "$id killed by $test, $(kill_cause "$dir/run.log")"
-  else
-    echo "$id survived"
-  fi
+  local test name seed args log rc
+  for test in ${tests//,/ }; do
+    name=${test%%:*}
+    seed=1
+    [[ $test == *:* ]] && seed=${test#*:}
+    if [[ $name == unit_* ]]; then
+      args="+seed=$seed"
+    else
+      args="+test=$name +seed=$seed"
+    fi
+    log=$dir/run_${name}_$seed.log
+    timeout 1200 "$dir/$target" $args > "$log" 2>&1
+    rc=$?
+    if [ $rc -eq 124 ]; then
+      echo "$id timeout $test"
+    elif [ $rc -gt 128 ]; then
+      echo "$id crashed on signal $((rc - 128)) in $test"
+    elif [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$log"; then
+      echo "$id killed by $test, $(kill_cause "$log")"
+    else
+      echo "$id survived $test"
+    fi
+  done
   rm -rf "$dir/build"
 }
 
