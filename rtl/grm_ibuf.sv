@@ -581,7 +581,10 @@ module grm_ibuf
     end
   end
 
-  // Packet numbers for the outputs that hold second words
+  // Packet numbers for the outputs that hold second words. A packet past
+  // its mark is counted by its first report, and the outputs that hold more
+  // of its second words see that report here in the cycle it is counted and
+  // stay quiet.
   always_comb begin
     ibuf_txp_seq.flush    = flush_q;
     ibuf_txp_seq.rd_seq   = read_seq_q;
@@ -590,6 +593,9 @@ module grm_ibuf
       pkt_seq_t oldest;
       oldest = open_seq_q[v] - pkt_seq_t'(PKT_KEPT);
       ibuf_txp_seq.oldest_counted[v] = counted_q[v][oldest] || loss_hit[v][oldest];
+      ibuf_txp_seq.late_hit[v]       = flush_q ? '0
+                                     : txp_ibuf_second_spill.oldest[v]
+                                     | txp_ibuf_second_spill.gone[v];
     end
   end
 

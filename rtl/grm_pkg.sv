@@ -351,13 +351,15 @@ package grm_pkg;
   typedef logic [PKT_SEQ_W-1:0] pkt_seq_t;
 
   // ibuf to txp, per input port. rd_seq is the packet of the word in
-  // ibuf_xbar_rd_s7, and oldest_counted is the mark of packet
-  // open_seq - PKT_KEPT, the next to be forgotten.
+  // ibuf_xbar_rd_s7, oldest_counted is the mark of packet open_seq - PKT_KEPT,
+  // the next to be forgotten, and late_hit holds this cycle's reports of
+  // packets at that age or older, by VC and packet number.
   typedef struct packed {
-    logic                   flush;
-    pkt_seq_t               rd_seq;
-    pkt_seq_t [NUM_VCS-1:0] open_seq;
-    logic     [NUM_VCS-1:0] oldest_counted;
+    logic                                  flush;
+    pkt_seq_t                              rd_seq;
+    pkt_seq_t [NUM_VCS-1:0]                open_seq;
+    logic     [NUM_VCS-1:0]                oldest_counted;
+    logic     [NUM_VCS-1:0][PKT_SLOTS-1:0] late_hit;
   } pkt_seq_state_t;
 
   // Age of a packet with a second word held at an output
@@ -367,9 +369,9 @@ package grm_pkg;
     PKT_GONE   = 2'd2
   } pkt_age_e;
 
-  // txp to ibuf, per output port: a close discarded the second word of a
-  // deleted tail. A live packet is marked by its number. An oldest or gone
-  // packet is reported only if it was not yet counted.
+  // txp to ibuf, per output VC: a close or the port going down discarded the
+  // second word of a deleted tail. A live packet is marked by its number. An
+  // oldest or gone packet is reported only if it was not yet counted.
   typedef struct packed {
     logic              valid;
     logic [PORT_W-1:0] in_port;

@@ -198,7 +198,7 @@ module grm_top
   port_events_t [NUM_PORTS-1:0]                ibuf_stat_events;
   port_events_t [NUM_PORTS-1:0]                txp_stat_events;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   txp_xsch_credit_return;
-  second_spill_t [NUM_PORTS-1:0]               txp_second_spill;
+  second_spill_t [NUM_PORTS-1:0][NUM_VCS-1:0]  txp_second_spill;
   second_hits_t  [NUM_PORTS-1:0]               txp_ibuf_second_spill;
   pkt_seq_state_t [NUM_PORTS-1:0]              ibuf_txp_seq;
 
@@ -207,15 +207,17 @@ module grm_top
   always_comb begin
     txp_ibuf_second_spill = '0;
     for (int unsigned q = 0; q < NUM_PORTS; q++) begin
-      second_spill_t report;
-      report = txp_second_spill[q];
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (report.valid && report.in_port == PORT_W'(p)) begin
-          case (report.age)
-            PKT_LIVE:   txp_ibuf_second_spill[p].live[report.in_vc][report.seq] = 1'b1;
-            PKT_OLDEST: txp_ibuf_second_spill[p].oldest[report.in_vc][report.seq] = 1'b1;
-            default:    txp_ibuf_second_spill[p].gone[report.in_vc][report.seq] = 1'b1;
-          endcase
+      for (int unsigned w = 0; w < NUM_VCS; w++) begin
+        second_spill_t report;
+        report = txp_second_spill[q][w];
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          if (report.valid && report.in_port == PORT_W'(p)) begin
+            case (report.age)
+              PKT_LIVE:   txp_ibuf_second_spill[p].live[report.in_vc][report.seq] = 1'b1;
+              PKT_OLDEST: txp_ibuf_second_spill[p].oldest[report.in_vc][report.seq] = 1'b1;
+              default:    txp_ibuf_second_spill[p].gone[report.in_vc][report.seq] = 1'b1;
+            endcase
+          end
         end
       end
     end

@@ -22,7 +22,7 @@ module grm_txp
 
     output link_word_t                 txp_codec_word,
     output logic         [NUM_VCS-1:0] txp_xsch_credit_return,
-    output second_spill_t              txp_ibuf_spill,
+    output second_spill_t [NUM_VCS-1:0] txp_ibuf_spill,
     output port_events_t               txp_stat_events
 );
 
@@ -110,7 +110,6 @@ module grm_txp
   logic                               second_load;
   logic                               second_clear;
   logic                               second_spill;
-  logic                               second_report;
 
   logic                               send_valid;
   word_t                              send_word;
@@ -207,10 +206,13 @@ module grm_txp
   // The input buffer forgets a packet's mark once PKT_KEPT later tails have
   // left. A held second word follows its packet's age there, takes the mark
   // while the packet is the oldest kept, and from then on is reported only
-  // if the packet was not yet counted.
+  // if the packet was not yet counted. A report of a packet past its mark
+  // comes back from the input buffer in the cycle it counts, so that the
+  // other outputs holding second words of the same packet stay quiet.
   pkt_seq_t                read_seq;
   pkt_seq_t [NUM_VCS-1:0] held_open;
   logic     [NUM_VCS-1:0] held_counted;
+  logic     [NUM_VCS-1:0] held_late;
   logic     [NUM_VCS-1:0] held_flush;
   logic     [NUM_VCS-1:0] at_oldest;
   pkt_age_e [NUM_VCS-1:0] age_next;
@@ -227,18 +229,21 @@ module grm_txp
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       held_open[v]    = '0;
       held_counted[v] = 1'b0;
+      held_late[v]    = 1'b0;
       held_flush[v]   = 1'b0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (second_port[v] == PORT_W'(p)) begin
           held_open[v]    = ibuf_txp_seq[p].open_seq[second_vc[v]];
           held_counted[v] = ibuf_txp_seq[p].oldest_counted[second_vc[v]];
+          held_late[v]    = ibuf_txp_seq[p].late_hit[second_vc[v]][second_seq[v]];
           held_flush[v]   = ibuf_txp_seq[p].flush;
         end
       end
 
       at_oldest[v] = (second_age[v] != PKT_GONE)
                   && (held_open[v] - second_seq[v] == pkt_seq_t'(PKT_KEPT));
-      counted_next[v] = second_counted[v] || (at_oldest[v] && held_counted[v]);
+      counted_next[v] = second_counted[v] || (at_oldest[v] && held_counted[v])
+                     || (second_age[v] != PKT_LIVE && held_late[v]);
       if (held_flush[v]) begin
         age_next[v] = PKT_GONE;
       end else if (at_oldest[v]) begin
@@ -251,8 +256,17 @@ module grm_txp
     end
   end
 
-  assign second_report = second_spill
-                      && (age_next[out_vc] == PKT_LIVE || !counted_next[out_vc]);
+  // A second word is discarded by a close in its slot, or by the port going
+  // down, which reports every VC's held word at once
+  logic [NUM_VCS-1:0] second_report;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      logic discard;
+      discard = (second_spill && out_vc == VC_W'(v)) || (!txp_port_up && second_valid[v]);
+      second_report[v] = discard && (age_next[v] == PKT_LIVE || !counted_next[v]);
+    end
+  end
 
   // ==========================================================================
   // State registers
@@ -404,16 +418,26 @@ module grm_txp
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      txp_ibuf_spill <= '0;
-    end else begin
-      txp_ibuf_spill.valid <= second_report;
-      if (second_report) begin
-        txp_ibuf_spill.in_port <= second_port[out_vc];
-        txp_ibuf_spill.in_vc   <= second_vc[out_vc];
-        txp_ibuf_spill.seq     <= second_seq[out_vc];
-        txp_ibuf_spill.age     <= age_next[out_vc];
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_report
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        txp_ibuf_spill[v].valid <= 1'b0;
+      end else begin
+        txp_ibuf_spill[v].valid <= second_report[v];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        txp_ibuf_spill[v].in_port <= '0;
+        txp_ibuf_spill[v].in_vc   <= '0;
+        txp_ibuf_spill[v].seq     <= '0;
+        txp_ibuf_spill[v].age     <= PKT_LIVE;
+      end else if (second_report[v]) begin
+        txp_ibuf_spill[v].in_port <= second_port[v];
+        txp_ibuf_spill[v].in_vc   <= second_vc[v];
+        txp_ibuf_spill[v].seq     <= second_seq[v];
+        txp_ibuf_spill[v].age     <= age_next[v];
       end
     end
   end
