@@ -52,6 +52,7 @@ typedef struct {
   int complete;
   int done;
   int delivered_port;
+  int spilled;
   int len;
   int marker;
   unsigned char *bytes;
@@ -611,6 +612,36 @@ static void take(expect_t *e, int port) {
 /* ============================================================================
  * Cut and dropped packets
  * ============================================================================ */
+/* A packet counts once as spilled, however many of its branches lose words,
+ * so the first loss marks every entry of the packet still listed */
+static void spill_once(const expect_t *e) {
+  expect_list_t *list = &lists[e->in_port][e->in_vc];
+  int in_port = e->in_port, in_vc = e->in_vc, i;
+  unsigned seq = e->seq;
+  if (e->spilled) return;
+  for (i = list->head; i < list->tail; i++)
+    if (list->item[i]->seq == seq) list->item[i]->spilled = 1;
+  model_spill_packet(in_port, in_vc);
+}
+
+/* Bytes a branch still expects: the whole packet, or the bytes accepted so
+ * far of a packet still being received */
+static const unsigned char *branch_want(const expect_t *e, int port, int *want_len,
+                                        int *want_marker) {
+  const input_t *in;
+  int skip;
+  if (e->complete) {
+    *want_len = expected_len(e, port);
+    *want_marker = e->marker;
+    return expected_bytes(e, port);
+  }
+  in = &inputs[e->in_port][e->in_vc];
+  skip = (e->del & (1u << port)) && in->len > 0;
+  *want_len = in->len - skip;
+  *want_marker = -1;
+  return in->bytes + skip;
+}
+
 /* A closed branch delivers a prefix of its bytes and an EEP. Only the oldest
  * undelivered packet of each input for this output VC may be cut, and a packet
  * still being received is compared with the bytes accepted so far. */
@@ -624,19 +655,9 @@ static int cut_match(int port, int vc, const svOpenArrayHandle bytes, int len, i
         const unsigned char *want;
         int want_len, want_marker;
         if (!waits_on(e, port, vc)) continue;
-        if (e->complete) {
-          want = expected_bytes(e, port);
-          want_len = expected_len(e, port);
-          want_marker = e->marker;
-        } else {
-          const input_t *in = &inputs[p][v];
-          int skip = (e->del & (1u << port)) && in->len > 0;
-          want = in->bytes + skip;
-          want_len = in->len - skip;
-          want_marker = -1;
-        }
-        if (model_spill_cut(p, v, e->seq, port, want, want_len, want_marker, bytes, len,
-                            end_marker)) {
+        want = branch_want(e, port, &want_len, &want_marker);
+        if (model_spill_cut(p, v, port, want, want_len, want_marker, bytes, len, end_marker)) {
+          spill_once(e);
           count_packet(GRM_PACKETS_TX, port, vc, end_marker);
           snprintf(message, sizeof message, "from <%d,%d> packet %u, cut after %d bytes", p, v,
                    e->seq, len);
@@ -645,6 +666,34 @@ static int cut_match(int port, int vc, const svOpenArrayHandle bytes, int len, i
         }
         /* As in the order check, only an entry that must arrive here hides
          * the later ones of its input */
+        if (must_arrive(e, port)) break;
+      }
+    }
+  return 0;
+}
+
+/* A link loss discards the part of a branch that the codec of the output
+ * port had received, and the router discards the rest, so the packet counts
+ * as spilled. The part is whole words of the oldest entry waiting on the
+ * output VC whose bytes it begins. Returns 0 when no entry matches. */
+int model_output_lost(int port, int vc, const svOpenArrayHandle bytes, int len) {
+  int p, v, i, k;
+  if (!port_ok(port) || !vc_ok(vc) || len <= 0 || len % 8 != 0) return 0;
+  for (p = 0; p < GRM_PORTS; p++)
+    for (v = 0; v < GRM_VCS; v++) {
+      expect_list_t *list = &lists[p][v];
+      for (i = list->head; i < list->tail; i++) {
+        expect_t *e = list->item[i];
+        const unsigned char *want;
+        int want_len, want_marker;
+        if (!waits_on(e, port, vc)) continue;
+        want = branch_want(e, port, &want_len, &want_marker);
+        for (k = 0; k < len && k < want_len; k++)
+          if (*(const unsigned char *)svGetArrElemPtr1(bytes, k) != want[k]) break;
+        if (k == len && len <= want_len) {
+          spill_once(e);
+          return 1;
+        }
         if (must_arrive(e, port)) break;
       }
     }

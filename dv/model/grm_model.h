@@ -107,6 +107,7 @@ void model_set_timeout(int port, int src_stall, int sink_stall);
 void model_allow_cut(int port, int allow);
 int  model_flush_expected(int port);
 void model_drop_input(int port);
+int  model_output_lost(int port, int vc, const svOpenArrayHandle bytes, int len);
 int  model_spill_count(int port, int vc);
 int  model_route_error_count(int port);
 void model_ecc_fatal(int port, int vc);
@@ -117,7 +118,8 @@ int  model_cut_count(void);
 void model_spill_reset(void);
 void model_spill_commit(void);
 void model_spill_lookup(int port, int vc);
-int  model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
+void model_spill_packet(int in_port, int in_vc);
+int  model_spill_cut(int in_port, int in_vc, int out_port,
                      const unsigned char *want, int want_len, int want_marker,
                      const svOpenArrayHandle bytes, int len, int end_marker);
 

@@ -8,8 +8,6 @@
 /* ============================================================================
  * State
  * ============================================================================ */
-#define SEQ_SLOTS 64
-
 typedef struct {
   int src_stall;
   int sink_stall;
@@ -26,10 +24,6 @@ static long      ecc_fatal[GRM_PORTS];
 static int       ecc_cut[GRM_PORTS][GRM_VCS];
 static long      cuts;
 
-/* Sequence numbers of recently cut packets per input, so that a packet cut
- * on several branches is counted once as spilled. Cuts count branches. */
-static unsigned  cut_seq[GRM_PORTS][GRM_VCS][SEQ_SLOTS];
-
 static int port_ok(int port) { return port >= 0 && port < GRM_PORTS; }
 
 /* ============================================================================
@@ -44,7 +38,6 @@ void model_spill_reset(void) {
   memset(route_errors, 0, sizeof route_errors);
   memset(ecc_fatal, 0, sizeof ecc_fatal);
   memset(ecc_cut, 0, sizeof ecc_cut);
-  memset(cut_seq, 0, sizeof cut_seq);
   cuts = 0;
 }
 
@@ -62,14 +55,20 @@ void model_spill_lookup(int port, int vc) {
   route_errors[port]++;
 }
 
+/* A packet that lost words on any branch, counted once by the core model,
+ * which marks every branch of the packet */
+void model_spill_packet(int in_port, int in_vc) {
+  if (port_ok(in_port) && in_vc >= 0 && in_vc < GRM_VCS) spills[in_port][in_vc]++;
+}
+
 /* A delivery of whole words of the branch's bytes followed by an EEP word is
  * a closed branch. It is accepted only where a live timer or a flush of the
  * input port can close the branch, or where an uncorrectable word of the input
- * VC replaced the rest with EEP. The EOP word alone may be the part lost. */
-int model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
+ * VC replaced the rest with EEP. The EOP word alone may be the part lost. Cuts
+ * count branches. */
+int model_spill_cut(int in_port, int in_vc, int out_port,
                     const unsigned char *want, int want_len, int want_marker,
                     const svOpenArrayHandle bytes, int len, int end_marker) {
-  unsigned *slot;
   int i;
 
   if (!port_ok(in_port) || !port_ok(out_port) || in_vc < 0 || in_vc >= GRM_VCS) return 0;
@@ -81,12 +80,6 @@ int model_spill_cut(int in_port, int in_vc, unsigned seq, int out_port,
   for (i = 0; i < len; i++)
     if (*(const unsigned char *)svGetArrElemPtr1(bytes, i) != want[i]) return 0;
   ecc_cut[in_port][in_vc] = 0;
-
-  slot = &cut_seq[in_port][in_vc][seq % SEQ_SLOTS];
-  if (*slot != seq + 1) {
-    *slot = seq + 1;
-    spills[in_port][in_vc]++;
-  }
   cuts++;
   return 1;
 }

@@ -84,7 +84,17 @@ module grm_codec_bfm
       occupied[v] = 0;
       owed[v]     = int'(ctl.depth[v]);
       applied[v]  = ctl.depth[v];
-      if (assembly[v] != null) partial++;
+      if (assembly[v] != null) begin
+        partial++;
+        if (ctl.report_lost) begin
+          byte unsigned part[];
+          part = new[assembly[v].bytes.size()];
+          foreach (part[i]) part[i] = assembly[v].bytes[i];
+          if (model_output_lost(PORT, int'(v), part, part.size()) == 0)
+            sb.error($sformatf("port %0d VC %0d: part of a packet lost with the link matches no packet owed",
+                               PORT, v));
+        end
+      end
       assembly[v] = null;
     end
     ctl.partial_discarded += longint'(partial);

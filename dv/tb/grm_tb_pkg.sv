@@ -62,6 +62,8 @@ package grm_tb_pkg;
   import "DPI-C" function int model_matched_input();
   import "DPI-C" function void model_flush_output(int port);
   import "DPI-C" function void model_loosen_output(int port);
+  import "DPI-C" function int model_output_lost(int port, int vc, input byte unsigned bytes[],
+                                                int len);
   import "DPI-C" function int model_reroute(int port, int vc);
   import "DPI-C" function int model_expect_count();
   import "DPI-C" function int model_expect_count_port(int port);
@@ -178,6 +180,10 @@ package grm_tb_pkg;
 
     // packets routed here before a link loss may or may not arrive
     bit          loosen_on_down = 1'b0;
+
+    // a link loss reports the packets whose received part it discards, so
+    // that the model counts them as spilled
+    bit          report_lost = 1'b0;
 
     function new(int p);
       port = p;

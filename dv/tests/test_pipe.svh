@@ -760,6 +760,126 @@ task automatic test_pipe_spill_interleaved();
 endtask
 
 // ============================================================================
+// pipe_spill_branches_late
+// ============================================================================
+// A multicast of 20 bytes from <1,5>, deleted on ports 6 and 7, leaves two
+// words on each branch, and both second words wait for credits that the
+// codecs hold back. Later packets of the same input VC leave meanwhile, so
+// the discards can come after the packet's mark is forgotten at the input.
+// The sink timers discard the second words in the same cycle, in
+// consecutive cycles or far apart, or one branch gets its credit. The
+// packet must count once in every case.
+localparam int PIPE_LA_FORKED = 147;
+
+task automatic pipe_branches_late(input int limits[2], input int later, input bit release_one,
+                                  input string what);
+  int held[2] = '{6, 7};
+  int cuts;
+
+  foreach (held[i]) tmo_set(held[i], 0, limits[i]);
+  cfg_commit();
+  foreach (held[i]) tmo_clog(held[i], 2);
+  cuts = model_cut_count();
+
+  send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(PIPE_LA_FORKED, 20));
+  for (int i = 0; i < later; i++)
+    send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(4, 24 + 8 * (i % 3)));
+  if (release_one) begin
+    repeat (100) @(posedge clk);
+    tmo_unclog(held[1]);
+  end
+  repeat (limits[0] > limits[1] ? limits[0] + 200 : limits[1] + 200) @(posedge clk);
+
+  foreach (held[i]) tmo_unclog(held[i]);
+  expect_quiet(what);
+  tmo_check_cuts(what, cuts, release_one ? 1 : 2);
+  $display("PIPE SPILL %s: model counts %0d spilled packets on <%0d,%0d>", what,
+           model_spill_count(PIPE_SPILL_SRC, PIPE_SPILL_VC), PIPE_SPILL_SRC, PIPE_SPILL_VC);
+  tmo_check_spills(what);
+
+  foreach (held[i]) begin
+    tmo_set(held[i], 0, 0);
+    codec_restart(held[i], 32);
+  end
+  cfg_commit();
+endtask
+
+task automatic test_pipe_spill_branches_late();
+  cfg_route(PIPE_LA_FORKED, (1 << 6) | (1 << 7), MODE_MCAST, (1 << 6) | (1 << 7));
+  cfg_commit();
+  pipe_branches_late('{150, 150}, 6, 1'b0, "pipe_spill_branches_late, same cycle, mark forgotten");
+  pipe_branches_late('{150, 151}, 6, 1'b0, "pipe_spill_branches_late, next cycle, mark forgotten");
+  pipe_branches_late('{120, 260}, 9, 1'b0, "pipe_spill_branches_late, far apart, mark forgotten");
+  pipe_branches_late('{150, 151}, 5, 1'b0, "pipe_spill_branches_late, next cycle, oldest mark");
+  pipe_branches_late('{150, 150}, 4, 1'b0, "pipe_spill_branches_late, same cycle, mark kept");
+  pipe_branches_late('{150, 0}, 7, 1'b1, "pipe_spill_branches_late, one branch delivered");
+  pipe_branches_late('{150, 151}, 14, 1'b0, "pipe_spill_branches_late, next cycle, fourteen later");
+endtask
+
+// ============================================================================
+// pipe_spill_port_down
+// ============================================================================
+// A deleted packet of 20 bytes leaves two words at each of its outputs, and
+// the second word of its tail waits for a credit when the link of an output
+// falls. The router drops the second word, and the codec drops the two words
+// it received. The packet counts once, also when another branch of it loses
+// its second word to a sink timer or to a second link loss, and also after
+// later packets of the input VC have left.
+task automatic pipe_link_loss(input int port);
+  grm_port_ctl ctl;
+  ctl = port_ctl(port);
+  ctl.report_lost = 1'b1;
+  ctl.link_req = 1'b0;
+  repeat (30) @(posedge clk);
+  ctl.link_req = 1'b1;
+  wait_port_up(port);
+  ctl.report_lost = 1'b0;
+endtask
+
+task automatic pipe_port_down(input int address, input int later, input int second_loss,
+                              input string what);
+  int held[2] = '{6, 7};
+
+  tmo_set(7, 0, second_loss == 1 ? 150 : 0);
+  cfg_commit();
+  foreach (held[i]) tmo_clog(held[i], 2);
+
+  send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(address, 20));
+  for (int i = 0; i < later; i++)
+    send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(4, 24 + 8 * (i % 3)));
+  repeat (100) @(posedge clk);
+  pipe_link_loss(6);
+  if (second_loss == 2) pipe_link_loss(7);
+  repeat (200) @(posedge clk);
+
+  foreach (held[i]) tmo_unclog(held[i]);
+  expect_quiet(what);
+  $display("PIPE SPILL %s: model counts %0d spilled packets on <%0d,%0d>", what,
+           model_spill_count(PIPE_SPILL_SRC, PIPE_SPILL_VC), PIPE_SPILL_SRC, PIPE_SPILL_VC);
+  tmo_check_spills(what);
+
+  // the output VCs carry whole packets again
+  send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(PIPE_LA_FORKED, 20));
+  expect_quiet({what, ", next packet"});
+  tmo_set(7, 0, 0);
+  cfg_commit();
+  foreach (held[i]) codec_restart(held[i], 32);
+endtask
+
+task automatic test_pipe_spill_port_down();
+  cfg_route(PIPE_LA_FORKED, (1 << 6) | (1 << 7), MODE_MCAST, (1 << 6) | (1 << 7));
+  cfg_commit();
+  pipe_port_down(6, 0, 0, "pipe_spill_port_down, unicast");
+  pipe_port_down(6, 7, 0, "pipe_spill_port_down, unicast, mark forgotten");
+  pipe_port_down(PIPE_LA_FORKED, 0, 0, "pipe_spill_port_down, multicast, other branch delivered");
+  pipe_port_down(PIPE_LA_FORKED, 0, 1, "pipe_spill_port_down, multicast, other branch timed out");
+  pipe_port_down(PIPE_LA_FORKED, 6, 1,
+                 "pipe_spill_port_down, multicast, other branch timed out, mark forgotten");
+  pipe_port_down(PIPE_LA_FORKED, 2, 2, "pipe_spill_port_down, multicast, both links lost");
+  pipe_port_down(PIPE_LA_FORKED, 8, 2, "pipe_spill_port_down, multicast, both links lost, mark forgotten");
+endtask
+
+// ============================================================================
 // pipe_source_limit
 // ============================================================================
 // Source limits of a few cycles, with the words of each packet spaced at
@@ -818,6 +938,8 @@ task automatic run_pipe_test(input string name, output bit handled);
     "pipe_spill_second_word": test_pipe_spill_second_word();
     "pipe_spill_interleaved": test_pipe_spill_interleaved();
     "pipe_source_limit":      test_pipe_source_limit();
+    "pipe_spill_branches_late": test_pipe_spill_branches_late();
+    "pipe_spill_port_down":   test_pipe_spill_port_down();
     default:                  handled = 1'b0;
   endcase
 endtask
