@@ -110,6 +110,7 @@ module grm_txp
   logic                               second_load;
   logic                               second_clear;
   logic                               second_spill;
+  logic      [  NUM_VCS-1:0]          second_report;
 
   logic                               send_valid;
   word_t                              send_word;
@@ -258,8 +259,6 @@ module grm_txp
 
   // A second word is discarded by a close in its slot, or by the port going
   // down, which reports every VC's held word at once
-  logic [NUM_VCS-1:0] second_report;
-
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       logic discard;
