@@ -22,7 +22,7 @@ module tb_txp;
   logic         [NUM_VCS-1:0] codec_credit;
   link_word_t                 tx_word;
   logic         [NUM_VCS-1:0] credit_return;
-  second_spill_t              second_spill;
+  second_spill_t [NUM_VCS-1:0] second_spill;
   port_events_t               events;
   pkt_seq_state_t [NUM_PORTS-1:0] seq_state;
 
@@ -105,6 +105,7 @@ module tb_txp;
   packet_c                   waiting        [   NUM_VCS] [          $];
   packet_c                   current        [   NUM_VCS];
   expect_c                   expected       [   NUM_VCS] [          $];
+  expect_c                   fatal_exp      [   NUM_VCS];
   byte_t                     received       [   NUM_VCS] [          $];
 
   int                        matcher_credit [   NUM_VCS];
@@ -132,6 +133,7 @@ module tb_txp;
   logic                      held_counted   [   NUM_VCS];
   pkt_age_e                  held_age       [   NUM_VCS];
   int unsigned               spill_due_cycle[          $];
+  int                        spill_due_vc   [          $];
   int                        stale_slots;
   logic                      port_up_q;
   logic                      link_up_q;
@@ -146,6 +148,8 @@ module tb_txp;
   int unsigned               num_stale;
   int unsigned               num_report     [         3];
   int unsigned               num_quiet;
+  int unsigned               num_late;
+  int unsigned               num_lost;
 
   task automatic fail(string msg);
     $display("tb_txp: cycle %0d: %s", cycle, msg);
@@ -230,17 +234,26 @@ module tb_txp;
         else if (($urandom % 16) < advance_per_16) open_count[p][v]++;
         seq_state[p].open_seq[v]       = seq_of(open_count[p][v]);
         seq_state[p].oldest_counted[v] = ($urandom % 4) == 0;
+        for (int k = 0; k < PKT_SLOTS; k++) seq_state[p].late_hit[v][k] = ($urandom % 32) == 0;
       end
     end
   endtask
 
-  // Age of each held second word in this cycle, and its count so far
+  // Age of each held second word in this cycle, and its count so far. A
+  // report of its packet from another output counts it once it is past the
+  // live age.
   task automatic age_held();
     for (int c = 0; c < NUM_VCS; c++) begin
-      int p, v, behind;
+      int       p, v, behind;
+      pkt_age_e last_age;
       if (!second_due[c]) continue;
       p = second_src[c].in_port;
       v = second_src[c].in_vc;
+      last_age = held_age[c];
+      if (last_age != PKT_LIVE && seq_state[p].late_hit[v][seq_of(held_packet[c])]) begin
+        if (!held_counted[c]) num_late++;
+        held_counted[c] = 1'b1;
+      end
       if (seq_state[p].flush) held_flushed[c] = 1'b1;
       behind = open_count[p][v] - held_packet[c];
       if (held_flushed[c] || behind > int'(PKT_KEPT)) begin
@@ -272,11 +285,15 @@ module tb_txp;
 
     if (stale_slots > 0) begin
       // Slots granted before the port went down. In the cycle link_up falls
-      // the port is still up, so no second word is owed there.
+      // the port is still up, so a second slot goes only to a VC that owes
+      // its second word, and a word only to one that does not.
       grant.valid      = 1'b1;
       grant.kind       = slot_kind_e'($urandom % 3);
-      if (port_up && grant.kind == SLOT_SECOND) grant.kind = SLOT_WORD;
       grant.out_vc     = VC_W'($urandom);
+      if (port_up && grant.kind == SLOT_SECOND && !second_due[grant.out_vc])
+        grant.kind = SLOT_WORD;
+      if (port_up && grant.kind == SLOT_WORD && second_due[grant.out_vc])
+        grant.kind = SLOT_SECOND;
       grant.head       = 1'($urandom);
       grant.tail       = 1'($urandom);
       grant.tail_past0 = 1'($urandom);
@@ -330,6 +347,7 @@ module tb_txp;
         report.age = held_age[v];
         spill_due.push_back(report);
         spill_due_cycle.push_back(cycle + 1);
+        spill_due_vc.push_back(v);
         num_report[held_age[v]]++;
       end else begin
         num_quiet++;
@@ -386,7 +404,8 @@ module tb_txp;
       slot.word      = word_t'({$urandom, $urandom, $urandom});
       if (pkt.fatal_word < 0) begin
         pkt.fatal_word = index;
-        expected[v].push_back(expect_of(pkt, 1'b0));
+        fatal_exp[v] = expect_of(pkt, 1'b0);
+        expected[v].push_back(fatal_exp[v]);
       end
       num_fatal++;
     end
@@ -511,15 +530,45 @@ module tb_txp;
 
   // A discarded second word is reported with the input of its packet
   task automatic check_second_spill();
-    if (second_spill.valid) begin
-      if (spill_due.size() == 0 || spill_due_cycle[0] != cycle)
-        fail("spill reported without a discarded second word");
-      if (second_spill != spill_due[0])
-        fail($sformatf("spill reported for %p, expected %p", second_spill, spill_due[0]));
-      void'(spill_due.pop_front());
-      void'(spill_due_cycle.pop_front());
-    end else if (spill_due.size() > 0 && spill_due_cycle[0] <= cycle) begin
-      fail($sformatf("spill of %p not reported", spill_due[0]));
+    for (int v = 0; v < NUM_VCS; v++) begin
+      int hit;
+      if (!second_spill[v].valid) continue;
+      hit = -1;
+      foreach (spill_due[i]) if (hit < 0 && spill_due_vc[i] == v && spill_due_cycle[i] == cycle) hit = i;
+      if (hit < 0) fail($sformatf("spill reported on VC %0d without a discarded second word", v));
+      if (second_spill[v] != spill_due[hit])
+        fail($sformatf("spill reported on VC %0d for %p, expected %p", v, second_spill[v],
+                       spill_due[hit]));
+      spill_due.delete(hit);
+      spill_due_cycle.delete(hit);
+      spill_due_vc.delete(hit);
+    end
+    if (spill_due.size() > 0 && spill_due_cycle[0] <= cycle)
+      fail($sformatf("spill of %p on VC %0d not reported", spill_due[0], spill_due_vc[0]));
+  endtask
+
+  // The port going down drops every held second word at once, and each is
+  // reported as a close would report it
+  task automatic lose_seconds();
+    if (port_up || !port_up_q) return;
+    for (int c = 0; c < NUM_VCS; c++) begin
+      if (!second_due[c]) continue;
+      second_due[c] = 1'b0;
+      if (second_pkt[c].fatal_word >= 0) continue;
+      void'(expected[c].pop_back());
+      if (held_age[c] == PKT_LIVE || !held_counted[c]) begin
+        second_spill_t report;
+        report     = second_src[c];
+        report.seq = seq_of(held_packet[c]);
+        report.age = held_age[c];
+        spill_due.push_back(report);
+        spill_due_cycle.push_back(cycle + 1);
+        spill_due_vc.push_back(c);
+        num_report[held_age[c]]++;
+      end else begin
+        num_quiet++;
+      end
+      num_lost++;
     end
   endtask
 
@@ -542,6 +591,10 @@ module tb_txp;
   task automatic take_port_down();
     check_accounts();
     for (int v = 0; v < NUM_VCS; v++) begin
+      // A packet cut by an uncorrectable word may still owe its EEP, which
+      // the port going down drops with the branch
+      if (current[v] != null && current[v].fatal_word >= 0)
+        foreach (expected[v][i]) if (expected[v][i] == fatal_exp[v]) expected[v].delete(i);
       if (current[v] != null) packets_done++;
       current[v]        = null;
       matcher_credit[v] = 0;
@@ -583,6 +636,8 @@ module tb_txp;
     num_down       = 0;
     num_stale      = 0;
     num_quiet      = 0;
+    num_late       = 0;
+    num_lost       = 0;
     advance_per_16 = 2;
     foreach (num_report[k]) num_report[k] = 0;
     foreach (open_count[p, v]) open_count[p][v] = 0;
@@ -636,7 +691,7 @@ module tb_txp;
         down_cycles--;
         port_up = down_cycles > 0 ? 1'b0 : 1'b1;
         link_up = down_cycles <= 1;
-      end else if (packets_done >= CLEAN_PACKETS && packets_made < NUM_PACKETS && second_due == '0 &&
+      end else if (packets_done >= CLEAN_PACKETS && packets_made < NUM_PACKETS &&
                    stale_slots == 0 && ($urandom % 1500) == 0) begin
         take_port_down();
         down_cycles = 2 + $urandom % 5;
@@ -652,6 +707,7 @@ module tb_txp;
 
       drive_seq();
       age_held();
+      lose_seconds();
       grant_slot();
       drive_credits();
       port_up_q = port_up;
@@ -688,7 +744,7 @@ module tb_txp;
       fail("an error, close, second slot or port-down case was never exercised");
     end
     if (num_report[PKT_LIVE] == 0 || num_report[PKT_OLDEST] == 0 || num_report[PKT_GONE] == 0 ||
-        num_quiet == 0) begin
+        num_quiet == 0 || num_late == 0 || num_lost == 0) begin
       fail("a discarded second word of some packet age was never reported or left out");
     end
     $display("tb_txp: %0d packets, %0d uncorrectable words, %0d closes, %0d second slots",
@@ -696,6 +752,8 @@ module tb_txp;
     $display("tb_txp: %0d second words discarded by a close", num_second_close);
     $display("tb_txp: reported live %0d, oldest %0d, gone %0d, already counted %0d",
              num_report[PKT_LIVE], num_report[PKT_OLDEST], num_report[PKT_GONE], num_quiet);
+    $display("tb_txp: %0d held second words taken as counted by a late report, %0d lost with the port",
+             num_late, num_lost);
     $display("tb_txp: %0d port-down pulses, %0d stale slots, %0d cycles", num_down, num_stale,
              cycle);
     $display("TEST PASSED");
