@@ -86,11 +86,10 @@ module grm_codec_bfm
       applied[v]  = ctl.depth[v];
       if (assembly[v] != null) begin
         partial++;
-        if (ctl.report_lost) begin
-          byte unsigned part[];
-          part = new[assembly[v].bytes.size()];
-          foreach (part[i]) part[i] = assembly[v].bytes[i];
-          if (model_output_lost(PORT, int'(v), part, part.size()) == 0)
+        if (ctl.report_lost && assembly[v].bytes.size() <= MAX_BYTES) begin
+          byte_buf_t part;
+          foreach (assembly[v].bytes[i]) part[i] = assembly[v].bytes[i];
+          if (model_output_lost(PORT, int'(v), part, assembly[v].bytes.size()) == 0)
             sb.error($sformatf("port %0d VC %0d: part of a packet lost with the link matches no packet owed",
                                PORT, v));
         end
