@@ -21,16 +21,25 @@ The gaps below remain in the units as they stand.
    * - Gap
      - State today
    * - Spill count of a discarded second word
-     - Each input VC numbers its packets in the order their tails leave the
-       window, and the number of the packet travels with each word read to
-       the outputs, so a second word discarded at an output marks its own
-       packet. The input buffer keeps the marks of the last five packets
-       that left and reports a later discard only if its packet was not yet
-       counted. A multicast packet whose branches discard second words at
-       two outputs after five more packets of its input VC have left, or
-       whose first discard falls in the cycle its mark is dropped, can be
-       counted twice. A second word dropped because its output port goes
-       down is not reported.
+     - Each input VC numbers its packets modulo eight in the order their
+       tails leave the window, and an output that holds a second word
+       follows its packet's age at the input. Once the packet's mark is
+       dropped, five packets later, the first output to discard a second
+       word of it counts the packet, and the input buffer returns that
+       report to every output in the same cycle, so the other branches stay
+       quiet. A packet eight numbers newer that discards a second word late
+       as well is taken for the older one. If an older packet still holds a
+       second word at another output by then, which needs that output VC to
+       wait for a credit while 13 or more later packets of its input VC
+       leave, its own discard is not counted. No test produces this.
+   * - Spill count of a word dropped with its port
+     - A slot that the matcher committed while its output port was up is
+       dropped at the transmit port if the port falls before the slot
+       leaves. A tail dropped so belongs to a packet that the input buffer
+       has already released, so the packet is not counted as spilled
+       unless it loses another word. This was found by reading the RTL and
+       no test checks it, because the model does not count the losses of a
+       link in random traffic.
    * - Lookups of one VC
      - A VC raises no lookup in the two cycles after an acknowledge, nor
        while the allocator holds one of its results waiting for output VCs,
@@ -951,6 +960,14 @@ with seed 15 over the files of the units in ``make mutants``.
 
 Checks Not Yet in CI
 ====================
+
+The spill-count changes of this release in the input buffer, the transmit
+port and ``grm_top`` were checked by ``make lint`` and by the unit tests of
+the input buffer (seeds 1 and 2) and of the transmit port (seeds 1 to 5).
+The top-level build with them, and with the tests ``pipe_spill_branches_late``
+and ``pipe_spill_port_down`` and the model's count of spilled packets, has
+not been run, so neither these tests nor the other top-level tests have run
+on this RTL.
 
 ``make pnr`` is not run yet. The performance figures run outside
 ``make test`` because each takes minutes. The Verilator lint of the build

@@ -27,7 +27,13 @@ The packet model also counts the packets received and sent on every
 <port,VC>, the packets spilled and the routing errors, as the statistics
 counters must. A packet with a branch made optional by a link loss or a
 disable may or may not have been spilled and counted as a routing error, so
-those two counters are checked against a range after such events. An end
+those two counters are checked against a range after such events. A packet
+counts once as spilled however many of its branches lose words, because the
+model marks every branch of the packet at its first loss. The part of a
+branch that a codec model held when its link fell is reported to the model,
+which counts its packet as spilled, only in tests that ask for it, because
+the model cannot tell in general which packets a link loss cut before any
+of their words arrived. An end
 word on the transmit pins in the cycle in which ``link_up`` falls is void at
 the codec, and the sent counters of its output VC may include it or not.
 
@@ -143,10 +149,13 @@ The unit testbenches are listed in the following table.
      - Deleted and whole packets of every end-marker position and length,
        VCs interleaved, second words granted later with their own credit,
        ECC-fatal words, closes and port-down pulses, the sent byte stream
-       checked per VC. Each discarded second word must be reported with the
-       packet number taken with its tail and the packet's age at the input,
-       which the testbench follows without wrapping while the open numbers
-       advance at random rates and inputs are flushed.
+       checked per VC. Each second word discarded by a close or by the port
+       going down must be reported on its own output VC with the packet
+       number taken with its tail and the packet's age at the input, which
+       the testbench follows without wrapping while the open numbers
+       advance at random rates and inputs are flushed. A held word past the
+       live age whose packet the input reports as counted by another output
+       must stay quiet.
    * - ``unit_cfg``
      - Every register against a register model, VN_MAP and ROUTE rejection,
        strobe rejection, commit of written entries only with a forced upset
@@ -471,6 +480,19 @@ The top-level tests are listed in the following table.
        VC, whole or spilled at their lookup, before, between and after the
        releases. Every SPILL counter is compared with the model. Three
        seeds.
+   * - ``pipe_spill_branches_late``
+     - A multicast deleted on two clogged outputs leaves a second word at
+       each, and four to fourteen later packets of its input VC leave before
+       the sink timers discard them in the same cycle, in consecutive cycles
+       or far apart, or before one branch gets its credit. The packet must
+       count once on the SPILL counters, as in the model.
+   * - ``pipe_spill_port_down``
+     - A deleted packet, unicast or multicast on two outputs, holds its
+       second words at clogged outputs when the link of one output falls,
+       with zero to eight later packets of its input VC. The other branch
+       is delivered, closed by its sink timer or lost with a second link
+       loss. The codec model reports the part of the branch it discards, and
+       the packet must count once on the SPILL counters, as in the model.
    * - ``pipe_source_limit``
      - Source limits of 2 to 8 cycles, with the words of a packet spaced
        from one cycle up to the limit on the pins. No packet may be cut.
@@ -1113,6 +1135,74 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - data
      - ``unit_ibuf``
      - Killed by a check of the testbench: a link error not reported once at cycle 13,049
+
+Matcher Pipeline Faults
+-----------------------
+
+The top-level tests of the matcher pipeline (the ``pipe_*`` entries of
+``dv/tests/top_tests.txt``) have deliberate test bugs of their own in
+``dv/mutants/pipe_mutants.tsv``. Each row is a one-line fault, written by
+hand in the logic that its tests are about, and names the tests that must
+catch it. The rows are run outside ``make mutants`` and CI, because every
+row needs a top-level build of its own, by
+``scripts/mutant_run.sh -t dv/mutants/pipe_mutants.tsv``, which builds each
+fault once in a copy and runs every test of its row on seed 1. A catch counts
+as for the drawn table. The faults are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 38 32
+
+   * - ID
+     - File
+     - Fault
+     - Tests
+   * - P01
+     - ``grm_xsch_req.sv``
+     - A request with one charged grant in flight looks for one credit
+       instead of two
+     - ``pipe_last_credit``, ``pipe_credit_stream``,
+       ``pipe_short_contention``, ``pipe_stress``
+   * - P02
+     - ``grm_xsch_req.sv``
+     - An owed EEP or second word no longer holds back the next word of its
+       output VC
+     - ``pipe_deleted_straight``, ``pipe_short_contention``,
+       ``pipe_repeated_close``, ``pipe_spill_second_word``
+   * - P03
+     - ``grm_xsch_req.sv``
+     - The source timer runs while a grant of its VC is in flight
+     - ``pipe_source_limit``, ``pipe_source_run``
+   * - P04
+     - ``grm_xsch.sv``
+     - A close or a port going down no longer kills the final grant that
+       it meets
+     - ``pipe_inflight_cut``, ``pipe_down_inflight``,
+       ``pipe_abort_inflight``, ``pipe_flush_waiting``, ``pipe_stress``
+   * - P05
+     - ``grm_txp.sv``
+     - A second word discarded by a close is not reported to the spill
+       count
+     - ``pipe_spill_second_word``, ``pipe_spill_interleaved``
+   * - P06
+     - ``grm_conn.sv``
+     - A flush keeps the waiting requests of its port
+     - ``pipe_flush_waiting``
+   * - P07
+     - ``grm_xsch_credit.sv``
+     - An owed EEP or second word is paid without a credit
+     - ``pipe_stall_rate``, ``pipe_repeated_close``
+   * - P08
+     - ``grm_sched_pkg.sv``
+     - A deleted head that is not the tail is charged a credit
+     - ``pipe_deleted_heads``, ``pipe_credit_stream``,
+       ``pipe_deleted_straight``
+
+No row has a result yet. The rows were to be run on the RTL of commit
+e5f4a9d, before the spill-count changes of this release, and the builds of
+P01 and P04 were stopped when the build machine ran out of memory, so no
+test of the table has been run against its fault. Until they are run, no
+``pipe_*`` test is shown to fail on a fault of its own logic.
 
 Performance Figures
 ===================

@@ -18,3 +18,21 @@ M36 to M39 (seed 15). A unit's rows take part in `make mutants` once its
 own tests pass. The result of every row, with the check, assertion or
 watchdog that caught it, is given in the verification plan (section
 Deliberate Test Faults).
+
+## Matcher pipeline faults
+
+The rows of `pipe_mutants.tsv` are deliberate test bugs of their own, one-line
+faults in the logic of the matcher pipeline and its neighbours, written by
+hand so that every top-level test of the matcher pipeline (the `pipe_*`
+entries of `dv/tests/top_tests.txt`) has a fault that it must catch. They are
+not part of the drawn table and not part of `make mutants` or CI, because each
+row needs a top-level build of its own. A row may name several tests,
+separated by commas, and each runs on seed 1 against the one build of its
+fault. The table is run by
+
+    scripts/mutant_run.sh -t dv/mutants/pipe_mutants.tsv build xsch txp conn sched
+
+which writes its results to `build/pipe_mutants/results.txt`. Every top-level
+build in the copies takes several GB, so `MUTANT_JOBS=1` is advised. The RTL
+that the rows were run on and their results are given in the verification
+plan (section Deliberate Test Faults).
