@@ -962,7 +962,8 @@ Checks Not Yet in CI
 ====================
 
 The spill-count changes of this release in the input buffer, the transmit
-port and ``grm_top`` were checked by ``make lint`` and by the unit tests of
+port and ``grm_top`` were checked by ``make lint``, by a Verilator lint of
+the top-level testbench with its model and tests, and by the unit tests of
 the input buffer (seeds 1 and 2) and of the transmit port (seeds 1 to 5).
 The top-level build with them, and with the tests ``pipe_spill_branches_late``
 and ``pipe_spill_port_down`` and the model's count of spilled packets, has
