@@ -37,12 +37,12 @@ module grm_ibuf_descq
     output logic       [$clog2(DEPTH+1)-1:0] count,
 
     // Packets claimed for lookup and looked up
-    output logic [1:0] claims,
-    output logic [1:0] looked
+    output logic [2:0] claims,
+    output logic [2:0] looked
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned CLAIMS = 3;
+  localparam int unsigned CLAIMS = 7;
   localparam int unsigned CLAIM_W = $bits(claims);
   localparam int unsigned MAX_LOOKED = 2;
 
@@ -111,47 +111,67 @@ module grm_ibuf_descq
   // ==========================================================================
   // Packets claimed for lookup
   // ==========================================================================
-  // Claims hold the address bytes of the VC's packets from the oldest one
-  // whose tail is still buffered, in order, up to the newest head captured.
-  // The first looked_q of them are looked up. A relookup hands the newest
-  // looked-up claim back, and a tail that leaves retires the oldest.
+  // Claims hold the VC's packets from the oldest one whose tail is still
+  // buffered, in order. The first looked_q of them are looked up. A relookup
+  // hands the newest looked-up claim back, and a tail that leaves retires
+  // the oldest.
+  //
+  // A head written while a claim is free and no older head waits is claimed
+  // with its address byte from the write path. Heads written while every
+  // claim is taken wait, and the oldest of them takes the next free claim
+  // blank. A blank is filled when its head is found in the queue, and the
+  // heads written after it are claimed from the write path again. Without
+  // the blanks, a backlog of more packets than claims would leave every
+  // later head to the queue search, which finds it too late for its lookup.
   logic   [   CLAIMS-1:0][7:0] claim_q;
-  claim_t                      claims_q;
+  logic   [   CLAIMS-1:0]      known_q;
+  claim_t                      taken_q;
   claim_t                      looked_q;
-  logic                        fresh_q;
   logic                        front_open_q;
   logic   [BUF_CNT_W-1:0]      unclaimed_q;
   logic                        head_left;
   logic                        tail_left;
   logic                        acked;
   logic                        relooked;
-  claim_t                      claims_kept;
+  claim_t                      taken_kept;
+  claim_t                      taken_d;
   claim_t                      claims_d;
   claim_t                      looked_d;
-  logic                        fresh_kept;
-  logic                        capture;
-  logic   [          7:0]      capture_byte;
+  logic   [   CLAIMS-1:0][7:0] claim_d;
+  logic   [   CLAIMS-1:0]      known_d;
+  logic                        blank_valid;
+  claim_t                      blank;
+  logic                        fill;
+  logic                        append;
   logic                        found;
   logic   [          7:0]      found_byte;
-  logic                        direct;
 
-  assign head_left   = pop && entry_valid[0] && front.head;
-  assign tail_left   = pop && entry_valid[0] && front.tail;
-  assign acked       = req_valid && hdr_ibuf_ack;
-  assign relooked    = conn_ibuf_relookup && (looked_q != '0);
+  assign head_left  = pop && entry_valid[0] && front.head;
+  assign tail_left  = pop && entry_valid[0] && front.tail;
+  assign acked      = req_valid && hdr_ibuf_ack;
+  assign relooked   = conn_ibuf_relookup && (looked_q != '0);
 
-  assign claims_kept = claims_q - claim_t'(tail_left);
-  assign looked_d    = looked_q + claim_t'(acked) - claim_t'(relooked) - claim_t'(tail_left);
+  assign taken_kept = taken_q - claim_t'(tail_left);
+  assign looked_d   = looked_q + claim_t'(acked) - claim_t'(relooked) - claim_t'(tail_left);
 
-  // The newest claim stays fresh until its first lookup
-  assign fresh_kept  = fresh_q && !(acked && (looked_q + claim_t'(1) == claims_q));
+  // Oldest blank claim
+  always_comb begin
+    blank_valid = 1'b0;
+    blank       = '0;
+    for (int slot = CLAIMS - 1; slot >= 0; slot--) begin
+      if (claim_t'(slot) < taken_q && !known_q[slot]) begin
+        blank_valid = 1'b1;
+        blank       = claim_t'(slot);
+      end
+    end
+  end
 
-  // Oldest unclaimed head in the queue: the claimed heads still buffered
-  // come first, so it is the head that follows that many others.
+  // Head of the oldest blank: the heads of the claims ahead of it that are
+  // still buffered come first, so it is the head that follows that many
   always_comb begin
     claim_t seen;
     claim_t skip;
-    skip       = claims_q - claim_t'(front_open_q);
+    skip       = blank - claim_t'(front_open_q);
     seen       = '0;
     found      = 1'b0;
     found_byte = '0;
@@ -166,44 +186,68 @@ module grm_ibuf_descq
     end
   end
 
-  // A head written while no older head waits is captured from the write path
-  assign direct       = enq_head && (unclaimed_q == '0);
-  assign capture      = !fresh_kept && ((unclaimed_q != '0) ? found : direct);
-  assign capture_byte = (unclaimed_q != '0) ? found_byte : enq_addr_byte;
-  assign claims_d     = claims_kept + claim_t'(capture);
+  assign fill   = blank_valid && found;
+  assign append = (taken_kept < claim_t'(CLAIMS)) && (enq_head || (unclaimed_q != '0));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      claims_q     <= '0;
-      looked_q     <= '0;
-      fresh_q      <= 1'b0;
-      front_open_q <= 1'b0;
-      unclaimed_q  <= '0;
-    end else if (clear) begin
-      claims_q     <= '0;
-      looked_q     <= '0;
-      fresh_q      <= 1'b0;
-      front_open_q <= 1'b0;
-      unclaimed_q  <= '0;
-    end else begin
-      claims_q     <= claims_d;
-      looked_q     <= looked_d;
-      fresh_q      <= capture || fresh_kept;
-      front_open_q <= head_left ? !tail_left : (front_open_q && !tail_left);
-      unclaimed_q  <= unclaimed_q + BUF_CNT_W'(enq_head) - BUF_CNT_W'(capture);
+  // Claims after the pop, the fill and the new claim
+  always_comb begin
+    for (int unsigned slot = 0; slot < CLAIMS; slot++) begin
+      if (tail_left) begin
+        claim_d[slot] = claim_q[(slot+1)%CLAIMS];
+        known_d[slot] = (slot + 1 < CLAIMS) && known_q[(slot+1)%CLAIMS];
+      end else begin
+        claim_d[slot] = claim_q[slot];
+        known_d[slot] = known_q[slot];
+      end
+      if (fill && blank - claim_t'(tail_left) == claim_t'(slot)) begin
+        claim_d[slot] = found_byte;
+        known_d[slot] = 1'b1;
+      end
+      if (append && taken_kept == claim_t'(slot)) begin
+        claim_d[slot] = enq_addr_byte;
+        known_d[slot] = (unclaimed_q == '0);
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!clear) begin
-      for (int unsigned slot = 0; slot < CLAIMS; slot++) begin
-        if (capture && claims_kept == claim_t'(slot)) begin
-          claim_q[slot] <= capture_byte;
-        end else if (tail_left) begin
-          claim_q[slot] <= claim_q[(slot+1)%CLAIMS];
-        end
-      end
+  assign taken_d = taken_kept + claim_t'(append);
+
+  // Claims with their bytes, from the oldest
+  always_comb begin
+    logic gap;
+    gap      = 1'b0;
+    claims_d = '0;
+    for (int unsigned slot = 0; slot < CLAIMS; slot++) begin
+      if (claim_t'(slot) >= taken_d || !known_d[slot]) gap = 1'b1;
+      if (!gap) claims_d = claims_d + claim_t'(1);
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q      <= '0;
+      looked_q     <= '0;
+      known_q      <= '0;
+      front_open_q <= 1'b0;
+      unclaimed_q  <= '0;
+    end else if (clear) begin
+      taken_q      <= '0;
+      looked_q     <= '0;
+      known_q      <= '0;
+      front_open_q <= 1'b0;
+      unclaimed_q  <= '0;
+    end else begin
+      taken_q      <= taken_d;
+      looked_q     <= looked_d;
+      known_q      <= known_d;
+      front_open_q <= head_left ? !tail_left : (front_open_q && !tail_left);
+      unclaimed_q  <= unclaimed_q + BUF_CNT_W'(enq_head) - BUF_CNT_W'(append);
+    end
+  end
+
+  // Address bytes need no reset, known_q qualifies them
+  always_ff @(posedge clk) begin
+    if (!clear) claim_q <= claim_d;
   end
 
   // ==========================================================================
@@ -226,15 +270,7 @@ module grm_ibuf_descq
   always_comb begin
     next_byte = '0;
     for (int unsigned slot = 0; slot < CLAIMS; slot++) begin
-      if (looked_d == claim_t'(slot)) begin
-        if (capture && claims_kept == claim_t'(slot)) begin
-          next_byte = capture_byte;
-        end else if (tail_left) begin
-          next_byte = claim_q[(slot+1)%CLAIMS];
-        end else begin
-          next_byte = claim_q[slot];
-        end
-      end
+      if (looked_d == claim_t'(slot)) next_byte = claim_d[slot];
     end
   end
 
@@ -256,7 +292,7 @@ module grm_ibuf_descq
 
   assign req_valid     = req_valid_q;
   assign req_addr_byte = req_addr_byte_q;
-  assign claims        = claims_q;
+  assign claims        = taken_q;
   assign looked        = looked_q;
 
   // ==========================================================================

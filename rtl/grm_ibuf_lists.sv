@@ -128,8 +128,8 @@ module grm_ibuf_lists
   logic  [NUM_VCS-1:0][   COUNT_W-1:0] queued;
   // Read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [NUM_VCS-1:0][           1:0] claim_count;
-  logic  [NUM_VCS-1:0][           1:0] looked_count;
+  logic  [NUM_VCS-1:0][           2:0] claim_count;
+  logic  [NUM_VCS-1:0][           2:0] looked_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin

@@ -34,8 +34,8 @@ module grm_ibuf_chk
     input logic       [NUM_VCS-1:0]                  req_valid,
     input logic       [NUM_VCS-1:0]                  ack,
     input logic       [NUM_VCS-1:0]                  relookup,
-    input logic       [NUM_VCS-1:0][            1:0] looked,
-    input logic       [NUM_VCS-1:0][            1:0] claims,
+    input logic       [NUM_VCS-1:0][            2:0] looked,
+    input logic       [NUM_VCS-1:0][            2:0] claims,
     input logic       [NUM_VCS-1:0]                  tail_pop,
 
     // Space
@@ -133,7 +133,7 @@ module grm_ibuf_chk
 
     a_lookups_ahead :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
-      req_valid[v] |-> looked[v] < 2'd2 && looked[v] < claims[v])
+      req_valid[v] |-> looked[v] < 3'd2 && looked[v] < claims[v])
     else
       $error("VC %0d: lookup requested with %0d of %0d claims looked up", v, looked[v], claims[v]);
 
@@ -150,7 +150,7 @@ module grm_ibuf_chk
     // A capture never comes with three claims held and no tail leaving
     a_claims_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
-      claims[v] == 2'd3 && !tail_pop[v] |=> claims[v] == 2'd3 || flush)
+      claims[v] == 3'd7 && !tail_pop[v] |=> claims[v] == 3'd7 || flush)
     else $error("VC %0d: a fourth packet claimed for lookup", v);
 
     a_credit_bounded :
