@@ -30,6 +30,7 @@ module grm_ibuf
     input  logic [NUM_VCS-1:0]      conn_ibuf_spill,
     output logic [NUM_VCS-1:0]      ibuf_conn_spilling,
     input  logic [NUM_VCS-1:0]      conn_ibuf_cut,
+    input  logic [NUM_VCS-1:0]      conn_ibuf_connected,
 
     // Matcher and crossbar
     output win_entry_t [  NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win,
@@ -452,6 +453,7 @@ module grm_ibuf
       .clear       (flush_q),
       .port_up     (rxp_ibuf_port_up),
       .share_limit (cfg_ibuf_share_limit),
+      .connected   (conn_ibuf_connected),
       .arrive_valid(incoming_valid),
       .arrive_close(rxp_ibuf_write.close),
       .arrive_vc   (incoming.vc),

@@ -13,6 +13,7 @@ module grm_ibuf_space
 
     input logic               port_up,
     input logic [SHARE_W-1:0] share_limit,
+    input logic [NUM_VCS-1:0] connected,
 
     // Word taken from rxp, word written to a bank, words freed
     input logic                           arrive_valid,
@@ -122,7 +123,10 @@ module grm_ibuf_space
   // ==========================================================================
   // Quota credits go to every VC in the same cycle. Pool credits go to one VC
   // per cycle, which is the port's word rate, so one check of the pool is
-  // enough.
+  // enough. Only a VC whose oldest packet holds its connection takes the
+  // pool, because the words of a packet waiting for its output VCs would
+  // keep the flowing VCs of the port from being credited. Credits already
+  // issued stay with the VC when its connection ends.
   logic [NUM_VCS-1:0] quota_ok;
   logic [NUM_VCS-1:0] pool_ok;
   logic [NUM_VCS-1:0] pool_gnt;
@@ -132,7 +136,7 @@ module grm_ibuf_space
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       quota_ok[v] = held_q[v] < held_t'(QUOTA_WORDS);
-      pool_ok[v]  = !quota_ok[v] && pool_free && (held_q[v] < share_limit_q);
+      pool_ok[v]  = !quota_ok[v] && connected[v] && pool_free && (held_q[v] < share_limit_q);
     end
   end
 

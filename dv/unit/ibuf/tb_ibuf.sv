@@ -79,6 +79,7 @@ module tb_ibuf;
   second_hits_t                                   second_rep;
   pkt_seq_state_t                                 seq_state;
   logic         [  NUM_VCS-1:0]                   cut;
+  logic         [  NUM_VCS-1:0]                   connected;
   win_entry_t   [  NUM_VCS-1:0][   WIN_DEPTH-1:0] win;
   logic         [  NUM_VCS-1:0]                   more;
   logic         [NUM_BANKS-1:0]                   veto;
@@ -107,6 +108,7 @@ module tb_ibuf;
       .conn_ibuf_spill       (spill),
       .ibuf_conn_spilling    (spilling_out),
       .conn_ibuf_cut         (cut),
+      .conn_ibuf_connected   (connected),
       .ibuf_xsch_win         (win),
       .ibuf_xsch_more        (more),
       .ibuf_xsch_bank_veto   (veto),
@@ -171,6 +173,8 @@ module tb_ibuf;
   bit allow_flush = 1'b0;
   bit src_rr = 1'b0;
   bit spill_now  [NUM_VCS];
+  bit hold_conn  [NUM_VCS];
+  int hold_per_1000 = 0;
   int watch_vc = -1;
 
   // ==========================================================================
@@ -238,6 +242,9 @@ module tb_ibuf;
   bit                     port_up_q = 1'b0;
   bit                     flush_seen_q = 1'b0;
   bit                     stream_mode = 1'b0;
+  logic   [NUM_VCS-1:0]   conn_seen = '0;
+  int                     pool_credits   [NUM_VCS];
+  int                     first_pool_at  [NUM_VCS];
 
   rd_launch_t             launch_q;
   rd_commit_t             commit_q;
@@ -343,6 +350,19 @@ module tb_ibuf;
     return model[v].size() > 0 && model[v][0].pkt < lookup_next[v];
   endfunction
 
+  // The allocator's flag: the open packet, or with none open the oldest
+  // buffered one, holds its connection. The bench's lookup acknowledge
+  // stands for the connection, and a held VC waits for its output VCs.
+  function automatic bit conn_model(input int v);
+    int pkt;
+    if (flush || spilling[v]) return 1'b0;
+    if (model[v].size() > 0) pkt = model[v][0].pkt;
+    else if (open_packet[v]) pkt = send_pkt[v];
+    else return 1'b0;
+    if (pkt >= lookup_next[v]) return 1'b0;
+    return !(hold_conn[v] && pkt > started_pkt[v]);
+  endfunction
+
   function automatic int window_count(input int v);
     int total = 0;
     for (int k = 0; k < WIN_DEPTH; k++) total += int'(win[v][k].valid);
@@ -413,6 +433,7 @@ module tb_ibuf;
       cut          <= '0;
       port_up_q = 1'b0;
       port_up <= 1'b0;
+      connected <= '0;
     end else begin
       step();
     end
@@ -455,6 +476,12 @@ module tb_ibuf;
         if (!(held(v) < QUOTA || (held(v) < QUOTA + recent_share() && pool_used() < POOL))) begin
           fail($sformatf(
                "VC %0d credit beyond its space: held %0d pool %0d", v, held(v), pool_used()));
+        end
+        // A pool credit was decided with the connected flag of two edges ago
+        if (held(v) >= QUOTA) begin
+          if (!conn_seen[v]) fail($sformatf("VC %0d pool credit without a connection", v));
+          if (pool_credits[v] == 0) first_pool_at[v] = cycle;
+          pool_credits[v]++;
         end
         credits[v]++;
       end
@@ -714,6 +741,7 @@ module tb_ibuf;
         if (sink_stall[v] || spilling[v] || flight_cancel(v) || in_flight(v) > 2) continue;
         if (n >= WIN_DEPTH || !win[v][n].valid || model[v].size() <= n) continue;
         if (model[v][n].pkt >= lookup_next[v]) continue;
+        if (hold_conn[v] && model[v][n].pkt > started_pkt[v]) continue;
         if (veto[win[v][n].desc.addr[0]]) continue;
         decided = v;
         g.vc     = v;
@@ -806,6 +834,12 @@ module tb_ibuf;
     ack      <= ack_d;
     relookup <= relookup_d;
     spill    <= spill_d;
+
+    // Connected flags from the state after this cycle
+    conn_seen = connected;
+    for (v = 0; v < NUM_VCS; v++) begin
+      connected[v] <= conn_model(v);
+    end
 
     // A VC being spilled is left out, because its tail leaves the window a
     // cycle before the model sees it. A lost branch names the packet at the
@@ -940,7 +974,17 @@ module tb_ibuf;
       src_pause[v]  = 1'b0;
       src_limit[v]  = 32'h7fff_ffff;
       sink_stall[v] = stall;
+      hold_conn[v]  = 1'b0;
     end
+  endtask
+
+  // Credits issued while a VC was connected stay with it, so a phase that
+  // needs the pool shared afresh bounces the link first
+  task automatic drop_credits();
+    link_up = 1'b0;
+    wait_cycles(10);
+    link_up = 1'b1;
+    wait_cycles(40);
   endtask
 
   // Stop new packets, let open ones finish, and read everything out
@@ -952,6 +996,7 @@ module tb_ibuf;
       src_pause[v]  = 1'b0;
       src_limit[v]  = 32'h7fff_ffff;
       sink_stall[v] = 1'b0;
+      hold_conn[v]  = 1'b0;
     end
     match_rate = 100;
     spill_rate = 0;
@@ -963,28 +1008,33 @@ module tb_ibuf;
     check_idle(name);
   endtask
 
-  // With the buffer empty every VC has its quota and the pool is handed out
+  // With the buffer empty no VC is connected, so every VC is credited to
+  // its quota and no further. Pool credits issued before stay out.
   task automatic check_idle(input string name);
     int total;
-    int expect_total;
-    expect_total = 0;
-    for (int v = 0; v < NUM_VCS; v++) expect_total += QUOTA + share();
-    if (expect_total > NUM_VCS * QUOTA + POOL) expect_total = NUM_VCS * QUOTA + POOL;
-    // Pool credits go out one per cycle
-    for (int t = 0; t < POOL + 100; t++) begin
-      total = 0;
-      for (int v = 0; v < NUM_VCS; v++) total += credits[v];
-      if (total == expect_total) break;
+    int settled;
+    for (int t = 0; t < 100; t++) begin
+      bit short;
+      short = 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) if (credits[v] < QUOTA) short = 1'b1;
+      if (!short) break;
       @(posedge clk);
     end
+    wait_cycles(4);
+    settled = 0;
+    for (int v = 0; v < NUM_VCS; v++) settled += credits[v];
+    wait_cycles(40);
     total = 0;
     for (int v = 0; v < NUM_VCS; v++) begin
       if (words[v] != 0) fail($sformatf("%s: VC %0d still holds %0d words", name, v, words[v]));
       if (credits[v] < QUOTA) fail($sformatf("%s: VC %0d has %0d credits", name, v, credits[v]));
       total += credits[v];
     end
-    if (total != expect_total) begin
-      fail($sformatf("%s: %0d credits out when idle, expected %0d", name, total, expect_total));
+    if (total != settled) begin
+      fail($sformatf("%s: %0d credits issued to idle VCs", name, total - settled));
+    end
+    if (total > NUM_VCS * QUOTA + POOL) begin
+      fail($sformatf("%s: %0d credits out when idle", name, total));
     end
     if (veto != '0) fail($sformatf("%s: bank veto %b with nothing waiting", name, veto));
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -1092,6 +1142,7 @@ module tb_ibuf;
   task automatic phase_dr1();
     int reads_before;
     set_all(1'b0, 1'b1);
+    drop_credits();
     share_limit = SHARE_W'(50);
     src_rate    = 100;
     for (int v = 2; v < NUM_VCS; v++) src_on[v] = 1'b1;
@@ -1137,6 +1188,113 @@ module tb_ibuf;
     if (reads_total - reads_before < 150) fail("eighth: reads stopped");
     max_len = 8;
     drain("eighth");
+  endtask
+
+  // PR-2: an empty VC and a waiting VC are credited to their quota and no
+  // further, and a VC is credited from the pool from the cycle after its
+  // connection
+  task automatic phase_pool_rule();
+    int v_wait;
+    int v_flow;
+    int flow_before;
+    int connect_at;
+    v_wait = 3;
+    v_flow = 5;
+    set_all(1'b0, 1'b0);
+
+    // Every VC starts again from zero credits and is empty
+    drop_credits();
+    wait_cycles(160);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (credits[v] != QUOTA) fail($sformatf("pool rule: empty VC %0d has %0d credits", v,
+                                              credits[v]));
+    end
+
+    // A long packet waits for its output VCs while another VC flows
+    hold_conn[v_wait] = 1'b1;
+    make_packet(v_wait, 100);
+    fixed_len = 40;
+    src_on[v_flow] = 1'b1;
+    src_rate = 100;
+    flow_before = pool_credits[v_flow];
+    pool_credits[v_wait] = 0;
+    for (int t = 0; t < 400; t++) begin
+      @(posedge clk);
+      if (held(v_wait) > QUOTA) fail($sformatf("pool rule: waiting VC holds %0d", held(v_wait)));
+    end
+    $display("[%0d] pool rule: waiting VC holds %0d words and %0d credits, flowing VC took %0d pool credits",
+             cycle, words[v_wait], credits[v_wait], pool_credits[v_flow] - flow_before);
+    if (words[v_wait] != QUOTA || pool_credits[v_wait] != 0) fail("pool rule: waiting VC not at its quota");
+    if (pool_credits[v_flow] - flow_before < 100) fail("pool rule: flowing VC not credited from the pool");
+    src_on[v_flow] = 1'b0;
+    fixed_len = 0;
+    while (model[v_flow].size() > 0 || open_packet[v_flow] || pending[v_flow].size() > 0) @(posedge clk);
+    wait_cycles(20);
+
+    // The flag rises at the next edge and the first pool credit follows a cycle later
+    @(negedge clk);
+    hold_conn[v_wait] = 1'b0;
+    connect_at = cycle;
+    wait_cycles(10);
+    $display("[%0d] pool rule: connected in cycle %0d, first pool credit in cycle %0d", cycle,
+             connect_at, first_pool_at[v_wait] - 1);
+    if (pool_credits[v_wait] == 0 || first_pool_at[v_wait] != connect_at + 2) begin
+      fail("pool rule: pool credit not in the cycle after the connection");
+    end
+    drain("pool rule");
+  endtask
+
+  // PR-4: every credit lands and the buffer fills, then the sinks open with
+  // the codec holding credits it does not use, and the buffer must drain
+  task automatic phase_full();
+    int start;
+    set_all(1'b1, 1'b1);
+    src_rate = 100;
+    max_len  = 16;
+    last_send_cycle = cycle;
+    while (cycle - last_send_cycle < 50) @(posedge clk);
+    $display("[%0d] full: %0d words buffered, %0d free in the banks", cycle, buffered(),
+             dut.free_words);
+    if (buffered() != NUM_VCS * QUOTA + POOL) fail("full: every credit did not land");
+    if (veto != '0) fail($sformatf("full: bank veto %b with no word waiting", veto));
+    for (int v = 0; v < NUM_VCS; v++) begin
+      src_on[v]     = 1'b0;
+      sink_stall[v] = 1'b0;
+    end
+    start = cycle;
+    while (buffered() > 0) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("full: buffer does not drain");
+    end
+    $display("[%0d] full: drained in %0d cycles", cycle, cycle - start);
+
+    // Same again, but the sources stop with credits left over
+    for (int v = 0; v < NUM_VCS; v++) begin
+      src_on[v]     = 1'b1;
+      sink_stall[v] = 1'b1;
+    end
+    last_send_cycle = cycle;
+    while (buffered() < NUM_VCS * QUOTA + POOL - 24) begin
+      @(posedge clk);
+      if (cycle - last_send_cycle > 50) fail("full: buffer does not fill");
+    end
+    for (int v = 0; v < NUM_VCS; v++) src_pause[v] = 1'b1;
+    wait_cycles(20);
+    begin
+      int outstanding;
+      outstanding = 0;
+      for (int v = 0; v < NUM_VCS; v++) outstanding += credits[v];
+      $display("[%0d] full: %0d words buffered, %0d credits unused", cycle, buffered(), outstanding);
+      if (outstanding == 0) fail("full: no credit left unused");
+    end
+    for (int v = 0; v < NUM_VCS; v++) sink_stall[v] = 1'b0;
+    start = cycle;
+    while (buffered() > 0) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("full: buffer with unused credits does not drain");
+    end
+    max_len = 8;
+    drain("full");
   endtask
 
   // Single and double bit errors in buffered words
@@ -1333,7 +1491,10 @@ module tb_ibuf;
       src_rate   = 30 + $urandom % 71;
       match_rate = 30 + $urandom % 71;
       spill_rate = ($urandom % 4 == 0) ? 2 : 0;
-      for (int v = 0; v < NUM_VCS; v++) sink_stall[v] = ($urandom % 4 == 0);
+      for (int v = 0; v < NUM_VCS; v++) begin
+        sink_stall[v] = ($urandom % 4 == 0);
+        hold_conn[v]  = ($urandom % 6 == 0);
+      end
       share_pick = $urandom % 4;
       if (share_pick == 0) share_limit = SHARE_W'(127);
       else if (share_pick == 1) share_limit = SHARE_W'(8 + $urandom % 40);
@@ -1394,6 +1555,8 @@ module tb_ibuf;
       last_tail_pkt[v] = -1;
       tails_left[v]     = 0;
       second_due_pkt[v] = -1;
+      pool_credits[v]   = 0;
+      first_pool_at[v]  = -1;
     end
     foreach (second_kinds[k]) second_kinds[k] = 0;
     set_all(1'b0, 1'b0);
@@ -1408,6 +1571,8 @@ module tb_ibuf;
     phase_stream();
     phase_dr1();
     phase_eighth();
+    phase_pool_rule();
+    phase_full();
     phase_ecc();
     phase_spill();
     phase_chase();
