@@ -320,6 +320,16 @@ outstanding credits of one VC never exceed 16 plus the port's share limit
 (``PORT_CTRL.share``, at most 112). A freed word is credited again, and a VC
 whose buffer is empty is always credited up to at least its quota of 16.
 
+An input VC is connected while its open packet holds its output VCs, or,
+when no packet of the VC is open, while its oldest buffered packet holds
+them. An open packet is one whose head has been granted and whose tail has
+not. The allocator keeps this state in a register per input VC, which is set
+in the cycle after the connection is taken and cleared in the cycle after
+the last branch is released by its tail or closed. The next packet's
+connection takes effect in the cycle the tail is released, so a VC of
+back-to-back packets that get their output VCs in time stays connected from
+one packet to the next.
+
 Link state
 ----------
 

@@ -19,6 +19,7 @@ module grm_conn
 
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_relookup,
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_waiting,
+    output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_connected,
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_spill,
     input  logic [NUM_PORTS-1:0][NUM_VCS-1:0] ibuf_conn_spilling,
     input  logic [NUM_PORTS-1:0]              ibuf_conn_flush,
@@ -545,6 +546,20 @@ module grm_conn
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         conn_ibuf_waiting[p][v] = req_q[p][v].valid && !req_q[p][v].granted;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Connected input VCs
+  // ==========================================================================
+  // The current connection belongs to the open packet, or with none open to
+  // the oldest buffered packet, because the next one is promoted in the
+  // cycle the tail is committed
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        conn_ibuf_connected[p][v] = cur_q[p][v].valid;
       end
     end
   end

@@ -185,6 +185,10 @@ module grm_top
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   hdr_ibuf_ack;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_relookup;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_waiting;
+  // The input buffer does not read the connected flags yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_connected;
+  // verilator lint_on UNUSEDSIGNAL
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_spill;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_cut;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_conn_spilling;
@@ -329,6 +333,7 @@ module grm_top
     .port_up             (port_up),
     .conn_ibuf_relookup  (conn_ibuf_relookup),
     .conn_ibuf_waiting   (conn_ibuf_waiting),
+    .conn_ibuf_connected (conn_ibuf_connected),
     .conn_ibuf_spill     (conn_ibuf_spill),
     .ibuf_conn_spilling  (ibuf_conn_spilling),
     .ibuf_conn_flush     (ibuf_rxp_flush),

@@ -19,6 +19,7 @@ module tb_conn;
   logic          [MCAST_WAIT_W-1:0]       mcast_wait;
   logic          [P-1:0]                  port_up;
   logic          [P-1:0][V-1:0]           relookup;
+  logic          [P-1:0][V-1:0]           vc_connected;
   logic          [P-1:0][V-1:0]           spill;
   logic          [P-1:0][V-1:0]           spilling;
   logic          [P-1:0][V-1:0]           cut;
@@ -42,6 +43,7 @@ module tb_conn;
       .cfg_conn_vn_inv     (vn_inv),
       .port_up             (port_up),
       .conn_ibuf_relookup  (relookup),
+      .conn_ibuf_connected (vc_connected),
       .conn_ibuf_spill     (spill),
       .ibuf_conn_spilling  (spilling),
       .ibuf_conn_flush     (flush),
@@ -407,6 +409,12 @@ module tb_conn;
     end else if (n.valid && n.branches != next_branches[p][v]) begin
       fail($sformatf("%0d.%0d next branches %b, expected %b", p, v, n.branches,
                      next_branches[p][v]));
+    end
+
+    // Connected while the model holds a current packet
+    if (vc_connected[p][v] != (cur_id[p][v] != -1)) begin
+      fail($sformatf("%0d.%0d connected flag %0d with model packet %0d", p, v, vc_connected[p][v],
+                     cur_id[p][v]));
     end
   endtask
 
