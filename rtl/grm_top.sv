@@ -185,10 +185,7 @@ module grm_top
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   hdr_ibuf_ack;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_relookup;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_waiting;
-  // The input buffer does not read the connected flags yet
-  // verilator lint_off UNUSEDSIGNAL
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_connected;
-  // verilator lint_on UNUSEDSIGNAL
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_spill;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_cut;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_conn_spilling;
@@ -261,6 +258,7 @@ module grm_top
       .conn_ibuf_waiting     (conn_ibuf_waiting[p]),
       .conn_ibuf_spill       (conn_ibuf_spill[p]),
       .conn_ibuf_cut         (conn_ibuf_cut[p]),
+      .conn_ibuf_connected   (conn_ibuf_connected[p]),
       .ibuf_conn_spilling    (ibuf_conn_spilling[p]),
       .ibuf_xsch_win         (ibuf_xsch_win[p]),
       .ibuf_xsch_more        (ibuf_xsch_more[p]),
