@@ -255,6 +255,7 @@ module grm_tb_top;
   `include "test_faults.svh"
   `include "test_pipe.svh"
   `include "test_pipe_dv.svh"
+  `include "test_ibuf.svh"
 
   initial begin
     string test_name;
@@ -285,6 +286,7 @@ module grm_tb_top;
     if (!handled) run_fault_test(test_name, handled);
     if (!handled) run_pipe_test(test_name, handled);
     if (!handled) run_pipe_dv_test(test_name, handled);
+    if (!handled) run_ibuf_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();
