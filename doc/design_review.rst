@@ -413,3 +413,51 @@ following table.
        one output word.
      - ``pipe_credit_stream`` on seeds 1 to 3
      - Passes
+
+Pool and Bank Rule Review
+=========================
+
+The pool rule of the input buffer and its bank rule were reviewed against
+the specification before they were built. The findings are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - PR-2
+     - An empty VC is credited to its quota plus the share limit. A
+       128-word packet arrives, and its head waits 300 cycles for an output
+       VC that another input holds while 112 pool words sit in the VC, so
+       the flowing VCs of the port get no pool credit.
+     - Medium
+     - Pool credits go only to a VC whose open packet, or with none open
+       its oldest buffered packet, holds its connection, from the cycle
+       after the allocator's connected flag is set. Any other VC, an empty
+       one included, is credited to its quota and no further. Credits
+       already issued are never withdrawn.
+     - ibuf unit test (an empty VC and a waiting VC held to their quota
+       beside a flowing VC, the first pool credit in the cycle after the
+       connection), ``pool_wait``
+     - ibuf unit test passes on seeds 1 to 5
+   * - PR-4
+     - Both banks fill together, each with as many free words as credited
+       writes outstanding, so reads are held back from both. Once the
+       writes land, both banks have no free word and no write outstanding,
+       the rule still holds and the port never reads again.
+     - High
+     - Reads from a bank are held back only while received words wait in
+       the write FIFO and the other bank has at most one free word (the
+       rule of SR-1, kept). A credit the codec has not used never holds a
+       read back, and a full buffer with every credit landed has no word
+       waiting, so it always drains.
+     - ibuf unit test that fills the buffer with every credit landed, and
+       again with 24 credits left unused, then opens the sinks and requires
+       the buffer to drain, ``full_drain``
+     - ibuf unit test passes on seeds 1 to 5

@@ -317,8 +317,7 @@ The router issues receive credits as buffer space allows. Each input port has
 credited, and a shared pool of 376 words. A credit reserves its word when it is
 issued, from the VC's quota first and then from the pool. Buffered words plus
 outstanding credits of one VC never exceed 16 plus the port's share limit
-(``PORT_CTRL.share``, at most 112). A freed word is credited again, and a VC
-whose buffer is empty is always credited up to at least its quota of 16.
+(``PORT_CTRL.share``, at most 112). A freed word is credited again.
 
 An input VC is connected while its open packet holds its output VCs, or,
 when no packet of the VC is open, while its oldest buffered packet holds
@@ -329,6 +328,17 @@ the last branch is released by its tail or closed. The next packet's
 connection takes effect in the cycle the tail is released, so a VC of
 back-to-back packets that get their output VCs in time stays connected from
 one packet to the next.
+
+Pool credits are issued only to a connected VC. A VC that is not connected,
+an empty VC included, is credited up to its quota of 16 and no further,
+because the words of a packet waiting for its output VCs would otherwise
+hold pool words that the flowing VCs of the port need. A VC whose connected
+state is set in cycle t may receive pool credits from cycle t+1, at most one
+pool credit per port and cycle, in round-robin order over the VCs that may
+take one. Credits already issued are never withdrawn, so a VC that is no
+longer connected can still hold pool credits, and words sent on them are
+accepted for the packet behind the one that was connected. Every VC is
+always credited up to at least its quota, so no VC is left without credit.
 
 Link state
 ----------

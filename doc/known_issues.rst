@@ -40,6 +40,13 @@ The gaps below remain in the units as they stand.
        packet is looked up only once the packet ahead has its output VCs.
        This limits back-to-back packets of one to three words on one VC
        (see the missed targets).
+   * - Heads of a long backlog
+     - Each input VC holds the address bytes of its seven oldest packets
+       for their lookups. A head written while all seven are taken gets its
+       place blank once one frees, and the blank is filled only when the
+       head reaches the VC's descriptor queue, two or three words before it
+       is granted, so that packet's lookup can come late and cost about two
+       slots. Only a VC with more than seven packets buffered meets this.
    * - Cuts on a busy port
      - A sink-stall close or a port going down cancels every grant that the
        matcher has in flight on that output port, of any input VC, and every
@@ -191,15 +198,13 @@ The lookups of one VC are spaced by three cycles and wait while a result of
 the VC waits for its output VCs (see the open design gaps), which limits
 back-to-back packets of one to three words on one VC.
 
-Two levers of the input buffer were tried in this release and left out. With
-the pool count taking freed words back at once instead of two cycles late,
-``make throughput`` gave 89.32 % on the worst output and ``make isolation``
-8.63 % on seed 1, so the change was taken back. Pool credits given only to
-VCs that hold words or an open packet failed the input buffer's unit test
-on its stream rate (811 to 846 grants per 1,000 cycles where 850 are
-required), because heads behind the five-entry descriptor queue wait for
-the chase before their lookup. A VC's next lookup cannot usefully come
-sooner than it does, because the allocator takes a result of that VC only
+With the pool count of the input buffer taking freed words back at once
+instead of two cycles late, ``make throughput`` gave 89.32 % on the worst
+output and ``make isolation`` 8.63 % on seed 1, so that change was taken
+back. Pool credits are now given only to connected VCs, and neither
+``make throughput`` nor ``make isolation`` has been run on that rule, so the
+figures above were taken with the share limit alone. A VC's next lookup
+cannot usefully come sooner than it does, because the allocator takes a result of that VC only
 from the cycle after it promotes the VC's waiting request, and an earlier
 result would be refused and looked up again. The one-VC rates need the
 allocator to take a result in the cycle of the promotion and to hold a

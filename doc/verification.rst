@@ -94,7 +94,11 @@ The unit testbenches are listed in the following table.
      - Reads against a buffer model, credit and space accounting, one VC at
        one word per cycle, the alternating stalled and flowing pattern on a
        near-full buffer (DR-1), seven VCs filling pool and quotas with the
-       eighth paused and credits unused (SR-1), lookup requests and
+       eighth paused and credits unused (SR-1), empty and waiting VCs
+       credited to their quota beside a flowing VC and the first pool
+       credit in the cycle after the connection (PR-2), a buffer filled
+       with every credit landed, or with credits left unused, that must
+       drain once the sinks open (PR-4), lookup requests and
        re-requests, spill with its rate, ECC errors through the RAM
        backdoor, integrity flushes, and one spill count per packet that
        loses words to a spill, a lost branch, an uncorrectable read or a
@@ -503,6 +507,21 @@ The top-level tests are listed in the following table.
        source and sink limits and one link loss per round. Model and
        scoreboard check every delivery and every counter each round. Three
        seeds.
+   * - ``pool_wait``
+     - Six VCs of one input wait for output VCs that another input holds
+       without credit while two VCs of the same input flow to a free
+       output. Over 2,000 cycles the waiting VCs must hold no more than
+       their quota of words and credits, a flowing VC must take pool
+       credits and the input must be accepted at 99 % of line rate or more.
+       Once the output VCs are free, a waiting VC must take pool credits
+       and every packet must arrive whole.
+   * - ``full_drain``
+     - Every VC of one input owns an output VC whose codec gives no credit
+       until every receive credit of the input has landed and only the
+       reserve words are free, with no bank read held back. The sink then
+       drains at 40 % and every packet must arrive. A second round fills
+       the buffer through a sink that withholds 90 % of its credits, with a
+       second input on the same output VCs.
 
 Every top-level test checks the receive credits of every port at the pins.
 No credit is pulsed from reset until the port is first ready, and at most
