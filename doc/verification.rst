@@ -996,7 +996,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_free.sv``
      - control
      - ``unit_ibuf``
-     - Killed by a check of the testbench: an unexpected integrity error at cycle 11,053
+     - Killed by a check of the testbench: an unexpected integrity error at cycle 14,517
    * - M04
      - ``grm_ibuf_free.sv``
      - control
@@ -1036,7 +1036,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_free.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: an unexpected integrity error at cycle 407
+     - Killed by a check of the testbench: a word of VC 2 read with the wrong data at cycle 96
    * - M16
      - ``grm_cfg.sv``
      - data
@@ -1101,7 +1101,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: 89 spilled packets counted on VC 0 where 91 are due
+     - Killed by a check of the testbench: 108 spilled packets counted on VC 1 where 113 are due
    * - M34
      - ``grm_cfg_inband.sv``
      - data
@@ -1131,7 +1131,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_lists.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: a link error not reported once at cycle 13,049
+     - Killed by a check of the testbench: a link error not reported once at cycle 16,246
 
 Performance Figures
 ===================
