@@ -36,6 +36,7 @@ bind grm_ibuf grm_ibuf_chk #(
     .words         (u_space.words_q),
     .occupied      (u_space.occupied_q),
     .held          (u_space.held_q),
+    .connected     (conn_ibuf_connected),
     .free_words    (free_words),
     .spill_wait    (spill_wait_q),
     .spill_new     (spill_new),

@@ -45,6 +45,7 @@ module grm_ibuf_chk
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] words,
     input logic [  NUM_VCS-1:0][BUF_CNT_W-1:0] occupied,
     input logic [  NUM_VCS-1:0][  BUF_CNT_W:0] held,
+    input logic [  NUM_VCS-1:0]                connected,
     input logic [BUF_CNT_W-1:0]                free_words,
 
     // Spill counts
@@ -60,6 +61,22 @@ module grm_ibuf_chk
   // The assertions sample the reset on the clock to disable themselves, and
   // the lint reports that against the asynchronous reset of the design.
   /* verilator lint_off SYNCASYNCNET */
+
+  // Credit decision inputs of the cycle before
+  logic [NUM_VCS-1:0] past_quota_q;
+  logic [NUM_VCS-1:0] past_connected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_quota_q     <= '0;
+      past_connected_q <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        past_quota_q[v] <= 32'(held[v]) >= QUOTA_WORDS;
+      end
+      past_connected_q <= connected;
+    end
+  end
 
   // ==========================================================================
   // Write FIFO
@@ -162,6 +179,12 @@ module grm_ibuf_chk
     assert property (@(posedge clk) disable iff (!rst_n || flush)
       32'(held[v]) == 32'(credits_out[v]) + 32'(words[v]))
     else $error("VC %0d: held %0d, counters say %0d", v, held[v], credits_out[v] + words[v]);
+
+    // A credit past the quota comes from the pool
+    a_pool_needs_connection :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      credit[v] && past_quota_q[v] |-> past_connected_q[v])
+    else $error("VC %0d credited from the pool without a connection", v);
 
     a_queue_packed :
     assert property (@(posedge clk) disable iff (!rst_n) (queue_valid[v] & (queue_valid[v] + 1)) == '0)
