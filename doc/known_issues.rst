@@ -47,6 +47,10 @@ The gaps below remain in the units as they stand.
        head reaches the VC's descriptor queue, two or three words before it
        is granted, so that packet's lookup can come late and cost about two
        slots. Only a VC with more than seven packets buffered meets this.
+       The claim logic takes 46 Yosys generic levels into the lookup
+       request flop (``grm_ibuf_descq`` alone, ``synth -flatten -noabc``),
+       where the three claims before it took 41. Neither has been mapped
+       by ABC.
    * - Cuts on a busy port
      - A sink-stall close or a port going down cancels every grant that the
        matcher has in flight on that output port, of any input VC, and every

@@ -137,6 +137,8 @@ module grm_ibuf_descq
   claim_t                      taken_d;
   claim_t                      claims_d;
   claim_t                      looked_d;
+  logic   [   CLAIMS-1:0][7:0] claim_kept;
+  logic   [   CLAIMS-1:0]      known_kept;
   logic   [   CLAIMS-1:0][7:0] claim_d;
   logic   [   CLAIMS-1:0]      known_d;
   logic                        blank_valid;
@@ -189,23 +191,27 @@ module grm_ibuf_descq
   assign fill   = blank_valid && found;
   assign append = (taken_kept < claim_t'(CLAIMS)) && (enq_head || (unclaimed_q != '0));
 
-  // Claims after the pop, the fill and the new claim
+  // Claims after the pop and the new claim, then the fill. A claim filled
+  // in this cycle is requested from the next, which keeps the queue search
+  // off the request path.
   always_comb begin
     for (int unsigned slot = 0; slot < CLAIMS; slot++) begin
       if (tail_left) begin
-        claim_d[slot] = claim_q[(slot+1)%CLAIMS];
-        known_d[slot] = (slot + 1 < CLAIMS) && known_q[(slot+1)%CLAIMS];
+        claim_kept[slot] = claim_q[(slot+1)%CLAIMS];
+        known_kept[slot] = (slot + 1 < CLAIMS) && known_q[(slot+1)%CLAIMS];
       end else begin
-        claim_d[slot] = claim_q[slot];
-        known_d[slot] = known_q[slot];
+        claim_kept[slot] = claim_q[slot];
+        known_kept[slot] = known_q[slot];
       end
+      if (append && taken_kept == claim_t'(slot)) begin
+        claim_kept[slot] = enq_addr_byte;
+        known_kept[slot] = (unclaimed_q == '0);
+      end
+      claim_d[slot] = claim_kept[slot];
+      known_d[slot] = known_kept[slot];
       if (fill && blank - claim_t'(tail_left) == claim_t'(slot)) begin
         claim_d[slot] = found_byte;
         known_d[slot] = 1'b1;
-      end
-      if (append && taken_kept == claim_t'(slot)) begin
-        claim_d[slot] = enq_addr_byte;
-        known_d[slot] = (unclaimed_q == '0);
       end
     end
   end
@@ -214,12 +220,9 @@ module grm_ibuf_descq
 
   // Claims with their bytes, from the oldest
   always_comb begin
-    logic gap;
-    gap      = 1'b0;
-    claims_d = '0;
-    for (int unsigned slot = 0; slot < CLAIMS; slot++) begin
-      if (claim_t'(slot) >= taken_d || !known_d[slot]) gap = 1'b1;
-      if (!gap) claims_d = claims_d + claim_t'(1);
+    claims_d = claim_t'(CLAIMS);
+    for (int slot = CLAIMS - 1; slot >= 0; slot--) begin
+      if (claim_t'(slot) >= taken_d || !known_kept[slot]) claims_d = claim_t'(slot);
     end
   end
 
@@ -270,7 +273,7 @@ module grm_ibuf_descq
   always_comb begin
     next_byte = '0;
     for (int unsigned slot = 0; slot < CLAIMS; slot++) begin
-      if (looked_d == claim_t'(slot)) next_byte = claim_d[slot];
+      if (looked_d == claim_t'(slot)) next_byte = claim_kept[slot];
     end
   end
 
