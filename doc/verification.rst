@@ -111,7 +111,11 @@ The unit testbenches are listed in the following table.
      - Reads against a buffer model, credit and space accounting, one VC at
        one word per cycle, the alternating stalled and flowing pattern on a
        near-full buffer (DR-1), seven VCs filling pool and quotas with the
-       eighth paused and credits unused (SR-1), lookup requests and
+       eighth paused and credits unused (SR-1), empty and waiting VCs
+       credited to their quota beside a flowing VC and the first pool
+       credit in the cycle after the connection (PR-2), a buffer filled
+       with every credit landed, or with credits left unused, that must
+       drain once the sinks open (PR-4), lookup requests and
        re-requests, spill with its rate, ECC errors through the RAM
        backdoor, integrity flushes, and one spill count per packet that
        loses words to a spill, a lost branch, an uncorrectable read or a
@@ -543,6 +547,21 @@ The top-level tests are listed in the following table.
        source and sink limits and one link loss per round. Model and
        scoreboard check every delivery and every counter each round. Three
        seeds.
+   * - ``pool_wait``
+     - Six VCs of one input wait for output VCs that another input holds
+       without credit while two VCs of the same input flow to a free
+       output. Over 2,000 cycles the waiting VCs must hold no more than
+       their quota of words and credits, a flowing VC must take pool
+       credits and the input must be accepted at 99 % of line rate or more.
+       Once the output VCs are free, a waiting VC must take pool credits
+       and every packet must arrive whole.
+   * - ``full_drain``
+     - Every VC of one input owns an output VC whose codec gives no credit
+       until every receive credit of the input has landed and only the
+       reserve words are free, with no bank read held back. The sink then
+       drains at 40 % and every packet must arrive. A second round fills
+       the buffer through a sink that withholds 90 % of its credits, with a
+       second input on the same output VCs.
 
 Every top-level test checks the receive credits of every port at the pins.
 No credit is pulsed from reset until the port is first ready, and at most
@@ -1017,7 +1036,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_free.sv``
      - control
      - ``unit_ibuf``
-     - Killed by a check of the testbench: an unexpected integrity error at cycle 11,053
+     - Killed by a check of the testbench: an unexpected integrity error at cycle 14,517
    * - M04
      - ``grm_ibuf_free.sv``
      - control
@@ -1057,7 +1076,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_free.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: an unexpected integrity error at cycle 407
+     - Killed by a check of the testbench: a word of VC 2 read with the wrong data at cycle 96
    * - M16
      - ``grm_cfg.sv``
      - data
@@ -1122,7 +1141,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: 89 spilled packets counted on VC 0 where 91 are due
+     - Killed by a check of the testbench: 108 spilled packets counted on VC 1 where 113 are due
    * - M34
      - ``grm_cfg_inband.sv``
      - data
@@ -1152,7 +1171,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_lists.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: a link error not reported once at cycle 13,049
+     - Killed by a check of the testbench: a link error not reported once at cycle 16,246
 
 Matcher Pipeline Faults
 -----------------------

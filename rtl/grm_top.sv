@@ -185,6 +185,7 @@ module grm_top
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   hdr_ibuf_ack;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_relookup;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_waiting;
+  logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_connected;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_spill;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   conn_ibuf_cut;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_conn_spilling;
@@ -259,6 +260,7 @@ module grm_top
       .conn_ibuf_waiting     (conn_ibuf_waiting[p]),
       .conn_ibuf_spill       (conn_ibuf_spill[p]),
       .conn_ibuf_cut         (conn_ibuf_cut[p]),
+      .conn_ibuf_connected   (conn_ibuf_connected[p]),
       .ibuf_conn_spilling    (ibuf_conn_spilling[p]),
       .ibuf_xsch_win         (ibuf_xsch_win[p]),
       .ibuf_xsch_more        (ibuf_xsch_more[p]),
@@ -331,6 +333,7 @@ module grm_top
     .port_up             (port_up),
     .conn_ibuf_relookup  (conn_ibuf_relookup),
     .conn_ibuf_waiting   (conn_ibuf_waiting),
+    .conn_ibuf_connected (conn_ibuf_connected),
     .conn_ibuf_spill     (conn_ibuf_spill),
     .ibuf_conn_spilling  (ibuf_conn_spilling),
     .ibuf_conn_flush     (ibuf_rxp_flush),
