@@ -26,13 +26,15 @@ CHK_F := rtl/grm_chk.f
 TB_F  := dv/tb/tb.f
 
 # The generated C++ of the whole switch is large, so it is split finely and
-# compiled with light optimization to keep the build short. Every testbench
-# is built once, with line and cover coverage, and each test run writes its
-# data for make coverage.
+# compiled with light optimization to keep the build short. Verilator joins
+# the split files again into one file per build job unless the output groups
+# are turned off, and each joined file of the top level took over 20 minutes.
+# Every testbench is built once, with line and cover coverage, and each test
+# run writes its data for make coverage.
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique \
           --coverage-line --coverage-user \
-          --output-split 20000 --output-split-cfuncs 1000 \
+          --output-split 20000 --output-split-cfuncs 1000 --output-groups 0 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
 .PHONY: all lint test elab unit top coverage latency rate throughput isolation min_packet release mutants formal clean
