@@ -1,6 +1,7 @@
 rtl/grm_pkg.sv
 rtl/grm_sched_pkg.sv
 rtl/grm_rst_sync.sv
+rtl/grm_copy_reg.sv
 rtl/grm_ram_1p.sv
 rtl/grm_ram_2p.sv
 rtl/grm_secded_enc.sv

@@ -20,6 +20,11 @@ module grm_rxp
     output logic         [NUM_VCS-1:0] rxp_codec_credit,
     output logic                       rxp_codec_port_ready,
     output logic                       rxp_port_up,
+    output logic                       rxp_txp_port_up,
+    output logic                       rxp_conn_port_up,
+    output logic                       rxp_xsch_port_up,
+    output logic                       rxp_cfg_port_up,
+    output logic                       rxp_bcst_port_up,
     output rx_write_t                  rxp_ibuf_write,
     output port_events_t               rxp_stat_events
 );
@@ -63,6 +68,34 @@ module grm_rxp
 
   assign rxp_codec_port_ready = port_ready_q;
   assign rxp_port_up          = port_up_q;
+
+  // Copies of port_up
+  // The allocator, the matcher and the other units each take port_up from a
+  // flop of their own, loaded exactly as port_up_q, so that no one flop
+  // drives the loads of several units. Only port_up_next crosses the block.
+  localparam int unsigned COPY_TXP   = 0;
+  localparam int unsigned COPY_CONN  = 1;
+  localparam int unsigned COPY_XSCH  = 2;
+  localparam int unsigned COPY_CFG   = 3;
+  localparam int unsigned COPY_BCST  = 4;
+  localparam int unsigned NUM_COPIES = 5;
+
+  logic [NUM_COPIES-1:0] port_up_copy;
+
+  for (genvar c = 0; c < NUM_COPIES; c++) begin : g_copy
+    grm_copy_reg u_port_up (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .copy_d(port_up_next),
+        .copy_q(port_up_copy[c])
+    );
+  end
+
+  assign rxp_txp_port_up  = port_up_copy[COPY_TXP];
+  assign rxp_conn_port_up = port_up_copy[COPY_CONN];
+  assign rxp_xsch_port_up = port_up_copy[COPY_XSCH];
+  assign rxp_cfg_port_up  = port_up_copy[COPY_CFG];
+  assign rxp_bcst_port_up = port_up_copy[COPY_BCST];
 
   // ==========================================================================
   // Credits to the codec

@@ -84,6 +84,14 @@ module grm_top
   bc_msg_t                                     bcst_cfg_rx_msg;
   logic [NUM_PORTS-1:0]                        ibuf_cfg_integrity_err;
   logic [NUM_PORTS-1:0]                        port_up;
+  logic [NUM_PORTS-1:0]                        txp_port_up;
+  logic [NUM_PORTS-1:0]                        conn_port_up;
+  logic [NUM_PORTS-1:0]                        xsch_port_up;
+  logic [NUM_PORTS-1:0]                        cfg_port_up;
+  // Port 0 has no broadcast pins, so its copy for grm_bcst is left unread
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0]                        bcst_port_up;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                        cfg_stat_inband_event;
 
   // Codec side of every port; port 0 is served inside the block
@@ -135,7 +143,7 @@ module grm_top
     .bcst_cfg_babble     (bcst_cfg_babble),
     .bcst_cfg_time       (time_value),
     .bcst_cfg_rx_msg     (bcst_cfg_rx_msg),
-    .port_up             (port_up),
+    .port_up             (cfg_port_up),
     .ibuf_cfg_integrity_err(ibuf_cfg_integrity_err),
     .txp_cfg_word        (txp_codec_word[CFG_PORT]),
     .cfg_txp_credit      (codec_tx_credit[CFG_PORT]),
@@ -235,6 +243,11 @@ module grm_top
       .rxp_codec_credit    (rxp_codec_credit[p]),
       .rxp_codec_port_ready(rxp_codec_port_ready[p]),
       .rxp_port_up         (port_up[p]),
+      .rxp_txp_port_up     (txp_port_up[p]),
+      .rxp_conn_port_up    (conn_port_up[p]),
+      .rxp_xsch_port_up    (xsch_port_up[p]),
+      .rxp_cfg_port_up     (cfg_port_up[p]),
+      .rxp_bcst_port_up    (bcst_port_up[p]),
       .rxp_ibuf_write      (rxp_ibuf_write[p]),
       .rxp_stat_events     (rxp_stat_events[p])
     );
@@ -326,7 +339,7 @@ module grm_top
     .cfg_conn_commit_cnt (cfg_commit_cnt),
     .cfg_conn_mcast_wait (cfg_mcast_wait),
     .cfg_conn_vn_inv     (cfg_vn_inv),
-    .port_up             (port_up),
+    .port_up             (conn_port_up),
     .conn_ibuf_relookup  (conn_ibuf_relookup),
     .conn_ibuf_waiting   (conn_ibuf_waiting),
     .conn_ibuf_spill     (conn_ibuf_spill),
@@ -359,7 +372,7 @@ module grm_top
     .ibuf_xsch_bank_veto (ibuf_xsch_bank_veto),
     .codec_xsch_credit   (codec_tx_credit),
     .txp_xsch_credit_return(txp_xsch_credit_return),
-    .port_up             (port_up),
+    .port_up             (xsch_port_up),
     .tmo_xsch_close      (tmo_xsch_close),
     .tmo_xsch_abort      (tmo_xsch_abort),
     .xsch_ibuf_rd_s6     (xsch_ibuf_rd_s6),
@@ -387,7 +400,7 @@ module grm_top
       .clk              (clk),
       .rst_n            (rst_sync_n),
       .xbar_txp_slot_s8 (xbar_txp_slot_s8[p]),
-      .txp_port_up      (port_up[p]),
+      .txp_port_up      (txp_port_up[p]),
       .codec_txp_link_up(codec_link_up[p]),
       .codec_txp_credit (codec_tx_credit[p]),
       .ibuf_txp_seq     (ibuf_txp_seq),
@@ -416,7 +429,7 @@ module grm_top
     .bcst_codec_valid      (bc_tx_valid),
     .bcst_codec_msg        (bc_tx_msg),
     .codec_bcst_ready      (bc_tx_ready),
-    .port_up               (port_up[NUM_PORTS-1:1]),
+    .port_up               (bcst_port_up[NUM_PORTS-1:1]),
     .cfg_bcst_table        (cfg_bcast),
     .cfg_bcst_time_chan    (cfg_time_chan),
     .cfg_bcst_time_enable  (cfg_bcst_time_enable),

@@ -3,9 +3,11 @@
 # ============================================================================
 
 # slang names every instance's module <module>$<instance path>
+# The copies of a replicated status bit are kept apart too, or the flops
+# with one input would be merged.
 set units {
   grm_rst_sync grm_cfg grm_rxp grm_ibuf grm_hdr grm_tmo grm_conn grm_xsch
-  grm_xbar grm_txp grm_bcst grm_stat
+  grm_xbar grm_txp grm_bcst grm_stat grm_copy_reg
 }
 
 foreach unit $units {

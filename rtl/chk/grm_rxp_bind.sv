@@ -3,8 +3,9 @@
 // ============================================================================
 
 bind grm_rxp grm_rxp_chk #(
-    .PORT    (PORT),
-    .CREDIT_W(CREDIT_W)
+    .PORT      (PORT),
+    .CREDIT_W  (CREDIT_W),
+    .NUM_COPIES(NUM_COPIES)
 ) u_rxp_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -12,6 +13,7 @@ bind grm_rxp grm_rxp_chk #(
     .rxp_codec_credit    (rxp_codec_credit),
     .rxp_codec_port_ready(rxp_codec_port_ready),
     .rxp_port_up         (rxp_port_up),
+    .port_up_copy        (port_up_copy),
     .codec_rxp_link_up   (codec_rxp_link_up),
     .codec_accept        (codec_accept),
     .in_valid_q          (in_valid_q),

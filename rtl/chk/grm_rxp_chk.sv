@@ -6,7 +6,8 @@ module grm_rxp_chk
   import grm_pkg::*;
 #(
     parameter int unsigned PORT     = 0,
-    parameter int unsigned CREDIT_W = 8
+    parameter int unsigned CREDIT_W   = 8,
+    parameter int unsigned NUM_COPIES = 5
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -14,6 +15,7 @@ module grm_rxp_chk
     input logic      [NUM_VCS-1:0]               rxp_codec_credit,
     input logic                                  rxp_codec_port_ready,
     input logic                                  rxp_port_up,
+    input logic      [NUM_COPIES-1:0]            port_up_copy,
     input logic                                  codec_rxp_link_up,
     input logic                                  codec_accept,
     input logic                                  in_valid_q,
@@ -154,6 +156,13 @@ module grm_rxp_chk
       !rxp_port_up |-> outstanding_q[vc] == '0 && pending_q[vc] == '0)
     else $error("port %0d: VC %0d holds credits while the port is down", PORT, vc);
   end
+
+  // ==========================================================================
+  // Copies of port_up
+  // ==========================================================================
+  a_copies_agree :
+  assert property (@(posedge clk) disable iff (!active_q) port_up_copy == {NUM_COPIES{rxp_port_up}})
+  else $error("port %0d: port_up copies %b differ from port_up %b", PORT, port_up_copy, rxp_port_up);
 
   // ==========================================================================
   // Cover points
