@@ -46,18 +46,59 @@ foreach source [get_fanin -to $reset_pins -startpoints_only -flat] {
 set_false_path -from $reset_sources
 set_false_path -to $reset_pins
 
+# SRAM inputs
+# A flop often drives an SRAM input directly, and the macros ask for more
+# hold than such a path has before the clock tree is built. Hold at these
+# pins is left to the hold repair of the layout flow, so it is listed here
+# by pin and kept out of the hold figures, and make pnr checks it again.
+set macro_inputs {}
+foreach cell [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*" *] {
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    lappend macro_inputs $pin
+  }
+}
+set macro_names [dict create]
+foreach pin $macro_inputs {
+  dict set macro_names [get_full_name $pin] 1
+}
+
 # Endpoints by unit
 # A register belongs to the unit instance named by the first level of its
-# path, and the output ports form a group of their own.
+# path, and the output ports form a group of their own. The hold endpoints
+# of a unit leave out the SRAM inputs.
 proc unit_endpoints { } {
+  global macro_inputs macro_names
   set unit_pins [dict create ports [all_outputs]]
-  foreach pin [all_registers -data_pins] {
+  set hold_pins [dict create ports [all_outputs]]
+  set seen [dict create]
+  foreach pin [concat [all_registers -data_pins] $macro_inputs] {
+    set name [get_full_name $pin]
+    if { [dict exists $seen $name] } {
+      continue
+    }
+    dict set seen $name 1
     set cell [get_full_name [get_cells -of_objects $pin]]
     set slash [string first / $cell]
     set unit [expr {$slash < 0 ? "top" : [string range $cell 0 [expr {$slash - 1}]]}]
     dict lappend unit_pins $unit $pin
+    if { ![dict exists $macro_names $name] } {
+      dict lappend hold_pins $unit $pin
+    }
   }
-  return $unit_pins
+  return [list $unit_pins $hold_pins]
+}
+
+# Worst hold slack of the endpoints given, or "none"
+proc worst_hold { pins corner } {
+  set worst none
+  foreach path [find_timing_paths -to $pins -corner $corner -path_delay min \
+                  -group_path_count 1 -endpoint_path_count 1] {
+    set slack [get_property $path slack]
+    if { $worst eq "none" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  return $worst
 }
 
 # Logic levels and buffers of a path, not counting its start cell
@@ -90,12 +131,33 @@ proc buffer_count { } {
 
 # Figures of one netlist state, one a line, each led by the state's name
 proc report_state { report state } {
+  global macro_inputs
   puts $report [format "%s cells %d buffers %d area %.0f" $state \
     [sta::network_leaf_instance_count] [buffer_count] [expr {[rsz::design_area] * 1e12}]]
+  lassign [unit_endpoints] unit_pins hold_pins
+  set all_hold_pins [concat {*}[dict values $hold_pins]]
   foreach corner {slow fast} {
+    set hold [worst_hold $all_hold_pins $corner]
+    if { $hold eq "none" } {
+      error "no hold path at the $corner corner"
+    }
     puts $report "$state $corner setup_wns [format %.3f [worst_slack -corner $corner -max]]"
-    puts $report "$state $corner hold_wns [format %.3f [worst_slack -corner $corner -min]]"
+    puts $report "$state $corner hold_wns [format %.3f $hold]"
     puts $report "$state $corner setup_tns [format %.3f [total_negative_slack -corner $corner -max]]"
+
+    # Failing hold at the SRAM inputs, worst pin first
+    set failing {}
+    if { [llength $macro_inputs] > 0 } {
+      set failing [find_timing_paths -to $macro_inputs -corner $corner -path_delay min \
+                     -group_path_count 100000 -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+    }
+    if { [llength $failing] == 0 } {
+      puts $report "$state $corner macro_hold 0 none"
+    } else {
+      set worst [lindex $failing 0]
+      puts $report [format "%s %s macro_hold %d %.3f %s" $state $corner [llength $failing] \
+        [get_property $worst slack] [get_full_name [get_property $worst endpoint]]]
+    }
   }
 
   # Pins over the limits of the library, by check
@@ -119,10 +181,11 @@ proc report_state { report state } {
 
   # Worst setup at the slow corner and hold at the fast corner, per unit
   # A search frees the paths of the one before, so each is read at once.
-  dict for {unit pins} [unit_endpoints] {
-    set hold [find_timing_paths -to $pins -corner fast -path_delay min \
-                -group_path_count 1 -endpoint_path_count 1]
-    set hold_slack [expr {[llength $hold] ? [get_property [lindex $hold 0] slack] : "none"}]
+  dict for {unit pins} $unit_pins {
+    set hold_slack none
+    if { [dict exists $hold_pins $unit] } {
+      set hold_slack [worst_hold [dict get $hold_pins $unit] fast]
+    }
     set lines {}
     foreach path [find_timing_paths -to $pins -corner slow -path_delay max \
                     -group_path_count 5 -endpoint_path_count 1 -sort_by_slack] {

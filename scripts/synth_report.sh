@@ -126,6 +126,11 @@ awk '
     slack($1, $4)
     next
   }
+  /^[a-z]+ (slow|fast) macro_hold ([0-9]+ none|[1-9][0-9]* -?[0-9]+\.[0-9]+ [^ ]+)$/ {
+    known($1)
+    macro_hold[$1 " " $2] = ($5 == "none") ? "none" : $5 " ns at " $6 " (" $4 " pins)"
+    next
+  }
   /^[a-z]+ unit [^ ]+ setup -?[0-9]+\.[0-9]+ hold -?[0-9]+\.[0-9]+$/ {
     known($1)
     if (!(($3) in unit_seen)) order[++count] = $3
@@ -165,6 +170,7 @@ awk '
       if (!(state in limits)) fail("no " state " limit violations in sta_summary.txt")
       if (units[state] == 0) fail("no " state " unit in sta_summary.txt")
       for (i = 1; i <= 6; i++) if (!((state " " keys[i]) in corner)) fail("no " state " " keys[i] " in sta_summary.txt")
+      for (i = 1; i <= 2; i++) if (!((state " " (i == 1 ? "slow" : "fast")) in macro_hold)) fail("no " state " macro_hold in sta_summary.txt")
       for (i = 1; i <= count; i++) if (!((state " " order[i]) in setup)) fail("no " state " figure for " order[i] " in sta_summary.txt")
     }
 
@@ -186,6 +192,13 @@ awk '
       }
       print line
     }
+
+    # Hold at the SRAM inputs is left to the hold repair after clock-tree
+    # synthesis and checked by make pnr, so it is listed and does not fail
+    printf "\nhold at SRAM inputs, left to hold repair after clock-tree synthesis:\n"
+    for (s = 1; s <= 2; s++)
+      for (c = 1; c <= 2; c++)
+        printf "  %-9s %-5s %s\n", states[s], corners[c], macro_hold[states[s] " " corners[c]]
 
     printf "\n%-24s %21s %21s\n", "", "setup_slow", "hold_fast"
     printf "%-24s %10s %10s %10s %10s\n", "unit instance", "synth", "buffered", "synth", "buffered"
