@@ -175,3 +175,23 @@ synth_timing:
 
 $(SYN_PARTS:%=synth_%): synth_%:
 	$(if $(filter grm_top,$*),SYN_SPLIT="$(SYN_SPLIT)") $(call SYN_FLOW,$*) $(call SYN_NETLIST,$*)
+
+# ============================================================================
+# Layout (outside CI)
+# ============================================================================
+# The block is laid out unit by unit from syn/config.mk and the same
+# constraints. Each unit runs the whole flow in PNR_WORK, and its reports
+# are checked for unrouted nets, router DRC violations and slack at both
+# corners. PNR_UNITS can name fewer units.
+PNR_UNITS ?= grm_ibuf grm_xbar grm_rxp grm_txp
+PNR_WORK  ?= $(TMPDIR)/grm_pnr
+PNR_JOBS  ?= 2
+
+.PHONY: pnr $(PNR_UNITS:%=pnr_%)
+pnr: $(PNR_UNITS:%=pnr_%)
+
+$(PNR_UNITS:%=pnr_%): pnr_%:
+	mkdir -p $(PNR_WORK)
+	$(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_WORK) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* NUM_CORES=$(PNR_JOBS) finish
+	scripts/pnr_report.sh $(PNR_WORK) $*

@@ -45,5 +45,18 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAMS),$(SRAM_DIR)/lib/$(m)_slow_1p0
 export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAMS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAMS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 
+# ============================================================================
+# Layout
+# ============================================================================
+# The block is far past what routes in an hour, so make pnr takes one unit
+# at a time through the flow with this file and the same constraints. A
+# unit's macros face its logic with their pins, and the halo leaves room
+# for the buffers of their data pins.
+export PDN_TCL           = $(SYN_DIR)/pdn.tcl
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.6
+export MACRO_PLACE_HALO  = 20 20
+export TNS_END_PERCENT   = 100
+
+# Slack by corner and unrouted nets, for scripts/pnr_report.sh
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
