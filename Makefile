@@ -195,3 +195,49 @@ $(PNR_UNITS:%=pnr_%): pnr_%:
 	$(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_WORK) \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* NUM_CORES=$(PNR_JOBS) finish
 	scripts/pnr_report.sh $(PNR_WORK) $*
+
+# ============================================================================
+# Gate-level checks of the input buffer (outside CI)
+# ============================================================================
+# The netlist of grm_ibuf from the synthesis flow runs the unit test in
+# Verilator and the reset test in Icarus, both with the kit's cell and SRAM
+# models. The Icarus run starts every register at X. Verilator does not
+# drive the delayed copies of the timing checks in the cell models, so a
+# copy of the models in GATE_WORK assigns them as Icarus does.
+GATE_WORK    ?= $(TMPDIR)/grm_gates
+GATE_NETLIST  = $(call SYN_NETLIST,grm_ibuf)
+CELL_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+DELAYED_COPIES := 'if (/^\s*wire (delayed_\w+(?:, delayed_\w+)*);/) { $$_ .= join("", map { (my $$p = $$_) =~ s/^delayed_//; "\tassign $$_ = $$p;\n" } split(/,\s*/, $$1)); }'
+GATE_SRAMS   := $(addprefix $(SRAM_VERILOG)/,RM_IHPSG13_1P_256x64_c2_bm_bist.v \
+                  RM_IHPSG13_1P_256x16_c2_bm_bist.v RM_IHPSG13_2P_512x32_c2_bm_bist.v \
+                  RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+                  RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v)
+
+.PHONY: gates gates_netlist gates_test gates_reset
+gates: gates_test gates_reset
+
+gates_netlist:
+	$(MAKE) SYN_TOP=grm_ibuf synth_grm_ibuf
+
+gates_test: gates_netlist
+	mkdir -p $(GATE_WORK)
+	perl -pe $(DELAYED_COPIES) $(CELL_VERILOG)/sg13g2_stdcell.v > $(GATE_WORK)/sg13g2_stdcell.v
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	  --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
+	  --build-jobs $(JOBS) +define+GRM_GATES +define+FUNCTIONAL \
+	  rtl/grm_pkg.sv rtl/grm_secded_enc.sv $(GATE_NETLIST) $(CELL_VERILOG)/sg13g2_udp.v \
+	  $(GATE_WORK)/sg13g2_stdcell.v $(GATE_SRAMS) dv/unit/ibuf/tb_ibuf.sv \
+	  --top-module tb_ibuf -Mdir $(GATE_WORK)/test -o Vtb > $(GATE_WORK)/test_build.log 2>&1 \
+	  || { tail -40 $(GATE_WORK)/test_build.log; exit 1; }
+	set -o pipefail; $(GATE_WORK)/test/Vtb +seed=$(SEED) | tee $(GATE_WORK)/test.log | tail -3
+	grep -q '^TEST PASSED' $(GATE_WORK)/test.log
+
+gates_reset: gates_netlist
+	mkdir -p $(GATE_WORK)
+	iverilog -g2012 -DFUNCTIONAL -s tb_ibuf_reset -o $(GATE_WORK)/reset.vvp \
+	  rtl/grm_pkg.sv $(GATE_NETLIST) $(CELL_VERILOG)/sg13g2_udp.v $(CELL_VERILOG)/sg13g2_stdcell.v \
+	  $(GATE_SRAMS) dv/gates/tb_ibuf_reset.sv > $(GATE_WORK)/reset_build.log 2>&1 \
+	  || { tail -40 $(GATE_WORK)/reset_build.log; exit 1; }
+	set -o pipefail; vvp -n $(GATE_WORK)/reset.vvp | tee $(GATE_WORK)/reset.log | tail -3
+	grep -q '^TEST PASSED' $(GATE_WORK)/reset.log

@@ -88,9 +88,14 @@ module tb_ibuf;
   logic                                           integrity_err;
   port_events_t                                   events;
 
+  // The synthesized netlist has no parameters
+`ifdef GRM_GATES
+  grm_ibuf dut (
+`else
   grm_ibuf #(
       .PORT(1)
   ) dut (
+`endif
       .clk                   (clk),
       .rst_n                 (rst_n),
       .rxp_ibuf_write        (rx_write),
@@ -1002,8 +1007,10 @@ module tb_ibuf;
     int unsigned index;
     index = unsigned'(address) >> 1;
     @(negedge clk);
+`ifndef GRM_GATES
     if (address % 2 == 0) dut.g_bank[0].u_ram.flip_bit(index, unsigned'(bit_index));
     else dut.g_bank[1].u_ram.flip_bit(index, unsigned'(bit_index));
+`endif
   endtask
 
   // ==========================================================================
@@ -1242,14 +1249,18 @@ module tb_ibuf;
       spill_now[1] = 1'b1;
       while (spill_now[1] || spilling[1]) begin
         @(posedge clk);
+`ifndef GRM_GATES
         deferred += $countones(dut.u_lists.defer_valid_q);
+`endif
       end
       while (!front_looked(1) && model[1].size() > 0) @(posedge clk);
     end
     src_pause[0] = 1'b0;
     src_pause[2] = 1'b0;
     $display("[%0d] chase: %0d cycles with a deferred free", cycle, deferred);
+`ifndef GRM_GATES
     if (deferred == 0) fail("chase: no free had to wait for its link entry");
+`endif
     max_len = 8;
     drain("chase");
   endtask
@@ -1286,9 +1297,11 @@ module tb_ibuf;
     src_on[v] = 1'b0;
     wait_cycles(10);
     @(negedge clk);
+`ifndef GRM_GATES
     for (int unsigned address = 0; address < BUF_WORDS; address++) begin
       dut.u_lists.u_link_ram.flip_bit(address, 3);
     end
+`endif
     sink_stall[v] = 1'b0;
     while (flushes_seen == flushes) @(posedge clk);
     while (flush) @(posedge clk);
@@ -1304,8 +1317,10 @@ module tb_ibuf;
     wait_cycles(20);
     index = model[v][0].addr / 2;
     @(negedge clk);
+`ifndef GRM_GATES
     if (model[v][0].addr % 2 == 0) dut.g_free[0].u_free.free_map_q[index] = 1'b1;
     else dut.g_free[1].u_free.free_map_q[index] = 1'b1;
+`endif
     sink_stall[v] = 1'b0;
     flushes = flushes_seen;
     while (model[v].size() > 0 || reads.size() > 0) @(posedge clk);
@@ -1408,11 +1423,17 @@ module tb_ibuf;
     phase_stream();
     phase_dr1();
     phase_eighth();
+    // Errors are injected through the RTL's RAM models and free map, which
+    // the synthesized netlist does not have
+`ifndef GRM_GATES
     phase_ecc();
+`endif
     phase_spill();
     phase_chase();
     phase_port_down();
+`ifndef GRM_GATES
     phase_integrity();
+`endif
     phase_random(20_000);
 
     $display("TEST PASSED (seed %0d, %0d cycles, %0d reads)", seed, cycle, reads_total);
