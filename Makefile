@@ -225,9 +225,9 @@ gates_test: gates_netlist
 	perl -pe $(DELAYED_COPIES) $(CELL_VERILOG)/sg13g2_stdcell.v > $(GATE_WORK)/sg13g2_stdcell.v
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	  --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
-	  --build-jobs $(JOBS) +define+GRM_GATES +define+FUNCTIONAL \
+	  --build-jobs $(JOBS) -MAKEFLAGS "OBJCACHE=$(OBJCACHE)" +define+GRM_GATES +define+FUNCTIONAL \
 	  rtl/grm_pkg.sv rtl/grm_secded_enc.sv $(GATE_NETLIST) $(CELL_VERILOG)/sg13g2_udp.v \
-	  $(GATE_WORK)/sg13g2_stdcell.v $(GATE_SRAMS) dv/unit/ibuf/tb_ibuf.sv \
+	  $(GATE_WORK)/sg13g2_stdcell.v $(GATE_SRAMS) dv/gates/grm_ibuf_gates.sv dv/unit/ibuf/tb_ibuf.sv \
 	  --top-module tb_ibuf -Mdir $(GATE_WORK)/test -o Vtb > $(GATE_WORK)/test_build.log 2>&1 \
 	  || { tail -40 $(GATE_WORK)/test_build.log; exit 1; }
 	set -o pipefail; $(GATE_WORK)/test/Vtb +seed=$(SEED) | tee $(GATE_WORK)/test.log | tail -3

@@ -90,7 +90,7 @@ module tb_ibuf;
 
   // The synthesized netlist has no parameters
 `ifdef GRM_GATES
-  grm_ibuf dut (
+  grm_ibuf_gates dut (
 `else
   grm_ibuf #(
       .PORT(1)
