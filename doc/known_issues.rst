@@ -502,8 +502,42 @@ timing are listed in the following table.
        ``grm_bcst`` and -17.280 ns in ``grm_rxp``. ``grm_hdr``
        (+1.409 ns), ``grm_stat``, ``grm_tmo`` and ``grm_xbar`` meet setup
        as synthesized. Its buffered timing was still running when this
-       release was made. A copy of ``port_up`` per unit, or per group of
-       VCs, driven from flops of its own, is not yet in the RTL.
+       release was made. Each unit now takes ``port_up`` from a flop of its
+       own in ``grm_rxp``, and the block has not been synthesized since. A
+       full ``make synth`` of commit e5f4a9d was stopped after 28 min,
+       during the mapping of ``grm_conn`` and ``grm_xsch``, with no unit
+       finished.
+   * - Hold at the SRAM inputs
+     - Flops drive SRAM inputs directly, and before clock tree synthesis
+       the macros need more hold than these paths have. ``make synth``
+       lists them apart and leaves them to the hold repair of the layout
+       flow. For ``grm_ibuf`` after buffering, 218 inputs fail hold at the
+       slow corner and 231 at the fast corner, worst
+       ``g_bank[0].u_ram.g_256x80.u_low/A_DIN[0]`` at -0.357 ns (slow) and
+       -0.186 ns (fast). ``make pnr`` checks them again after layout, and
+       the layout of ``grm_ibuf`` has not finished.
+   * - Layout
+     - No unit has finished ``make pnr``. ``grm_ibuf`` reached global
+       routing with -0.06 ns of setup slack after clock tree synthesis, from
+       the link RAM output to ``u_lists.g_vc[7].u_descq.count[1]``, and
+       ``grm_rxp`` reached detailed routing. ``grm_txp`` and ``grm_xbar``
+       were not started. The runs shared eight cores with other builds.
+   * - Gate-level unit test
+     - ``make gates`` fails in its unit test. The ``grm_ibuf`` netlist
+       leaves reset from X in Icarus with every control output known
+       (``gates_reset`` passes), but in the unit test in Verilator with the
+       kit's cell models, seed 1, VC 0 is credited beyond its space one
+       cycle after the reset phase (cycle 399, 63 words held with 376 pool
+       words in use). The same failure comes with every port delayed by
+       1 ns, so it is not a race of the testbench against the cells. The
+       cause has not been found, and Verilator's handling of the kit's
+       sequential primitives is not yet ruled out.
+   * - Other status bits of high fanout
+     - Only ``port_up`` has copies per unit. The commit count
+       (``cfg_commit_cnt``), the flush of each port (``ibuf_rxp_flush``) and
+       the timer closes and aborts reach the 80 input VCs of the allocator,
+       but their loads were not counted on a netlist, and they come from
+       one flop each.
    * - Buffering run time
      - ``repair_design -pre_placement`` updates the delays after each net it
        buffers, so its run time grows faster than the cell count. It took
@@ -952,7 +986,8 @@ with seed 15 over the files of the units in ``make mutants``.
 Checks Not Yet in CI
 ====================
 
-``make pnr`` is not run yet. The performance figures run outside
+``make pnr`` and ``make gates`` run outside CI. Their state is given in
+section Synthesis and Timing. The performance figures run outside
 ``make test`` because each takes minutes. The Verilator lint of the build
 with the bound checkers is not part of ``make lint``, because it takes
 several minutes more. The checkers are compiled with every simulation and
@@ -966,7 +1001,10 @@ took 35 min of it (verilation 11 min, then compilation with four jobs, one
 object alone taking over 20 min), and ``make test`` and ``make coverage``
 ran 5 min 15 s after it. ``make mutants`` took 20 min 12 s and the proofs
 ended 27 min after the start, both beside the top-level build. The aim is
-missed by the top-level build.
+missed by the top-level build. Its six large objects were files into which
+Verilator had joined the split C++ again, one per build job. The build now
+keeps every split file an object of its own, and neither the build nor the
+test command has been timed again since.
 
 ``make elab`` checks the RAM wrappers as black boxes, because their
 simulation models stand in for IHP macros in the shipped build. Each

@@ -163,10 +163,41 @@ following table.
 
 The run times were taken on eight cores shared with other jobs (load about
 25). The hold figure of `grm_stat` is set by the data input of its SRAM
-macro (`u_ram.g_512x32.u_ram/A_DIN[1]`), which a flop drives directly, so
-`make synth SYN_TOP=grm_stat` fails. `grm_hdr` and the full block have not
-yet been timed with buffering, for the reasons given in the known-issues
-list (section Synthesis and Timing).
+macro (`u_ram.g_512x32.u_ram/A_DIN[1]`), which a flop drives directly.
+`grm_hdr` and the full block have not yet been timed with buffering, for
+the reasons given in the known-issues list (section Synthesis and Timing).
+
+A flop that drives an SRAM input directly has less hold than the macro
+needs before the clock tree is built, and the hold repair of the layout
+flow adds the delay. `scripts/sta.tcl` therefore keeps the SRAM inputs out
+of the hold figures of the corners and units, and `scripts/synth_report.sh`
+lists, per corner, the number of failing SRAM inputs with the worst pin and
+slack instead of failing on them. `make pnr` checks hold at these pins
+again on the routed layout. The input buffer timed this way by
+`make synth_timing SYN_TOP=grm_ibuf`, on its netlist from the flow's
+synthesis of main at commit e5f4a9d, gives the figures in the following
+table (in ns).
+
+| `grm_ibuf` | Synth | Buffered |
+|---|---|---|
+| Cells (buffers) | 43,757 (10,001) | 38,363 (4,607) |
+| Setup, slow corner | -0.378 | 0.669 |
+| Setup, fast corner | 2.551 | 2.709 |
+| Hold without SRAM inputs, slow corner | 0.207 | 0.190 |
+| Hold without SRAM inputs, fast corner | 0.030 | 0.025 |
+| Hold at SRAM inputs, slow corner | -0.255 (130 pins) | -0.357 (218 pins) |
+| Hold at SRAM inputs, fast corner | -0.144 (179 pins) | -0.186 (231 pins) |
+
+The worst SRAM input is `g_bank[0].u_ram.g_256x80.u_low/A_DIN[0]` in every
+column. The worst setup path as synthesized runs from the link RAM output
+(`u_lists.u_link_ram.g_512x32.u_ram/B_DOUT[11]`) to `err_desc_q` over 9
+logic levels and 8 buffers. Buffering took 157 s.
+
+Each unit takes `port_up` of every port from a flop of its own in
+`grm_rxp` (`grm_copy_reg`, kept as a module of its own in synthesis so that
+the copies are not merged), loaded exactly as the `port_up` flop itself.
+The paths from `rxp_port_up` in the tables below were measured before this
+change, and the full block has not been synthesized since.
 
 A full `make synth` of the RTL at the start of this release (commit
 ed4318e, with the pipelined matcher but before the changes of this release
@@ -256,6 +287,43 @@ third of the period on every port.
 `make synth` therefore fails. The failing paths and their RTL statements are
 listed in `doc/known_issues.rst`.
 
+## Layout
+
+`make pnr` takes the units of `PNR_UNITS` (by default `grm_ibuf`, `grm_xbar`,
+`grm_rxp` and `grm_txp`) one at a time through the whole OpenROAD flow, from
+`syn/config.mk` and `syn/constraint.sdc`, because the block is far past the
+40,000 cells that route in about an hour. A unit is laid out alone, so
+every port carries the input and output delays of the constraints. The
+SRAM macros are placed by the flow's macro placer with the kit's LEF,
+Liberty and GDS views, and `syn/pdn.tcl` joins their `VDD!`, `VDDARRAY!`
+and `VSS!` bars on Metal4 by Metal5 stripes to the TopMetal1 stripes of the
+core grid. After the flow's final report, `syn/pnr_signoff.tcl` writes the
+slack of each corner on the extracted layout, the unrouted nets and the
+size, and `scripts/pnr_report.sh` fails on an unrouted net, a router DRC
+violation, negative setup or hold slack at the slow or fast corner, or a
+missing report or line.
+
+No unit finished its layout in the runs of this release, on eight cores
+shared with other builds (load 25 to 40). The state each unit reached with
+`make pnr` on main at commit e5f4a9d (`grm_rxp` with the `port_up` copies)
+is given in the following table. Slack is the worst over both corners,
+from the flow's report after clock tree synthesis and its repair.
+
+| Unit | Cells placed | Die | Setup after CTS | Hold after CTS | Hold buffers | Reached |
+|---|---|---|---|---|---|---|
+| `grm_ibuf` | 45,929 and 5 macros at floorplan | 1,541 x 1,541 um | -0.06 ns (TNS -0.21 ns) | 0.20 ns | 2,064 | global routing |
+| `grm_rxp` | 2,810 synthesized | core 85,921 um² | 0.11 ns | 0.20 ns | 171 | detailed routing |
+| `grm_txp` | − | − | − | − | − | not started |
+| `grm_xbar` | − | − | − | − | − | not started |
+
+The worst setup path of `grm_ibuf` after clock tree synthesis runs from the
+output of the link RAM (`u_lists.u_link_ram.g_512x32.u_ram`) to
+`u_lists.g_vc[7].u_descq.count[1]` at the slow corner. The hold failures at
+its SRAM inputs before clock tree synthesis (section Synthesis and timing)
+were repaired by the flow's hold buffers. `scripts/pnr_report.sh` was
+checked on the stock `gcd` design of the flow, where it fails on the
+negative setup slack of that design at the slow corner.
+
 ## Use
 
 The test command is `make -j4 lint test elab mutants formal coverage`, which
@@ -263,7 +331,11 @@ CI runs through `.ci/run` with `JOBS` set to a quarter of the cores and
 `TOP_JOBS`, the compiler jobs of the top-level build, to half of them. Every
 testbench is built once, with coverage, and `make coverage` merges the data
 that the runs of `make test` wrote. A run of `.ci/run` in a clean clone took
-40 min 42 s on eight cores, 35 min of it in the top-level build.
+40 min 42 s on eight cores, 35 min of it in the top-level build. Verilator
+then joined its split C++ into one file per build job, and each such file
+of the top level compiled for over 20 minutes. The build now keeps every
+split file an object of its own (`--output-groups 0`), and its time has not
+been measured again.
 
 | Target | Function |
 |---|---|
@@ -276,6 +348,8 @@ that the runs of `make test` wrote. A run of `.ci/run` in a clean clone took
 | `make formal` | SymbiYosys proofs at three ports and two VCs, four tasks side by side, each with its result and depth |
 | `make coverage` | runs `make test`, merges its coverage data and checks line and branch coverage of the shipped RTL apart (90 % each), the exclusions of `dv/coverage/exclusions.tsv` and the cover points of the bound checkers |
 | `make synth` | synthesis with the OpenROAD flow and timing at two corners, `SYN_TOP=grm_conn` for one unit (outside CI) |
+| `make pnr` | layout of the units of `PNR_UNITS` one at a time with the OpenROAD flow, checked by `scripts/pnr_report.sh` (outside CI) |
+| `make gates` | unit test of the synthesized `grm_ibuf` netlist in Verilator and its reset from X in Icarus, both with the kit's cell and SRAM models (outside CI, fails in the unit test, see the known-issues list) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache where
 present, and for synthesis OpenROAD-flow-scripts with the IHP SG13G2 kit
