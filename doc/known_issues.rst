@@ -1003,8 +1003,13 @@ ran 5 min 15 s after it. ``make mutants`` took 20 min 12 s and the proofs
 ended 27 min after the start, both beside the top-level build. The aim is
 missed by the top-level build. Its six large objects were files into which
 Verilator had joined the split C++ again, one per build job. The build now
-keeps every split file an object of its own, and neither the build nor the
-test command has been timed again since.
+keeps every split file an object of its own. It took 44 min with four jobs
+on eight cores at a load of 30 to 40, against 81 min for the joined files
+with six jobs at the same load, and has not been timed on a quiet machine.
+The largest objects left are the test coroutines of the top-level
+testbench, into which Verilator inlines the test tasks (30,000 to 39,000
+lines each, about 3 min of processor time each), and the input VC logic of
+the allocator (236 s and 2.2 GB).
 
 ``make elab`` checks the RAM wrappers as black boxes, because their
 simulation models stand in for IHP macros in the shipped build. Each

@@ -334,8 +334,10 @@ that the runs of `make test` wrote. A run of `.ci/run` in a clean clone took
 40 min 42 s on eight cores, 35 min of it in the top-level build. Verilator
 then joined its split C++ into one file per build job, and each such file
 of the top level compiled for over 20 minutes. The build now keeps every
-split file an object of its own (`--output-groups 0`), and its time has not
-been measured again.
+split file an object of its own (`--output-groups 0`). The top-level build
+then took 44 min (2,642 s) with four jobs at a load of 30 to 40, against
+81 min for the joined files with six jobs at the same load, and the full
+test command has not been timed again.
 
 | Target | Function |
 |---|---|
