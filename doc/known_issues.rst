@@ -517,11 +517,11 @@ timing are listed in the following table.
        -0.186 ns (fast). ``make pnr`` checks them again after layout, and
        the layout of ``grm_ibuf`` has not finished.
    * - Layout
-     - No unit has finished ``make pnr``. ``grm_ibuf`` reached global
+     - ``grm_rxp`` passes ``make pnr``. ``grm_ibuf`` reached global
        routing with -0.06 ns of setup slack after clock tree synthesis, from
-       the link RAM output to ``u_lists.g_vc[7].u_descq.count[1]``, and
-       ``grm_rxp`` reached detailed routing. ``grm_txp`` and ``grm_xbar``
-       were not started. The runs shared eight cores with other builds.
+       the link RAM output to ``u_lists.g_vc[7].u_descq.count[1]``.
+       ``grm_txp`` was started and ``grm_xbar`` was not. The runs shared
+       eight cores with other builds.
    * - Gate-level unit test
      - ``make gates`` fails in its unit test. The ``grm_ibuf`` netlist
        leaves reset from X in Icarus with every control output known

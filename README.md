@@ -303,16 +303,26 @@ size, and `scripts/pnr_report.sh` fails on an unrouted net, a router DRC
 violation, negative setup or hold slack at the slow or fast corner, or a
 missing report or line.
 
-No unit finished its layout in the runs of this release, on eight cores
-shared with other builds (load 25 to 40). The state each unit reached with
-`make pnr` on main at commit e5f4a9d (`grm_rxp` with the `port_up` copies)
-is given in the following table. Slack is the worst over both corners,
-from the flow's report after clock tree synthesis and its repair.
+`grm_rxp` (with the `port_up` copies) passes `make pnr`, which took 58 min
+on eight cores shared with other builds. Its figures on the routed and
+extracted layout are given in the following table.
+
+| `grm_rxp` | Slow corner | Fast corner |
+|---|---|---|
+| Setup slack | 0.538 ns | 4.432 ns |
+| Hold slack | 0.244 ns | 0.177 ns |
+
+The die is 109,273 um² with 39,302 um² of cells (45.7 %) in 8,207
+instances, and its 3,216 signal nets are routed with no router DRC
+violation. The other units did not finish in the runs of this release. The
+state each unit reached with `make pnr` on main at commit e5f4a9d is given
+in the following table, with the slack from the flow's report after clock
+tree synthesis and its repair, worst over both corners.
 
 | Unit | Cells placed | Die | Setup after CTS | Hold after CTS | Hold buffers | Reached |
 |---|---|---|---|---|---|---|
 | `grm_ibuf` | 45,929 and 5 macros at floorplan | 1,541 x 1,541 um | -0.06 ns (TNS -0.21 ns) | 0.20 ns | 2,064 | global routing |
-| `grm_rxp` | 2,810 synthesized | core 85,921 um² | 0.11 ns | 0.20 ns | 171 | detailed routing |
+| `grm_rxp` | 2,810 synthesized | core 85,921 um² | 0.11 ns | 0.20 ns | 171 | passed |
 | `grm_txp` | − | − | − | − | − | not started |
 | `grm_xbar` | − | − | − | − | − | not started |
 
