@@ -517,11 +517,15 @@ timing are listed in the following table.
        -0.186 ns (fast). ``make pnr`` checks them again after layout, and
        the layout of ``grm_ibuf`` has not finished.
    * - Layout
-     - ``grm_rxp`` passes ``make pnr``. ``grm_ibuf`` reached global
-       routing with -0.06 ns of setup slack after clock tree synthesis, from
-       the link RAM output to ``u_lists.g_vc[7].u_descq.count[1]``.
-       ``grm_txp`` was started and ``grm_xbar`` was not. The runs shared
-       eight cores with other builds.
+     - ``grm_rxp`` passes ``make pnr``. ``grm_ibuf`` fails global routing
+       (GRT-0116) with an overflow of 3,514 at 17 % average use, most of it
+       on Metal2 and Metal4, so the congestion is local, probably at the
+       pin edges of its five macros. It had -0.06 ns of setup slack after
+       clock tree synthesis, from the link RAM output to
+       ``u_lists.g_vc[7].u_descq.count[1]``. It was run once, and a wider
+       macro halo or a lower placement density are the next settings to
+       try. ``grm_txp`` was stopped in synthesis and ``grm_xbar`` was not
+       started. The runs shared eight cores with other builds.
    * - Gate-level unit test
      - ``make gates`` fails in its unit test. The ``grm_ibuf`` netlist
        leaves reset from X in Icarus with every control output known

@@ -321,16 +321,19 @@ tree synthesis and its repair, worst over both corners.
 
 | Unit | Cells placed | Die | Setup after CTS | Hold after CTS | Hold buffers | Reached |
 |---|---|---|---|---|---|---|
-| `grm_ibuf` | 45,929 and 5 macros at floorplan | 1,541 x 1,541 um | -0.06 ns (TNS -0.21 ns) | 0.20 ns | 2,064 | global routing |
+| `grm_ibuf` | 45,929 and 5 macros at floorplan | 1,541 x 1,541 um | -0.06 ns (TNS -0.21 ns) | 0.20 ns | 2,064 | failed global routing |
 | `grm_rxp` | 2,810 synthesized | core 85,921 um² | 0.11 ns | 0.20 ns | 171 | passed |
-| `grm_txp` | − | − | − | − | − | not started |
+| `grm_txp` | − | − | − | − | − | stopped in synthesis |
 | `grm_xbar` | − | − | − | − | − | not started |
 
 The worst setup path of `grm_ibuf` after clock tree synthesis runs from the
 output of the link RAM (`u_lists.u_link_ram.g_512x32.u_ram`) to
 `u_lists.g_vc[7].u_descq.count[1]` at the slow corner. The hold failures at
 its SRAM inputs before clock tree synthesis (section Synthesis and timing)
-were repaired by the flow's hold buffers. `scripts/pnr_report.sh` was
+were repaired by the flow's hold buffers. Global routing of `grm_ibuf`
+ended with an overflow of 3,514 at an average use of 17 % (Metal2 1,012,
+Metal3 559, Metal4 1,436, Metal5 507), so its congestion is local, and it
+was run once. `scripts/pnr_report.sh` was
 checked on the stock `gcd` design of the flow, where it fails on the
 negative setup slack of that design at the slow corner.
 
