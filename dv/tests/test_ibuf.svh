@@ -54,6 +54,7 @@ task automatic test_pool_wait();
   localparam int HELD = 3;
   localparam int FREE = 4;
   localparam int WAITING = 6;
+  grm_port_ctl held_ctl = port_ctl(HELD);
   longint slots_start;
   real    accepted;
 
@@ -61,7 +62,7 @@ task automatic test_pool_wait();
   set_pacing(1'b1);
 
   // Input 2 takes VCs 0 to 5 of output 3, whose codec gives them no credit
-  for (int v = 0; v < WAITING; v++) port_ctl(HELD).starve[v] = 1'b1;
+  for (int v = 0; v < WAITING; v++) held_ctl.starve[v] = 1'b1;
   codec_restart(HELD, 32);
   for (int v = 0; v < WAITING; v++) send(HOLDER, v, new_packet(HELD, 400));
   repeat (200) @(posedge clk);
@@ -91,7 +92,7 @@ task automatic test_pool_wait();
 
   // Once connected, the waiting VCs take the pool as well
   ibuf_watch_clear(IN);
-  for (int v = 0; v < WAITING; v++) port_ctl(HELD).starve[v] = 1'b0;
+  for (int v = 0; v < WAITING; v++) held_ctl.starve[v] = 1'b0;
   expect_quiet("pool_wait", 100000);
   begin
     bit pooled;
@@ -112,13 +113,14 @@ endtask
 task automatic test_full_drain();
   localparam int IN = 5;
   localparam int OUT = 6;
+  grm_port_ctl out_ctl = port_ctl(OUT);
   int unsigned free;
   int unsigned credits;
 
   ibuf_timers_off();
   set_pacing(1'b0);
 
-  for (int v = 0; v < NUM_VCS; v++) port_ctl(OUT).starve[v] = 1'b1;
+  for (int v = 0; v < NUM_VCS; v++) out_ctl.starve[v] = 1'b1;
   codec_restart(OUT, 32);
   for (int i = 0; i < 3; i++)
     for (int v = 0; v < NUM_VCS; v++) send(IN, v, new_packet(OUT, 600 + 8 * v));
@@ -137,21 +139,21 @@ task automatic test_full_drain();
   if (dut.g_port[IN].u_ibuf.ibuf_xsch_bank_veto != '0)
     sb.error("bank veto raised with no word waiting");
 
-  port_ctl(OUT).drain_pct = 40;
-  for (int v = 0; v < NUM_VCS; v++) port_ctl(OUT).starve[v] = 1'b0;
+  out_ctl.drain_pct = 40;
+  for (int v = 0; v < NUM_VCS; v++) out_ctl.starve[v] = 1'b0;
   expect_quiet("full_drain, starved sink", 100000);
 
   // Slow sink from the start, and a second input on the same output VCs
-  port_ctl(OUT).withhold_pct = 90;
+  out_ctl.withhold_pct = 90;
   for (int i = 0; i < 3; i++)
     for (int v = 0; v < NUM_VCS; v++) begin
       send(IN, v, new_packet(OUT, 600 + 8 * v));
       send(IN + 2, v, new_packet(OUT, 200));
     end
   repeat (3000) @(posedge clk);
-  port_ctl(OUT).withhold_pct = 0;
+  out_ctl.withhold_pct = 0;
   expect_quiet("full_drain, slow sink", 200000);
-  port_ctl(OUT).drain_pct = 100;
+  out_ctl.drain_pct = 100;
 endtask
 
 // ============================================================================
