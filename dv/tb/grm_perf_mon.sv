@@ -21,6 +21,15 @@ module grm_perf_mon
   localparam int unsigned HELD_W = BUF_CNT_W + 1;
 
   // ==========================================================================
+  // Run-time switch
+  // ==========================================================================
+  // +no_perf_mon stops all sampling, which saves run time in long runs that
+  // take no figures. A figure asked for while it is off stops the run.
+  bit enabled = 1'b1;
+
+  initial enabled = !$test$plusargs("no_perf_mon");
+
+  // ==========================================================================
   // States of an input VC
   // ==========================================================================
   typedef enum int unsigned {
@@ -93,7 +102,7 @@ module grm_perf_mon
   end
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_codec_tap
-    always @(negedge clk) begin
+    always @(negedge clk) if (enabled) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         codec_packet[p][v] = grm_tb_top.g_codec[p].codec.current[v] != null
                           || port_ctl(p).queue[v].size() != 0;
@@ -115,7 +124,7 @@ module grm_perf_mon
   bit         snap_sent  [NUM_PORTS];
   bit         snap_reset;
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (enabled) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         snap_conn[p][v] = conn_xsch_conn[p][v];
@@ -149,6 +158,7 @@ module grm_perf_mon
   longint vc_reads     [NUM_PORTS][NUM_VCS];
 
   function automatic void start();
+    if (!enabled) $fatal(1, "performance monitor is off (+no_perf_mon) but a figure was asked for");
     foreach (cycles[p]) begin
       cycles[p]    = 0;
       blocked[p]   = 0;
@@ -278,7 +288,7 @@ module grm_perf_mon
   // ==========================================================================
   // Per-cycle count
   // ==========================================================================
-  always @(posedge clk) begin
+  always @(posedge clk) if (enabled) begin
     if (snap_reset) begin
       valid_q = 1'b0;
     end else begin
