@@ -48,6 +48,7 @@ module grm_codec_bfm
   bit            was_up;
   int unsigned   down_cycles;
   bit            rx_trace;
+  bit            send_trace;
 
   // word on the receive pins in the cycle under way, given to the model
   // only once the cycle has ended with the port up
@@ -63,6 +64,12 @@ module grm_codec_bfm
     for (int unsigned k = 0; k < BYTES_W; k++)
       if (word.flag[k]) return (k + 1 > 4) ? 2 : 1;
     return 2;
+  endfunction
+
+  // Bytes 1 to 3 carry the tag of a generated packet, as the scoreboard reads it
+  function automatic string send_tag(grm_packet pkt);
+    if (pkt.bytes.size() < 4) return "no tag";
+    return $sformatf("tag %0d", {8'd0, pkt.bytes[3], pkt.bytes[2], pkt.bytes[1]});
   endfunction
 
   function automatic bit is_last(grm_packet pkt, int unsigned index);
@@ -159,6 +166,7 @@ module grm_codec_bfm
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed * 131 + PORT);
     rx_trace = $test$plusargs("rx_trace");
+    send_trace = $test$plusargs("send_trace");
 
     ctl = port_ctl(PORT);
     sb  = scoreboard();
@@ -310,6 +318,9 @@ module grm_codec_bfm
       sent_word  = word;
       if (is_last(pkt, word_index[chosen])) begin
         pkt.last_cycle = longint'(tb_cycle);
+        if (send_trace)
+          $display("SEND <%0d,%0d> cycles %0d to %0d: %s, %s", PORT, chosen,
+                   pkt.first_cycle, pkt.last_cycle, pkt.describe(), send_tag(pkt));
         ctl.packets_sent++;
         ctl.last_sent   = pkt;
         current[chosen] = null;
