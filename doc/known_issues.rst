@@ -92,6 +92,30 @@ list stays current. A name without a seed covers every seed of the test.
        been found. The RTL before this release's allocator, matcher and
        spill-count changes fails the same way in the same cycle. Seeds 1
        and 2 pass.
+   * - ``known-fail:mixed_all_vns:5``
+     - In phase 5 an address-only packet (1 byte + EOP), packet 25 of
+       <7,0>, on a group-adaptive route to port 1 or port 9 never arrives,
+       and the phase ends 300,000 cycles later with it still expected
+       (cycle 314,373). No link event was under way on either port when it
+       was routed. It has not been traced whether the packet left the
+       input or was held in the switch. The other seeds run are given in
+       the verification plan (section Extra Seeds).
+   * - ``known-fail:fault_mix:9``
+     - In round 0 two in-band commands of one VN, queued at the same time
+       from two link ports, leave port 0 on VC 1, and their replies reach
+       <4,1> in the opposite order to the model's (cycle 1,120). The order
+       of packets from two input VCs on one output VC is free, so the
+       engine may execute the commands in either order, but the testbench
+       enters each predicted reply into the model when the command is
+       queued. The testbench is suspected, which has not been confirmed
+       with a trace. The other seeds run are given in the verification
+       plan (section Extra Seeds).
+   * - ``known-fail:pipe_stress:11``
+     - Every delivery and every counter matches the model in all eight
+       rounds, but the random source and sink limits of this seed never
+       expire, so the test's own check that some branch was cut by a timer
+       fails. No fault of the switch is seen. The stimulus does not force a
+       cut in every seed.
    * - ``known-fail:pipe_many_closes``
      - Twelve packets are sent one close apart to an output VC whose codec
        withholds its credits. Five owners are closed before any credit

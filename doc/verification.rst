@@ -72,6 +72,13 @@ random top-level tests (``random_traffic``, ``multicast_group``,
 unless set). The unit tests also run on that seed. A known failure listed as
 NAME covers every seed of the test, and one listed as NAME:N that seed only.
 
+Two run-time switches of the testbench help in the search for a failure.
+``+send_trace`` prints every packet a codec model sends, with its input
+<port,VC>, cycles, size, address and tag, and ``+rx_trace`` every packet a
+codec model receives. ``+no_perf_mon`` stops the sampling of the performance
+monitor in runs that take no figure, and a performance test run with it
+stops with an error.
+
 Unit Tests
 ==========
 
@@ -529,6 +536,49 @@ may be cut. The tests count the cut branches against the number their
 stimulus must produce. In the flush test the packets of the flushed port that
 were in flight may also be cut or lost, and packets to it may be spilled,
 so the model forgets what is still owed once the flush is over.
+
+Extra Seeds
+-----------
+
+The random tests ``random_traffic``, ``mixed_all_vns``, ``fault_mix`` and
+``pipe_stress`` were run once more, outside ``make test``, on seeds from 4 to 23
+and on the RTL at commit e5f4a9d. Each run was made directly with the
+top-level binary that ``make test`` builds, three at a time, with a limit of
+20 minutes. The performance monitor therefore kept sampling, with its
+counting off as in every test that takes no figure. A seed that passes is
+not added to ``make test``, to keep its run time, and a seed that fails is
+added with its entry in the known-issues list. Runs still under way at the
+end were stopped and are given as not run. The results are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Test
+     - Seeds passed
+     - Seeds failed
+     - Seeds not run
+   * - ``random_traffic``
+     - 4 to 23
+     - none
+     - none
+   * - ``mixed_all_vns``
+     - 4, 6 to 11, 13
+     - 5
+     - 12, 14 to 23
+   * - ``fault_mix``
+     - 4 to 8, 10 to 12
+     - 9
+     - 13 to 23
+   * - ``pipe_stress``
+     - 4 to 10, 12
+     - 11
+     - 13 to 23
+
+The three failing seeds are listed with their causes, as far as they are
+known, in the known-issues list (section Failing Tests) and run in
+``make test``.
 
 Coverage
 ========
