@@ -445,8 +445,8 @@ following table.
      - ibuf unit test (an empty VC and a waiting VC held to their quota
        beside a flowing VC, the first pool credit in the cycle after the
        connection), ``pool_wait``
-     - ibuf unit test passes on seeds 1 to 5. ``pool_wait`` has not been
-       run yet
+     - ibuf unit test passes on seeds 1 to 5, and ``pool_wait``
+       passes
    * - PR-4
      - Both banks fill together, each with as many free words as credited
        writes outstanding, so reads are held back from both. Once the
@@ -461,5 +461,5 @@ following table.
      - ibuf unit test that fills the buffer with every credit landed, and
        again with 24 credits left unused, then opens the sinks and requires
        the buffer to drain, ``full_drain``
-     - ibuf unit test passes on seeds 1 to 5. ``full_drain`` has not been
-       run yet
+     - ibuf unit test passes on seeds 1 to 5, and ``full_drain``
+       passes

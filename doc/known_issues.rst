@@ -109,7 +109,7 @@ list stays current. A name without a seed covers every seed of the test.
        <7,0>, on a group-adaptive route to port 1 or port 9 never arrives,
        and the phase ends 300,000 cycles later with it still expected
        (cycle 314,373). No link event was under way on either port when it
-       was routed. It has not been traced whether the packet left the
+       was routed. The RTL of this release fails the same way. It has not been traced whether the packet left the
        input or was held in the switch. The other seeds run are given in
        the verification plan (section Extra Seeds).
    * - ``known-fail:fault_mix:9``

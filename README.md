@@ -37,13 +37,13 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 | Path addressing (1 to 9) and logical addressing (32 to 255) with per-output header deletion | built, top-level tests |
 | Per-VC credit flow control with `link_up` and `port_ready` | built, top-level tests |
 | Framing and credit error handling at ingress | built, unit and top-level tests |
-| 512-word shared input buffer per port, per-VC lists, four-descriptor window per VC, quota, pool and share limit | built, unit test |
+| 512-word shared input buffer per port, per-VC lists, four-descriptor window per VC, 16-word quota per VC, pool credits only to a VC whose packet holds its connection, share limit | built, unit and top-level tests |
 | SECDED on buffered words | built, unit test |
 | Two header lookups per cycle, table parity | built, unit test |
 | Output-VC ownership in a two-stage allocator, per-VN round robin | built, unit and top-level tests |
 | Pipelined request, grant and accept matcher: requests and iteration 1, iteration 2 with the read launch, then the commit, with fan-out splitting | built, unit test against its own model (seed 1 in `make test`, seeds 1 to 5 run for this release), top-level tests, random and stress tests on three seeds |
 | Multicast all-or-none, one reservation per VN, group adaptive routing | built, unit and top-level tests |
-| Source-stall and sink-stall timeouts, owed EEPs, spilling | built, unit and top-level tests |
+| Source-stall and sink-stall timeouts, owed EEPs, spilling, each spilled packet counted once (second words lost at an output or with its port included) | built, unit and top-level tests |
 | Port down, disable and integrity flush | built, unit and top-level tests, random fault tests on three seeds |
 | APB4 slave, shadow and live tables, commit of written entries | built, unit and top-level tests |
 | In-band configuration on port 0 | built, unit and top-level tests |
@@ -54,11 +54,12 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 ## Measured results
 
 The figures below were measured by the make target named, on seed 1. The
-latency and release figures were taken on the RTL of this release, and the
-performance figures on the RTL at the start of this release (commit
-ed4318e). The allocator and matcher changes of this release shorten paths
-and are meant to grant exactly as before, which the performance targets
-have not been run again to confirm.
+latency and release figures were taken on the RTL of this release. The
+throughput, isolation and smallest-packet figures were taken on the RTL at
+commit ed4318e, with the closed-loop sources of the codec model, and the
+one-VC rates again at commit e5f4a9d. This release changes the credit rule
+of the input buffer (pool credits only to connected VCs), and none of the
+performance targets has been measured on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
