@@ -335,8 +335,8 @@ and the run that shows it.
      - ``.ci/run`` in a clean clone
      - 16 min 54 s on eight cores in a clean clone for the four targets
        (25 min before), past the aim of ten. The full command with
-       ``formal`` and ``coverage`` has not been timed to its end, so the
-       half-hour aim is open
+       ``formal`` and ``coverage`` took 22 min 44 s in a clean clone on
+       eight shared cores, within the half-hour aim
 
 Matcher Pipeline Review
 =======================

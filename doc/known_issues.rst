@@ -105,13 +105,19 @@ list stays current. A name without a seed covers every seed of the test.
        head may use the output VC. From four words on, packets without
        such a tail reach one word per cycle. See the missed targets.
    * - ``known-fail:mixed_all_vns:5``
-     - In phase 5 an address-only packet (1 byte + EOP), packet 25 of
-       <7,0>, on a group-adaptive route to port 1 or port 9 never arrives,
-       and the phase ends 300,000 cycles later with it still expected
-       (cycle 314,373). No link event was under way on either port when it
-       was routed. The RTL of this release fails the same way. It has not been traced whether the packet left the
-       input or was held in the switch. The other seeds run are given in
-       the verification plan (section Extra Seeds).
+     - In phase 5 the scoreboard still expects an address-only packet
+       (1 byte + EOP), packet 25 of <7,0>, on a group-adaptive route to
+       <1,0> or <9,6> when the phase ends 300,000 cycles later (cycle
+       314,373). A run with ``+send_trace`` and ``+rx_trace`` shows that
+       the switch sends it: the codec of <7,0> sends it in cycle 13,738, and
+       a word holding only EOP at byte 0, as a deleting branch delivers it,
+       leaves on <9,6> in cycle 13,757. That word is not given to packet 25.
+       The model gives equal words to the first optional or group-adaptive
+       entry that matches them in input order, so an earlier entry of
+       another input with the same empty content is suspected to have taken
+       it, which has not been confirmed. The RTL of this release fails the
+       same way. The other seeds run are given in the verification plan
+       (section Extra Seeds).
    * - ``known-fail:fault_mix:9``
      - In round 0 two in-band commands of one VN, queued at the same time
        from two link ports, leave port 0 on VC 1, and their replies reach
@@ -1024,21 +1030,17 @@ checked there by slang.
 
 ``make coverage`` is part of the test command. The testbenches are built
 once, with coverage, and the coverage step merges the data of the test run.
-A run of ``.ci/run`` in a clean clone took 40 min 42 s on eight cores
-shared with one other job, against the half-hour aim. The top-level build
-took 35 min of it (verilation 11 min, then compilation with four jobs, one
-object alone taking over 20 min), and ``make test`` and ``make coverage``
-ran 5 min 15 s after it. ``make mutants`` took 20 min 12 s and the proofs
-ended 27 min after the start, both beside the top-level build. The aim is
-missed by the top-level build. Its six large objects were files into which
-Verilator had joined the split C++ again, one per build job. The build now
-keeps every split file an object of its own. It took 44 min with four jobs
-on eight cores at a load of 30 to 40, against 81 min for the joined files
-with six jobs at the same load, and has not been timed on a quiet machine.
-The largest objects left are the test coroutines of the top-level
-testbench, into which Verilator inlines the test tasks (30,000 to 39,000
-lines each, about 3 min of processor time each), and the input VC logic of
-the allocator (236 s and 2.2 GB).
+Verilator joins its split C++ again into one file per build job unless
+its output groups are turned off, and each such file of the top level took
+over 20 minutes to compile. The build now keeps every split file an object
+of its own. A run of ``.ci/run`` in a clean clone then took 22 min 44 s on
+eight cores shared with two other top-level builds, within the half-hour
+aim, and the top-level build took 9 min 14 s of it with four jobs and an
+empty compiler cache. The largest objects left are the test coroutines of
+the top-level testbench, into which Verilator inlines the test tasks
+(30,000 to 39,000 lines each, about 3 min of processor time each), and the
+input VC logic of the allocator (236 s and 2.2 GB). A machine with two
+cores has not been timed.
 
 ``make elab`` checks the RAM wrappers as black boxes, because their
 simulation models stand in for IHP macros in the shipped build. Each

@@ -900,9 +900,10 @@ their objects taken from ccache, and every build was done about 42 minutes
 after the first began. The 72 test runs took 16 min 3 s. These builds were
 made apart from those of ``make test`` at the time. The full test command,
 with ``make test`` and ``make coverage`` sharing one build of each
-testbench, took 40 min 42 s in a clean clone through ``.ci/run``, so it
-misses the half-hour aim. The run times of its steps are given in the known
-issues.
+testbench, took 40 min 42 s in a clean clone through ``.ci/run``. Since
+the split C++ of the top level compiles as separate objects, the same
+command took 22 min 44 s, within the half-hour aim. The run times of its
+steps are given in the known issues.
 
 
 Formal Proofs

@@ -344,14 +344,16 @@ The test command is `make -j4 lint test elab mutants formal coverage`, which
 CI runs through `.ci/run` with `JOBS` set to a quarter of the cores and
 `TOP_JOBS`, the compiler jobs of the top-level build, to half of them. Every
 testbench is built once, with coverage, and `make coverage` merges the data
-that the runs of `make test` wrote. A run of `.ci/run` in a clean clone took
-40 min 42 s on eight cores, 35 min of it in the top-level build. Verilator
-then joined its split C++ into one file per build job, and each such file
-of the top level compiled for over 20 minutes. The build now keeps every
-split file an object of its own (`--output-groups 0`). The top-level build
-then took 44 min (2,642 s) with four jobs at a load of 30 to 40, against
-81 min for the joined files with six jobs at the same load, and the full
-test command has not been timed again.
+that the runs of `make test` wrote. Verilator keeps every file of its split
+C++ an object of its own (`--output-groups 0`), because by default it joins
+them into one file per build job, and each such file of the top level took
+over 20 minutes to compile. A run of `.ci/run` in a clean clone of this
+release took 22 min 44 s on eight cores shared with two other top-level
+builds, of which the top-level build took 9 min 14 s with four compiler
+jobs and an empty compiler cache. It passed
+lint, elaboration, 113 tests with 4 known failures, 30 of 30 mutants killed
+or waived, 6 of 6 proofs, and coverage of 848 of 851 lines (99.6 %) and 846
+of 854 branches (99.1 %).
 
 | Target | Function |
 |---|---|
