@@ -113,10 +113,12 @@ list stays current. A name without a seed covers every seed of the test.
        a word holding only EOP at byte 0, as a deleting branch delivers it,
        leaves on <9,6> in cycle 13,757. That word is not given to packet 25.
        The model gives equal words to the first optional or group-adaptive
-       entry that matches them in input order, so an earlier entry of
-       another input with the same empty content is suspected to have taken
-       it, which has not been confirmed. The RTL of this release fails the
-       same way. The other seeds run are given in the verification plan
+       entry that matches them in input order. A debug print in the model
+       showed such a match on <9,6> for an address-only packet of <4,1>
+       whose branch to port 9 was optional because of a link event, so that
+       entry is suspected to have taken the word. That it is the word of
+       cycle 13,757 has not been confirmed. The RTL of this release fails
+       the same way. The other seeds run are given in the verification plan
        (section Extra Seeds).
    * - ``known-fail:fault_mix:9``
      - In round 0 two in-band commands of one VN, queued at the same time
@@ -1020,6 +1022,15 @@ with seed 15 over the files of the units in ``make mutants``.
 
 Checks Not Yet in CI
 ====================
+
+The deliberate faults of the matcher pipeline tests run outside CI (see
+the verification plan, section Matcher Pipeline Faults). Of the four rows
+run, P03 (the source timer running while a grant of its VC is in flight)
+and P04 (a close or port loss no longer killing the final grant it meets)
+were caught by no test of their rows, so ``pipe_source_limit``,
+``pipe_source_run``, ``pipe_inflight_cut``, ``pipe_down_inflight``,
+``pipe_abort_inflight`` and ``pipe_flush_waiting`` are not yet shown to
+fail on a fault of their own logic. Rows P05 to P08 have not been run.
 
 ``make pnr`` and ``make gates`` run outside CI. Their state is given in
 section Synthesis and Timing. The performance figures run outside

@@ -1286,11 +1286,39 @@ as for the drawn table. The faults are given in the following table.
      - ``pipe_deleted_heads``, ``pipe_credit_stream``,
        ``pipe_deleted_straight``
 
-No row has a result yet. The rows were to be run on the RTL of commit
-e5f4a9d, before the spill-count changes of this release, and the builds of
-P01 and P04 were stopped when the build machine ran out of memory, so no
-test of the table has been run against its fault. Until they are run, no
-``pipe_*`` test is shown to fail on a fault of its own logic.
+Rows P01 to P04 were run on the RTL of commit 970b115, each on seed 1, and
+P05 to P08 were not run. Their results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - ID
+     - Caught by
+     - Not caught by
+   * - P01
+     - ``pipe_credit_stream``, ``pipe_last_credit`` and ``pipe_stress``,
+       each by the assertion ``a_credit_not_negative`` of the transmit
+       port's checker (a word sent without a codec credit)
+     - ``pipe_short_contention``
+   * - P02
+     - ``pipe_repeated_close``, by the scoreboard (16 bytes + EEP on <6,3>
+       that match no expected packet, cycle 5,431)
+     - ``pipe_deleted_straight``, ``pipe_short_contention``,
+       ``pipe_spill_second_word``
+   * - P03
+     - none
+     - ``pipe_source_limit``, ``pipe_source_run``
+   * - P04
+     - none
+     - ``pipe_inflight_cut``, ``pipe_down_inflight``,
+       ``pipe_abort_inflight``, ``pipe_flush_waiting``, ``pipe_stress``
+
+P03 and P04 survive every test of their rows, so the tests of the source
+timer's run condition and of the grants cut in flight are not yet shown to
+fail on a fault of their own logic, and they are to be strengthened. The
+tests that a row names but that did not catch its fault are likewise not
+yet shown to fail.
 
 Performance Figures
 ===================
