@@ -28,6 +28,7 @@ module grm_ibuf_gates
     input  logic [NUM_VCS-1:0]                      conn_ibuf_spill,
     output logic [NUM_VCS-1:0]                      ibuf_conn_spilling,
     input  logic [NUM_VCS-1:0]                      conn_ibuf_cut,
+    input  logic [NUM_VCS-1:0]                      conn_ibuf_connected,
     output win_entry_t [NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win,
     output logic [NUM_VCS-1:0]                      ibuf_xsch_more,
     output logic [NUM_BANKS-1:0]                    ibuf_xsch_bank_veto,
@@ -54,6 +55,7 @@ module grm_ibuf_gates
   logic [NUM_VCS-1:0]                      conn_ibuf_spill_d;
   logic [NUM_VCS-1:0]                      ibuf_conn_spilling_d;
   logic [NUM_VCS-1:0]                      conn_ibuf_cut_d;
+  logic [NUM_VCS-1:0]                      conn_ibuf_connected_d;
   win_entry_t [NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win_d;
   logic [NUM_VCS-1:0]                      ibuf_xsch_more_d;
   logic [NUM_BANKS-1:0]                    ibuf_xsch_bank_veto_d;
@@ -74,6 +76,7 @@ module grm_ibuf_gates
   assign #1 conn_ibuf_waiting_d     = conn_ibuf_waiting;
   assign #1 conn_ibuf_spill_d       = conn_ibuf_spill;
   assign #1 conn_ibuf_cut_d         = conn_ibuf_cut;
+  assign #1 conn_ibuf_connected_d   = conn_ibuf_connected;
   assign #1 xsch_ibuf_rd_s6_d       = xsch_ibuf_rd_s6;
   assign #1 xsch_ibuf_commit_s7_d   = xsch_ibuf_commit_s7;
   assign #1 txp_ibuf_second_spill_d = txp_ibuf_second_spill;
@@ -95,6 +98,7 @@ module grm_ibuf_gates
       .conn_ibuf_spill       (conn_ibuf_spill_d),
       .ibuf_conn_spilling    (ibuf_conn_spilling_d),
       .conn_ibuf_cut         (conn_ibuf_cut_d),
+      .conn_ibuf_connected   (conn_ibuf_connected_d),
       .ibuf_xsch_win         (ibuf_xsch_win_d),
       .ibuf_xsch_more        (ibuf_xsch_more_d),
       .ibuf_xsch_bank_veto   (ibuf_xsch_bank_veto_d),

@@ -49,6 +49,7 @@ module tb_ibuf_reset;
       .conn_ibuf_spill       ('0),
       .ibuf_conn_spilling    (spilling),
       .conn_ibuf_cut         ('0),
+      .conn_ibuf_connected   ('0),
       .ibuf_xsch_win         (win),
       .ibuf_xsch_more        (more),
       .ibuf_xsch_bank_veto   (veto),

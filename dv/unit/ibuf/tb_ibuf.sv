@@ -1260,8 +1260,13 @@ module tb_ibuf;
     max_len  = 16;
     last_send_cycle = cycle;
     while (cycle - last_send_cycle < 50) @(posedge clk);
+    // The netlist has no free-word count to show
+`ifndef GRM_GATES
     $display("[%0d] full: %0d words buffered, %0d free in the banks", cycle, buffered(),
              dut.free_words);
+`else
+    $display("[%0d] full: %0d words buffered", cycle, buffered());
+`endif
     if (buffered() != NUM_VCS * QUOTA + POOL) fail("full: every credit did not land");
     if (veto != '0) fail($sformatf("full: bank veto %b with no word waiting", veto));
     for (int v = 0; v < NUM_VCS; v++) begin
