@@ -2,16 +2,18 @@
 # ============================================================================
 # mutant_run.sh : apply each table fault to a copy and run its test
 # ============================================================================
-# usage: mutant_run.sh [-t TABLE] BUILD UNIT... (rows whose file belongs to a
-# listed unit). A row may name several tests, separated by commas, each as
-# NAME or NAME:SEED, and each runs against the one build of its fault.
+# usage: mutant_run.sh [-t TABLE] [-r ID,...] BUILD UNIT... (rows whose file
+# belongs to a listed unit, and with -r only the rows named). A row may name
+# several tests, separated by commas, each as NAME or NAME:SEED, and each runs
+# against the one build of its fault.
 # MUTANT_JOBS rows run at a time, half the cores unless set
 set -uo pipefail
 table=dv/mutants/mutants.tsv
-if [ "${1:-}" = "-t" ]; then
-  table=$2
+rows=""
+while [ "${1:-}" = "-t" ] || [ "${1:-}" = "-r" ]; do
+  [ "$1" = "-t" ] && table=$2 || rows=$2
   shift 2
-fi
+done
 build=$1
 shift
 units=" $* "
@@ -95,6 +97,7 @@ export -f run_row kill_cause
 export out
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
+  [ -z "$rows" ] || [[ ",$rows," == *",$id,"* ]] || continue
   unit=$(basename "$file" .sv | sed -E 's/^grm_([a-z0-9]+).*/\1/')
   [[ $units == *" $unit "* ]] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}" bash -c 'run_row "$@"' _ | sort > "$out/results.txt"
