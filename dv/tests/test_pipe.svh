@@ -33,6 +33,31 @@ function automatic void pipe_gap_clear(input int port, input int vc);
 endfunction
 
 // ============================================================================
+// Transmit pin monitor
+// ============================================================================
+// Output VCs whose last word on the transmit pins was not an end word. The
+// codec discards a partial packet when its port goes down, and so does this
+// record. A word sent on a branch after its close is left here as an open
+// packet when nothing follows it on that output VC.
+bit pipe_tx_open [NUM_PORTS][NUM_VCS];
+
+always @(posedge clk) begin
+  for (int p = 1; p < NUM_PORTS; p++)
+    if (link_up[p] !== 1'b1 || port_ready[p] !== 1'b1) begin
+      for (int v = 0; v < NUM_VCS; v++) pipe_tx_open[p][v] = 1'b0;
+    end else if (tx_valid[p] === 1'b1) begin
+      pipe_tx_open[p][int'(tx_vc[p])] = tx_flag[p] == '0;
+    end
+end
+
+function automatic void pipe_check_ends(input string what);
+  for (int p = 1; p < NUM_PORTS; p++)
+    for (int v = 0; v < NUM_VCS; v++)
+      if (pipe_tx_open[p][v])
+        sb.error($sformatf("%s: a packet on <%0d,%0d> was left without its end word", what, p, v));
+endfunction
+
+// ============================================================================
 // Helpers
 // ============================================================================
 // Sizes of one, two and three input words, by their end-marker position
@@ -329,12 +354,20 @@ task automatic pipe_sink_sweep();
     repeat (16) @(posedge clk);
     tmo_unclog(HELD);
     expect_quiet(what);
+    pipe_check_ends(what);
 
     cuts = model_cut_count() - cuts;
     if (cuts > 1) sb.error($sformatf("%s: %0d packets cut, expected at most one", what, cuts));
     pipe_check_eeps(what, HELD, out_vc, eeps, model_cut_count() - cuts);
     if (find_received(held_ctl, next, offset % 2 == 0) == null)
       sb.error($sformatf("%s: the waiting packet from port 2 did not arrive whole", what));
+
+    // A sixth credit that comes in time carries the sixth word and restarts
+    // the timer, and the codec is drained long before the timer could expire
+    // again. A close therefore ends the packet after exactly the five words
+    // that the held credits carried, and a grant that meets the close must
+    // not add a word to the closed branch.
+    if (cuts != 0) pipe_check_cut(what, HELD, out_vc, pkt, 1'b0, HELD_WORDS);
     held_ctl.log_rx = 1'b0;
     if (cuts == 0) whole++;
     else cut++;
@@ -369,6 +402,7 @@ task automatic pipe_source_sweep();
   for (int pause = LIMIT - 8; pause <= LIMIT + 16; pause++) begin
     grm_packet pkt;
     int cuts, eeps;
+    longint last_in, last_out, next_in;
     string what;
 
     what = $sformatf("pipe_inflight_cut, source pause of %0d cycles", pause);
@@ -379,16 +413,38 @@ task automatic pipe_source_sweep();
     send(SRC, VC, tmo_piece(pkt, 0, 5));
     tmo_wait_sent(SRC);
     send(3, VC, new_packet(SINK, 30));
-    repeat (pause - 1) @(posedge clk);
+
+    // the fifth word has left long before the timer can expire
+    repeat (20) @(posedge clk);
+    last_out = tmo_data_cycle[SINK][out_vc];
+    repeat (pause - 21) @(posedge clk);
+    last_in = pipe_rx_last[SRC][VC];
     send(SRC, VC, tmo_piece(pkt, 5, pkt.words.size() - 5));
     send(SRC, VC, new_packet(SINK, 17));
+    for (int c = 0; c < 1000 && pipe_rx_last[SRC][VC] == last_in; c++) @(posedge clk);
+    next_in = pipe_rx_last[SRC][VC];
     expect_quiet(what);
+    pipe_check_ends(what);
 
     cuts = model_cut_count() - cuts;
     pipe_check_eeps(what, SINK, out_vc, eeps, model_cut_count() - cuts);
     if (cuts != 0 && pipe_rx_gap[SRC][VC] <= LIMIT)
       sb.error($sformatf("%s: packet cut although no gap between its words exceeded %0d cycles (largest %0d)",
                          what, LIMIT, pipe_rx_gap[SRC][VC]));
+
+    // The run condition holds at least from the cycle after the last word
+    // before the pause left on the transmit pins to the cycle before the next
+    // word came in, so a pause that long past the limit must cut the packet,
+    // and its EEP must follow that last word within the limit plus 16.
+    if (cuts == 0 && next_in - last_out - 1 > longint'(LIMIT))
+      sb.error($sformatf("%s: packet not cut, although the next word came in %0d cycles after the last word left",
+                         what, next_in - last_out));
+    if (cuts != 0 && tmo_eep_after[SINK][out_vc] != last_out)
+      sb.error($sformatf("%s: the EEP follows a word sent in cycle %0d, not the fifth word sent in cycle %0d",
+                         what, tmo_eep_after[SINK][out_vc], last_out));
+    if (cuts != 0 && tmo_eep_cycle[SINK][out_vc] - last_out > longint'(LIMIT + TMO_BOUND))
+      sb.error($sformatf("%s: EEP %0d cycles after the last word before the pause, bound %0d",
+                         what, tmo_eep_cycle[SINK][out_vc] - last_out, LIMIT + TMO_BOUND));
     if (cuts == 0) whole++;
     else cut++;
   end
@@ -438,6 +494,7 @@ task automatic pipe_down_sweep();
     send(2, VC, new_packet(PIPE_LA_WHOLE, 45));
     send(3, VC, new_packet(SINK, 9));
     expect_quiet(what);
+    pipe_check_ends(what);
   end
   sink_ctl.loosen_on_down = 1'b0;
   port_ctl_h[SRC].pace = 1'b1;
@@ -537,6 +594,7 @@ task automatic test_pipe_flush_waiting();
   repeat (400) @(posedge clk);
   port_ctl_h[HELD].starve[0] = 1'b0;
   expect_quiet("pipe_flush_waiting");
+  pipe_check_ends("pipe_flush_waiting");
 
   // and the input VC to the port of the flushed packet
   send(PORT, 0, new_packet(HELD, 50));
@@ -918,9 +976,50 @@ task automatic test_pipe_source_limit();
         $display("%s: largest gap %0d cycles on the pins", what, pipe_rx_gap[SRC][VC]);
     end
   end
+  pipe_back_to_back(SRC, VC, SINK);
   tmo_set(SRC, 0, 0);
   cfg_commit();
   port_ctl_h[SRC].pace = 1'b1;
+endtask
+
+// Limit of one cycle, and packets of two to fifteen words sent whole and
+// back to back, alone or with the next packet right behind. From its head to
+// its tail the input VC always holds a word that no branch has received, and
+// once the tail is granted the packet is no longer open, so the timer never
+// runs. The check is made only on packets that crossed the pins without a gap.
+task automatic pipe_back_to_back(input int src, input int vc, input int sink);
+  int checked;
+
+  tmo_set(src, 1, 0);
+  cfg_commit();
+  checked = 0;
+  for (int i = 0; i < 28; i++) begin
+    int cuts, nbytes;
+    string what;
+
+    // two packets within the quota of 16 words, so the codec holds the credits
+    nbytes = i % 4 >= 2 ? 8 + $urandom_range(55) : 8 + $urandom_range(111);
+    what = $sformatf("pipe_source_limit, limit 1, %0d bytes back to back%s%s", nbytes,
+                     i % 2 == 0 ? ", deleted" : "", i % 4 >= 2 ? ", next packet behind" : "");
+    cuts = model_cut_count();
+    pipe_gap_clear(src, vc);
+    send(src, vc, new_packet(i % 2 == 0 ? sink : PIPE_LA_WHOLE, nbytes));
+    if (i % 4 >= 2) send(src, vc, new_packet(i % 3 == 0 ? sink : PIPE_LA_WHOLE, 8 + $urandom_range(55)));
+    expect_quiet(what);
+
+    if (pipe_rx_gap[src][vc] > 1) begin
+      $display("%s: words %0d cycles apart on the pins, not checked", what, pipe_rx_gap[src][vc]);
+      continue;
+    end
+    checked++;
+    if (model_cut_count() != cuts)
+      sb.error($sformatf("%s: packet cut although its words crossed the pins back to back",
+                         what));
+  end
+  if (checked < 20)
+    sb.error($sformatf("pipe_source_limit, limit 1: only %0d of 28 rounds sent back to back",
+                       checked));
+  $display("PIPE SOURCE LIMIT 1: %0d rounds back to back", checked);
 endtask
 
 // ============================================================================
