@@ -547,15 +547,216 @@ task automatic test_pipe_stress();
 endtask
 
 // ============================================================================
+// pipe_cut_pending_down, pipe_cut_pending_disable, pipe_cut_pending_close
+// ============================================================================
+// <1,6> streams the body of a long unicast packet to port 5, whole or
+// deleted, while ports 2 to 4 load the same output port on other VNs, so
+// that its grants often wait in the matcher for an output slot. Port 8 waits
+// for the same output VC. The cut comes at a swept cycle from the packet's
+// first word: the link of port 5 falls, or PORT_CTRL disables port 5 at a
+// commit, or the sink timer of the output VC expires as a single credit
+// arrives. The model checks order and content on every output, and every
+// packet must arrive whole or end with EEP where the cut allows it.
+localparam int PIPE_LA_PEND      = 148;
+localparam int PIPE_PEND_SRC     = 1;
+localparam int PIPE_PEND_VC      = 6;
+localparam int PIPE_PEND_SINK    = 5;
+localparam int PIPE_PEND_RIVAL   = 8;
+localparam int PIPE_PEND_TRIES   = 150;
+localparam int PIPE_PEND_LIMIT   = 40;
+localparam int PIPE_PEND_SPREAD  = 15;
+
+typedef enum int {
+  PIPE_CUT_DOWN,
+  PIPE_CUT_DISABLE,
+  PIPE_CUT_CLOSE
+} pipe_cut_e;
+
+// Long packets to port 5 on VCs 0 to 2 of ports 2 to 4, which the VN map
+// gives output VCs of their own
+task automatic pipe_pend_load();
+  for (int p = 2; p <= 4; p++) send(p, p - 2, new_packet(PIPE_PEND_SINK, 400 + $urandom_range(400)));
+endtask
+
+// The VC of the rival port that shares the stream's output VC, or -1
+function automatic int pipe_pend_rival_vc(input int out_vc);
+  for (int v = 0; v < NUM_VCS; v++)
+    if (model_out_vc(PIPE_PEND_RIVAL, v, PIPE_PEND_SINK) == out_vc) return v;
+  return -1;
+endfunction
+
+task automatic pipe_pend_down(input pipe_cut_e kind);
+  model_set_uncertain(PIPE_PEND_SINK, 1);
+  if (kind == PIPE_CUT_DOWN) begin
+    port_ctl_h[PIPE_PEND_SINK].link_req = 1'b0;
+    repeat (30) @(posedge clk);
+    port_ctl_h[PIPE_PEND_SINK].link_req = 1'b1;
+  end else begin
+    tmo_port_enable(PIPE_PEND_SINK, 1'b0);
+    cfg_commit();
+    repeat (30) @(posedge clk);
+    tmo_port_enable(PIPE_PEND_SINK, 1'b1);
+    cfg_commit();
+  end
+  wait_port_up(PIPE_PEND_SINK, 5000);
+  model_set_uncertain(PIPE_PEND_SINK, 0);
+endtask
+
+// One attempt of the port going down, offset cycles after the stream's first
+// word came in
+task automatic pipe_pend_port(input pipe_cut_e kind, input int attempt, inout int closed);
+  grm_packet stream;
+  int out_vc, rival_vc;
+  string what;
+
+  what = $sformatf("%s, attempt %0d, %0d cycles after the first word",
+                   kind == PIPE_CUT_DOWN ? "pipe_cut_pending_down" : "pipe_cut_pending_disable",
+                   attempt, attempt);
+  out_vc = model_out_vc(PIPE_PEND_SRC, PIPE_PEND_VC, PIPE_PEND_SINK);
+  rival_vc = pipe_pend_rival_vc(out_vc);
+  pipe_log(1 << PIPE_PEND_SINK, 1'b1);
+
+  stream = new_packet(attempt % 2 == 0 ? PIPE_PEND_SINK : PIPE_LA_PEND, 900 + $urandom_range(300));
+  pipe_pend_load();
+  send(PIPE_PEND_SRC, PIPE_PEND_VC, stream);
+  if (rival_vc >= 0) send(PIPE_PEND_RIVAL, rival_vc, new_packet(PIPE_PEND_SINK, 60));
+  for (int c = 0; c < 2000 && stream.first_cycle < 0; c++) @(posedge clk);
+  while (longint'(tb_cycle) < stream.first_cycle + attempt) @(posedge clk);
+  pipe_pend_down(kind);
+  wait_quiet(30000);
+
+  // every path to the port again, the stream's VC first
+  send(PIPE_PEND_SRC, PIPE_PEND_VC, new_packet(PIPE_PEND_SINK, 70));
+  if (rival_vc >= 0) send(PIPE_PEND_RIVAL, rival_vc, new_packet(PIPE_LA_PEND, 45));
+  pipe_pend_load();
+  expect_quiet(what);
+  pipe_check_ends(what);
+  if (find_received(port_ctl(PIPE_PEND_SINK), stream, attempt % 2 == 0) == null) closed++;
+  pipe_log(1 << PIPE_PEND_SINK, 1'b0);
+endtask
+
+// One attempt of a sink close. The output VC is starved once the stream
+// holds it, the stream stops when its credits run out, and a single credit
+// arrives offset cycles from the limit after the last word left. The codec
+// then returns credits 16 cycles later, long before a restarted timer could
+// expire. The branch therefore either arrives whole or is closed after
+// exactly the words sent before the stop, and a grant that meets the close
+// adds no word to it.
+task automatic pipe_pend_close(input int attempt, inout int whole, inout int cut);
+  grm_port_ctl sink_ctl;
+  grm_packet stream;
+  int out_vc, rival_vc, cuts, offset, words, heads;
+  bit deleted;
+  longint first_words, stop, seen;
+  string what;
+
+  offset = attempt % (2 * PIPE_PEND_SPREAD) - PIPE_PEND_SPREAD;
+  deleted = (attempt / (2 * PIPE_PEND_SPREAD)) % 2 != 0;
+  what = $sformatf("pipe_cut_pending_close, attempt %0d, credit %0d cycles from the limit%s",
+                   attempt, offset, deleted ? ", deleted" : "");
+  sink_ctl = port_ctl(PIPE_PEND_SINK);
+  out_vc = model_out_vc(PIPE_PEND_SRC, PIPE_PEND_VC, PIPE_PEND_SINK);
+  rival_vc = pipe_pend_rival_vc(out_vc);
+  cuts = model_cut_count();
+  heads = tmo_heads[PIPE_PEND_SINK][out_vc];
+  first_words = sink_ctl.words_on_vc[out_vc];
+  sink_ctl.rx_log.delete();
+  sink_ctl.log_rx = 1'b1;
+
+  stream = new_packet(deleted ? PIPE_PEND_SINK : PIPE_LA_PEND, 700 + $urandom_range(300));
+  pipe_pend_load();
+  send(PIPE_PEND_SRC, PIPE_PEND_VC, stream);
+  for (int c = 0; c < 3000 && tmo_heads[PIPE_PEND_SINK][out_vc] == heads; c++) @(posedge clk);
+  @(negedge clk);
+  sink_ctl.starve[out_vc] = 1'b1;
+  if (rival_vc >= 0) send(PIPE_PEND_RIVAL, rival_vc, new_packet(PIPE_PEND_SINK, 60));
+
+  // the stream stops when the credits held run out
+  seen = sink_ctl.words_on_vc[out_vc];
+  stop = longint'(tb_cycle);
+  while (longint'(tb_cycle) < stop + 12) begin
+    @(posedge clk);
+    if (sink_ctl.words_on_vc[out_vc] != seen) begin
+      seen = sink_ctl.words_on_vc[out_vc];
+      stop = longint'(tb_cycle);
+    end
+  end
+  words = int'(seen - first_words);
+  stop = tmo_data_cycle[PIPE_PEND_SINK][out_vc];
+
+  // one credit at the offset, by a window of one clock edge
+  while (longint'(tb_cycle) < stop + PIPE_PEND_LIMIT + offset) @(posedge clk);
+  @(negedge clk);
+  sink_ctl.starve[out_vc] = 1'b0;
+  @(negedge clk);
+  sink_ctl.starve[out_vc] = 1'b1;
+  repeat (16) @(posedge clk);
+  @(negedge clk);
+  sink_ctl.starve[out_vc] = 1'b0;
+  expect_quiet(what);
+  pipe_check_ends(what);
+
+  cuts = model_cut_count() - cuts;
+  if (cuts > 1) sb.error($sformatf("%s: %0d branches cut, expected at most one", what, cuts));
+  if (cuts == 0) whole++;
+  else begin
+    cut++;
+    pipe_check_cut(what, PIPE_PEND_SINK, out_vc, stream, deleted, deleted ? words + 1 : words);
+  end
+  sink_ctl.log_rx = 1'b0;
+endtask
+
+task automatic pipe_cut_pending(input pipe_cut_e kind);
+  int closed, whole, cut;
+
+  cfg_route(PIPE_LA_PEND, 1 << PIPE_PEND_SINK, MODE_SINGLE, 0);
+  cfg_commit();
+  for (int p = 1; p < NUM_PORTS; p++) port_ctl(p).pace = 1'b0;
+  closed = 0;
+  whole = 0;
+  cut = 0;
+
+  if (kind == PIPE_CUT_CLOSE) begin
+    tmo_set(PIPE_PEND_SINK, 0, PIPE_PEND_LIMIT);
+    cfg_commit();
+    for (int attempt = 0; attempt < PIPE_PEND_TRIES; attempt++)
+      pipe_pend_close(attempt, whole, cut);
+    if (whole == 0 || cut == 0)
+      sb.error($sformatf("pipe_cut_pending_close: %0d attempts whole and %0d cut, expected both",
+                         whole, cut));
+    $display("PIPE CUT PENDING close: %0d attempts whole, %0d cut", whole, cut);
+    tmo_set(PIPE_PEND_SINK, 0, 0);
+    cfg_commit();
+    tmo_check_spills("pipe_cut_pending_close");
+  end else begin
+    for (int p = 1; p < NUM_PORTS; p++) port_ctl(p).loosen_on_down = 1'b1;
+    for (int attempt = 0; attempt < PIPE_PEND_TRIES; attempt++)
+      pipe_pend_port(kind, attempt, closed);
+    if (closed == 0)
+      sb.error($sformatf("%s: the stream was never cut",
+                         kind == PIPE_CUT_DOWN ? "pipe_cut_pending_down" : "pipe_cut_pending_disable"));
+    $display("PIPE CUT PENDING %s: %0d of %0d streams cut",
+             kind == PIPE_CUT_DOWN ? "down" : "disable", closed, PIPE_PEND_TRIES);
+    for (int p = 1; p < NUM_PORTS; p++) port_ctl(p).loosen_on_down = 1'b0;
+  end
+  fault_counters(kind == PIPE_CUT_DOWN ? "pipe_cut_pending_down" :
+                 (kind == PIPE_CUT_DISABLE ? "pipe_cut_pending_disable" : "pipe_cut_pending_close"));
+  set_pacing(1'b1);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_pipe_dv_test(input string name, output bit handled);
   handled = 1'b1;
   case (name)
-    "pipe_abort_inflight": test_pipe_abort_inflight();
-    "pipe_down_inflight":  test_pipe_down_inflight();
-    "pipe_source_run":     test_pipe_source_run();
-    "pipe_stress":         test_pipe_stress();
-    default:               handled = 1'b0;
+    "pipe_abort_inflight":      test_pipe_abort_inflight();
+    "pipe_down_inflight":       test_pipe_down_inflight();
+    "pipe_source_run":          test_pipe_source_run();
+    "pipe_stress":              test_pipe_stress();
+    "pipe_cut_pending_down":    pipe_cut_pending(PIPE_CUT_DOWN);
+    "pipe_cut_pending_disable": pipe_cut_pending(PIPE_CUT_DISABLE);
+    "pipe_cut_pending_close":   pipe_cut_pending(PIPE_CUT_CLOSE);
+    default:                    handled = 1'b0;
   endcase
 endtask
