@@ -563,7 +563,7 @@ localparam int PIPE_PEND_VC      = 6;
 localparam int PIPE_PEND_SINK    = 5;
 localparam int PIPE_PEND_RIVAL   = 8;
 localparam int PIPE_PEND_TRIES   = 150;
-localparam int PIPE_PEND_LIMIT   = 40;
+localparam int PIPE_PEND_LIMIT   = 60;
 localparam int PIPE_PEND_SPREAD  = 15;
 
 typedef enum int {
