@@ -58,5 +58,17 @@ export PLACE_DENSITY    ?= 0.6
 export MACRO_PLACE_HALO  = 20 20
 export TNS_END_PERCENT   = 100
 
+# Input buffer
+# With the macros left to the macro placer, grm_ibuf failed global routing
+# with local overflow on every layer while the average use was 17 %. The
+# macros are placed by hand along the top and bottom edges instead, which
+# needs a wider core, and the ports go on the two free edges.
+ifeq ($(DESIGN_NAME),grm_ibuf)
+export CORE_UTILIZATION    = 35
+export CORE_ASPECT_RATIO   = 0.7
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/ibuf_floorplan.tcl
+export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:*
+endif
+
 # Slack by corner and unrouted nets, for scripts/pnr_report.sh
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
