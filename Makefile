@@ -204,11 +204,16 @@ $(PNR_UNITS:%=pnr_%): pnr_%:
 # models. The Icarus run starts every register at X. Verilator does not
 # drive the delayed copies of the timing checks in the cell models, so a
 # copy of the models in GATE_WORK assigns them as Icarus does.
+# Verilator also updates the state of a sequential primitive at once, so a
+# flop can load the value that the flop before it took at the same edge.
+# The copy therefore passes each flop's state to its outputs through a
+# nonblocking assignment, and the build stops if no flop was changed.
 GATE_WORK    ?= $(TMPDIR)/grm_gates
 GATE_NETLIST  = $(call SYN_NETLIST,grm_ibuf)
 CELL_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 DELAYED_COPIES := 'if (/^\s*wire (delayed_\w+(?:, delayed_\w+)*);/) { $$_ .= join("", map { (my $$p = $$_) =~ s/^delayed_//; "\tassign $$_ = $$p;\n" } split(/,\s*/, $$1)); }'
+FLOP_UPDATE := 's/^(\s*)(ihp_dff\w*) \(int_fwire_IQ,/$$1$$2 (int_fwire_IQ_udp,/ and $$_ = "$${1}wire int_fwire_IQ_udp;\n$${1}reg int_fwire_IQ_q;\n$${1}always \@(int_fwire_IQ_udp) int_fwire_IQ_q <= int_fwire_IQ_udp;\n$${1}assign int_fwire_IQ = int_fwire_IQ_q;\n" . $$_'
 GATE_SRAMS   := $(addprefix $(SRAM_VERILOG)/,RM_IHPSG13_1P_256x64_c2_bm_bist.v \
                   RM_IHPSG13_1P_256x16_c2_bm_bist.v RM_IHPSG13_2P_512x32_c2_bm_bist.v \
                   RM_IHPSG13_1P_core_behavioral_bm_bist.v \
@@ -222,7 +227,8 @@ gates_netlist:
 
 gates_test: gates_netlist
 	mkdir -p $(GATE_WORK)
-	perl -pe $(DELAYED_COPIES) $(CELL_VERILOG)/sg13g2_stdcell.v > $(GATE_WORK)/sg13g2_stdcell.v
+	perl -pe $(DELAYED_COPIES) -e $(FLOP_UPDATE) $(CELL_VERILOG)/sg13g2_stdcell.v > $(GATE_WORK)/sg13g2_stdcell.v
+	grep -q 'int_fwire_IQ_q <=' $(GATE_WORK)/sg13g2_stdcell.v
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	  --x-assign unique --x-initial unique --output-split 20000 --output-groups 0 \
 	  --build-jobs $(JOBS) -MAKEFLAGS "OBJCACHE=$(OBJCACHE)" +define+GRM_GATES +define+FUNCTIONAL \
