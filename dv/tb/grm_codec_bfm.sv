@@ -26,6 +26,7 @@ module grm_codec_bfm
 
   grm_port_ctl   ctl;
   grm_scoreboard sb;
+  grm_source     src;
 
   // ==========================================================================
   // State
@@ -36,6 +37,10 @@ module grm_codec_bfm
   int unsigned   word_index  [NUM_VCS];
   int unsigned   last_vc;
   int unsigned   pace_budget;
+  bit            source_was_running;
+
+  // a VC holds a word that can be sent, read by the performance monitor
+  bit            waiting     [NUM_VCS];
 
   // receive side, where owed goes negative when the depth shrinks while
   // credits are out
@@ -124,6 +129,7 @@ module grm_codec_bfm
     occupied[vc]++;
     ctl.words_received++;
     ctl.words_on_vc[vc]++;
+    src.word_received(vc, tb_cycle);
 
     // shape of the word
     for (int unsigned k = 0; k < BYTES_W; k++) begin
@@ -179,12 +185,14 @@ module grm_codec_bfm
 
     ctl = port_ctl(PORT);
     sb  = scoreboard();
+    src = port_source(PORT);
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       current[v]  = null;
       assembly[v] = null;
     end
     link_lost();
     last_vc      = 0;
+    source_was_running = 1'b0;
     was_up       = 1'b0;
     down_cycles  = 0;
     sent_valid   = 1'b0;
@@ -276,6 +284,12 @@ module grm_codec_bfm
       tx_credit[v] <= pulse;
     end
 
+    // open-loop arrivals, and the VC turn from VC 0 at each start so that
+    // a replay sends in the same order
+    if (src.running && !source_was_running) last_vc = NUM_VCS - 1;
+    source_was_running = src.running;
+    src.step(ctl, tb_cycle);
+
     // one word into the switch, VCs taken in turn
     if (pace_budget < PACE_CAP) pace_budget += PACE_PER_CYCLE;
     chosen = -1;
@@ -287,8 +301,8 @@ module grm_codec_bfm
           current[v]    = ctl.queue[v].pop_front();
           word_index[v] = 0;
         end
-        if (current[v] != null && (held[v] != 0 || (current[v].overrun &&
-                                                    !current[v].overrun_done))) begin
+        if (current[v] != null && src.word_ready(current[v], word_index[v]) &&
+            (held[v] != 0 || (current[v].overrun && !current[v].overrun_done))) begin
           chosen = v;
           break;
         end
@@ -318,6 +332,7 @@ module grm_codec_bfm
         held[chosen]--;
       end
       last_vc = chosen;
+      src.word_sent(chosen, tb_cycle);
       ctl.words_sent++;
       ctl.slots_sent += longint'(word_slots(word));
       if (pkt.bytes.size() != 0) ctl.words_to_address[pkt.bytes[0]]++;
@@ -343,8 +358,14 @@ module grm_codec_bfm
       rx_flag  <= '0;
     end
 
-    ctl.busy = sent_valid;
-    for (int unsigned v = 0; v < NUM_VCS; v++) if (current[v] != null) ctl.busy = 1'b1;
+    ctl.busy = sent_valid || src.running;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      grm_packet next;
+      if (current[v] != null) ctl.busy = 1'b1;
+      next = current[v];
+      if (next == null && ctl.queue[v].size() != 0) next = ctl.queue[v][0];
+      waiting[v] = next != null && src.word_ready(next, current[v] != null ? word_index[v] : 0);
+    end
   endtask
 
 endmodule

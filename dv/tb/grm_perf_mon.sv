@@ -104,8 +104,7 @@ module grm_perf_mon
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_codec_tap
     always @(negedge clk) if (enabled) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        codec_packet[p][v] = grm_tb_top.g_codec[p].codec.current[v] != null
-                          || port_ctl(p).queue[v].size() != 0;
+        codec_packet[p][v] = grm_tb_top.g_codec[p].codec.waiting[v];
         codec_credit[p][v] = grm_tb_top.g_codec[p].codec.held[v] != 0;
         codec_given[p][v]  = grm_tb_top.g_codec[p].codec.given[v] != 0;
       end

@@ -217,6 +217,7 @@ package grm_tb_pkg;
     return port_ctl_h[p];
   endfunction
 
+  `include "grm_source.sv"
   `include "grm_scoreboard.sv"
 
 endpackage

@@ -11,7 +11,7 @@ localparam int unsigned PERF_LA       = 40;
 localparam int unsigned LINK_PORTS    = 8;
 localparam real         SLOTS_PER_CYC = real'(PACE_PER_CYCLE) / real'(PACE_PER_SLOT);
 
-bit perf_feeding = 1'b0;
+int unsigned perf_seed = 1;
 
 function automatic int unsigned line_slots(input int unsigned nbytes);
   return (nbytes + 4) / 4;
@@ -23,68 +23,92 @@ task automatic perf_routes();
   cfg_commit();
 endtask
 
-function automatic int unsigned random_size();
-  return 16 + $urandom_range(2048 - 16);
+// ============================================================================
+// Open-loop sources
+// ============================================================================
+// Every link port's source makes packets of 16 to 2,048 bytes to uniform
+// link ports on uniform VCs, VC v carrying VN v on every port.
+function automatic void perf_uniform(input int unsigned load_pct);
+  for (int p = 1; p <= LINK_PORTS; p++) begin
+    grm_source src;
+    src = port_source(p);
+    src.addresses.delete();
+    for (int q = 1; q <= LINK_PORTS; q++) src.addresses.push_back(PERF_LA + q);
+    src.min_bytes  = 16;
+    src.max_bytes  = 2048;
+    src.load_pct   = load_pct;
+    src.vc_in_turn = 1'b0;
+  end
 endfunction
 
-// Keeps every VC of every link port's codec holding packets of random size
-// to random link ports, so that a port only idles when all eight VCs wait
-task automatic feed_uniform();
-  while (perf_feeding) begin
-    for (int p = 1; p <= LINK_PORTS; p++)
-      for (int v = 0; v < NUM_VCS; v++)
-        while (port_ctl(p).queue[v].size() < 2)
-          send(p, v, new_packet(PERF_LA + 1 + $urandom_range(LINK_PORTS - 1), random_size()));
-    repeat (50) @(posedge clk);
-  end
+// The codec models send whatever has arrived, as far as credits allow
+task automatic perf_run(input string label, input int unsigned warmup, input int unsigned window,
+                        input bit per_vc);
+  grm_source first;
+  set_pacing(1'b0);
+  for (int p = 1; p <= LINK_PORTS; p++) port_source(p).start(perf_seed, warmup, window);
+  first = port_source(1);
+  while (tb_cycle < first.window_start) @(posedge clk);
+  dut.u_perf_mon.start();
+  while (tb_cycle < first.window_end) @(posedge clk);
+  dut.u_perf_mon.stop();
+  @(posedge clk);
+  dut.u_perf_mon.report(label, 1, LINK_PORTS, per_vc, per_vc);
 endtask
+
+function automatic string peak_list(input grm_source src);
+  string text;
+  text = "";
+  for (int v = 0; v < NUM_VCS; v++)
+    text = {text, $sformatf("%sVC %0d %0d", v == 0 ? "" : ", ", v, src.peak[v])};
+  return text;
+endfunction
+
+// Words of each source accepted against the words it made in the window
+function automatic real accepted_share(input grm_source src);
+  return src.made_window > 0 ? real'(src.sent_window) / real'(src.made_window) : 0.0;
+endfunction
 
 // ============================================================================
 // throughput
 // ============================================================================
-// An input held back by credits offers less than line rate, so the offered
-// load of an output scales what each input sent it by that input's shortfall.
+// The offered load of an output is the words made for it in the window by
+// all sources, and its delivered load the words it sent in the window.
 task automatic test_throughput();
   int unsigned warmup = 10000;
   int unsigned window = 200000;
-  longint slots_start[NUM_PORTS], to_start[NUM_PORTS][NUM_PORTS], received_start[NUM_PORTS];
-  real accepted[NUM_PORTS];
-  real offered, delivered, ratio, worst;
-  int worst_port;
+  real offered, delivered, ratio, worst, accepted, worst_input;
+  int worst_port, worst_source;
 
   void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("warmup=%d", warmup));
   perf_routes();
-  set_pacing(1'b1);
+  perf_uniform(100);
+  perf_run("throughput", warmup, window, 1'b1);
 
-  perf_feeding = 1'b1;
-  fork
-    feed_uniform();
-  join_none
-  repeat (warmup) @(posedge clk);
-
+  // Sources
+  worst_input = 2.0;
+  worst_source = 0;
   for (int p = 1; p <= LINK_PORTS; p++) begin
-    slots_start[p] = port_ctl(p).slots_sent;
-    received_start[p] = port_ctl(p).words_received;
-    for (int q = 1; q <= LINK_PORTS; q++) to_start[p][q] = port_ctl(p).words_to_address[PERF_LA + q];
-  end
-  dut.u_perf_mon.start();
-  repeat (window) @(posedge clk);
-  dut.u_perf_mon.stop();
-  dut.u_perf_mon.report("throughput", 1, LINK_PORTS, 1'b1, 1'b0);
-
-  for (int p = 1; p <= LINK_PORTS; p++) begin
-    accepted[p] = real'(port_ctl(p).slots_sent - slots_start[p]) / (real'(window) * SLOTS_PER_CYC);
-    $display("THROUGHPUT input %0d: %0.2f %% of line rate accepted", p, 100.0 * accepted[p]);
+    grm_source src;
+    src = port_source(p);
+    accepted = accepted_share(src);
+    $display("THROUGHPUT input %0d: %0d words made in the window, %0d accepted, %0.2f %%", p,
+             src.made_window, src.sent_window, 100.0 * accepted);
+    $display("THROUGHPUT input %0d source queue peak: %s words", p, peak_list(src));
+    if (accepted < worst_input) begin
+      worst_input = accepted;
+      worst_source = p;
+    end
   end
 
+  // Outputs
   worst = 2.0;
   worst_port = 0;
   for (int q = 1; q <= LINK_PORTS; q++) begin
     offered = 0.0;
-    for (int p = 1; p <= LINK_PORTS; p++)
-      if (accepted[p] > 0.0)
-        offered += real'(port_ctl(p).words_to_address[PERF_LA + q] - to_start[p][q]) / accepted[p];
-    delivered = real'(port_ctl(q).words_received - received_start[q]);
+    for (int p = 1; p <= LINK_PORTS; p++) offered += real'(port_source(p).made_to[PERF_LA + q]);
+    delivered = real'(port_source(q).received_window);
     ratio = offered > 0.0 ? delivered / offered : 0.0;
     $display("THROUGHPUT output %0d: offered %0.0f words, delivered %0.0f words, %0.2f %%", q,
              offered, delivered, 100.0 * ratio);
@@ -95,151 +119,142 @@ task automatic test_throughput();
   end
   $display("THROUGHPUT worst output %0d: %0.2f %% of offered load over %0d cycles (target 99 %%)",
            worst_port, 100.0 * worst, window);
+  $display("THROUGHPUT worst input %0d: %0.2f %% of the words made in the window accepted (target 99 %%)",
+           worst_source, 100.0 * worst_input);
 
-  perf_feeding = 1'b0;
-  expect_quiet("throughput", 400000);
+  expect_quiet("throughput", 2000000);
   if (model_count(COUNT_CREDIT) != 0 || model_count(COUNT_SPILLED) != 0)
     sb.error($sformatf("throughput: %0d credit errors and %0d spilled packets",
                        model_count(COUNT_CREDIT), model_count(COUNT_SPILLED)));
   if (worst < 0.99)
     sb.error($sformatf("output %0d delivers %0.2f %% of its offered load, below 99 %%", worst_port,
                        100.0 * worst));
+  if (worst_input < 0.99)
+    sb.error($sformatf("input %0d has %0.2f %% of the words made in the window accepted, below 99 %%",
+                       worst_source, 100.0 * worst_input));
 endtask
 
 // ============================================================================
 // isolation
 // ============================================================================
-// Each input VC is offered a fixed share of line rate on a schedule of its
-// own, so a stalled VC neither frees nor takes slots of the others. Both
-// phases replay the same packets from the same seed.
-task automatic isolation_phase(input int unsigned seed, input bit stall, input real load,
+// Each phase starts from reset with the same seed, so both make the same
+// packets at the same cycles and any change comes from the stall alone.
+task automatic isolation_phase(input bit stall, input int unsigned load_pct,
                                input int unsigned warmup, input int unsigned window,
-                               output longint vn_words[NUM_VCS]);
-  real next_at[NUM_PORTS][NUM_VCS];
-  longint on_vc_start[NUM_PORTS][NUM_VCS];
-  real per_vc;
+                               output longint vn_words[NUM_VCS],
+                               output longint unsigned signatures[NUM_PORTS]);
+  string label;
+  label = stall ? "isolation stalled" : "isolation free";
 
-  process::self().srandom(seed);
-  per_vc = load * SLOTS_PER_CYC / real'(NUM_VCS);
-  for (int p = 1; p <= LINK_PORTS; p++)
-    for (int v = 0; v < NUM_VCS; v++) next_at[p][v] = real'($urandom_range(2000));
+  tb_reset(8);
+  wait_ports_ready();
+  perf_routes();
+  perf_uniform(load_pct);
 
   // VN v is carried by VC v on every port
   if (stall) port_ctl(1).starve[0] = 1'b1;
-
-  for (int unsigned c = 0; c < warmup + window; c++) begin
-    @(posedge clk);
-    if (c == warmup) begin
-      for (int q = 1; q <= LINK_PORTS; q++)
-        for (int v = 0; v < NUM_VCS; v++) on_vc_start[q][v] = port_ctl(q).words_on_vc[v];
-      dut.u_perf_mon.start();
-    end
-    for (int p = 1; p <= LINK_PORTS; p++)
-      for (int v = 0; v < NUM_VCS; v++)
-        while (next_at[p][v] <= real'(c)) begin
-          int unsigned nbytes;
-          nbytes = random_size();
-          send(p, v, new_packet(PERF_LA + 1 + $urandom_range(LINK_PORTS - 1), nbytes));
-          next_at[p][v] += real'(line_slots(nbytes)) / per_vc;
-        end
-  end
-
-  dut.u_perf_mon.stop();
-  dut.u_perf_mon.report(stall ? "isolation stalled" : "isolation free", 1, LINK_PORTS, 1'b1,
-                        1'b1);
+  perf_run(label, warmup, window, 1'b1);
 
   foreach (vn_words[v]) begin
     vn_words[v] = 0;
-    for (int q = 1; q <= LINK_PORTS; q++) vn_words[v] += port_ctl(q).words_on_vc[v] - on_vc_start[q][v];
+    for (int q = 1; q <= LINK_PORTS; q++) vn_words[v] += port_source(q).received_vc[v];
+  end
+  foreach (signatures[p]) signatures[p] = port_source(p).signature;
+  for (int p = 1; p <= LINK_PORTS; p++) begin
+    grm_source src;
+    src = port_source(p);
+    $display("ISOLATION %s input %0d: %0d packets made, %0.2f %% of the words made in the window accepted, source queue peak %s words",
+             stall ? "stalled" : "free", p, src.packets_made, 100.0 * accepted_share(src),
+             peak_list(src));
   end
 
   port_ctl(1).starve[0] = 1'b0;
-  expect_quiet(stall ? "isolation, stalled phase" : "isolation, free phase", 1000000);
+  expect_quiet({label, " phase"}, 2000000);
 endtask
 
-task automatic test_isolation();
-  int unsigned warmup = 10000;
-  int unsigned window = 100000;
-  int unsigned seed;
+// With stall clear neither phase stalls, and every VN must then change by
+// exactly 0.
+task automatic run_isolation(input bit stall, input int unsigned warmup, input int unsigned window);
+  int unsigned load_pct = 100;
   longint free_words[NUM_VCS], stalled_words[NUM_VCS];
-  real load = 0.9;
+  longint unsigned free_sig[NUM_PORTS], stalled_sig[NUM_PORTS];
   real change, worst;
   int worst_vn;
+  string second;
 
   void'($value$plusargs("window=%d", window));
-  seed = $urandom;
-  perf_routes();
-  set_pacing(1'b1);
+  void'($value$plusargs("warmup=%d", warmup));
+  void'($value$plusargs("load=%d", load_pct));
+  second = stall ? "with VN 0 stalled at port 1" : "in the second free phase";
 
-  isolation_phase(seed, 1'b0, load, warmup, window, free_words);
-  isolation_phase(seed, 1'b1, load, warmup, window, stalled_words);
+  isolation_phase(1'b0, load_pct, warmup, window, free_words, free_sig);
+  isolation_phase(stall, load_pct, warmup, window, stalled_words, stalled_sig);
+
+  for (int p = 1; p <= LINK_PORTS; p++)
+    if (free_sig[p] != stalled_sig[p])
+      sb.error($sformatf("source %0d made different packets in the two phases", p));
 
   worst = 0.0;
   worst_vn = -1;
   for (int v = 0; v < NUM_VCS; v++) begin
     change = free_words[v] > 0 ?
              (real'(stalled_words[v]) - real'(free_words[v])) / real'(free_words[v]) : 1.0;
-    $display("ISOLATION VN %0d: %0d words free, %0d words with VN 0 stalled at port 1, %0.2f %%%s",
-             v, free_words[v], stalled_words[v], 100.0 * change, v == 0 ? " (stalled VN)" : "");
-    if (v != 0 && (change < 0.0 ? -change : change) > worst) begin
+    $display("ISOLATION VN %0d: %0d words free, %0d words %s, %0.2f %%%s", v, free_words[v],
+             stalled_words[v], second, 100.0 * change, stall && v == 0 ? " (stalled VN)" : "");
+    if (!stall && stalled_words[v] != free_words[v])
+      sb.error($sformatf("VN %0d delivered %0d words in one free phase and %0d in the other", v,
+                         free_words[v], stalled_words[v]));
+    if ((v != 0 || !stall) && (change < 0.0 ? -change : change) >= worst) begin
       worst = change < 0.0 ? -change : change;
       worst_vn = v;
     end
   end
-  $display("ISOLATION worst change VN %0d: %0.2f %% over %0d cycles at %0.0f %% load (target below 1 %%)",
-           worst_vn, 100.0 * worst, window, 100.0 * load);
-  if (stalled_words[0] >= free_words[0])
+  $display("ISOLATION worst change VN %0d: %0.2f %% over %0d cycles at %0d %% load%s (target below 1 %%)",
+           worst_vn, 100.0 * worst, window, load_pct, stall ? "" : ", no VN stalled");
+  if (stall && stalled_words[0] >= free_words[0])
     sb.error("the stalled VN lost no throughput, so the stall did not take hold");
   if (worst >= 0.01)
-    sb.error($sformatf("VN %0d changes by %0.2f %% while VN 0 is stalled, not below 1 %%", worst_vn,
-                       100.0 * worst));
+    sb.error($sformatf("VN %0d changes by %0.2f %% %s, not below 1 %%", worst_vn, 100.0 * worst,
+                       second));
+endtask
+
+task automatic test_isolation();
+  run_isolation(1'b1, 10000, 200000);
+endtask
+
+task automatic test_isolation_replay();
+  run_isolation(1'b0, 2000, 20000);
 endtask
 
 // ============================================================================
 // min_packet
 // ============================================================================
 // Every link port sends packets of one size to the next port on its VCs in
-// turn, so no output is shared. A size holds line rate when every input is
-// accepted at 99 % of line rate or more.
-bit feed_size_on = 1'b0;
-
-task automatic feed_size(input int unsigned nbytes);
-  int unsigned vc_next[NUM_PORTS];
-  foreach (vc_next[p]) vc_next[p] = 0;
-  while (feed_size_on) begin
-    for (int p = 1; p <= LINK_PORTS; p++)
-      while (port_ctl(p).queued() < 64) begin
-        send(p, vc_next[p], new_packet(PERF_LA + 1 + (p % LINK_PORTS), nbytes));
-        vc_next[p] = (vc_next[p] + 1) % NUM_VCS;
-      end
-    repeat (20) @(posedge clk);
-  end
-endtask
-
+// turn, so no output is shared. A size holds line rate when every source
+// has 99 % or more of the words it made in the window accepted.
 task automatic size_rate(input int unsigned nbytes, input int unsigned window,
                          output real worst, output int worst_port);
-  longint slots_start[NUM_PORTS];
-  feed_size_on = 1'b1;
-  fork
-    feed_size(nbytes);
-  join_none
-  repeat (1000) @(posedge clk);
-  for (int p = 1; p <= LINK_PORTS; p++) slots_start[p] = port_ctl(p).slots_sent;
-  dut.u_perf_mon.start();
-  repeat (window) @(posedge clk);
-  dut.u_perf_mon.stop();
-  dut.u_perf_mon.report($sformatf("min_packet %0d bytes", nbytes), 1, LINK_PORTS, 1'b0, 1'b0);
+  for (int p = 1; p <= LINK_PORTS; p++) begin
+    grm_source src;
+    src = port_source(p);
+    src.addresses.delete();
+    src.addresses.push_back(PERF_LA + 1 + (p % LINK_PORTS));
+    src.min_bytes  = nbytes;
+    src.max_bytes  = nbytes;
+    src.load_pct   = 100;
+    src.vc_in_turn = 1'b1;
+  end
+  perf_run($sformatf("min_packet %0d bytes", nbytes), 1000, window, 1'b0);
   worst = 2.0;
   worst_port = 0;
   for (int p = 1; p <= LINK_PORTS; p++) begin
     real rate;
-    rate = real'(port_ctl(p).slots_sent - slots_start[p]) / (real'(window) * SLOTS_PER_CYC);
+    rate = accepted_share(port_source(p));
     if (rate < worst) begin
       worst = rate;
       worst_port = p;
     end
   end
-  feed_size_on = 1'b0;
   expect_quiet($sformatf("min_packet %0d bytes", nbytes), 200000);
 endtask
 
@@ -251,13 +266,13 @@ task automatic test_min_packet();
 
   void'($value$plusargs("first=%d", first));
   void'($value$plusargs("last=%d", last));
+  void'($value$plusargs("window=%d", window));
   perf_routes();
-  set_pacing(1'b1);
 
   smallest = -1;
   for (int unsigned nbytes = first; nbytes <= last; nbytes++) begin
     size_rate(nbytes, window, worst, worst_port);
-    $display("MIN_PACKET %0d bytes: worst input %0d at %0.2f %% of line rate, %0.2f lookups per cycle needed",
+    $display("MIN_PACKET %0d bytes: worst input %0d with %0.2f %% of the words made accepted, %0.2f lookups per cycle needed",
              nbytes, worst_port, 100.0 * worst,
              real'(LINK_PORTS) * SLOTS_PER_CYC / real'(line_slots(nbytes)));
     if (worst >= 0.99) begin
@@ -283,10 +298,12 @@ endtask
 // ============================================================================
 task automatic run_perf_test(input string name, output bit handled);
   handled = 1'b1;
+  void'($value$plusargs("seed=%d", perf_seed));
   case (name)
-    "throughput": test_throughput();
-    "isolation":  test_isolation();
-    "min_packet": test_min_packet();
-    default:      handled = 1'b0;
+    "throughput":       test_throughput();
+    "isolation":        test_isolation();
+    "isolation_replay": test_isolation_replay();
+    "min_packet":       test_min_packet();
+    default:            handled = 1'b0;
   endcase
 endtask
