@@ -1589,6 +1589,60 @@ The targets are given in the following table.
    * - Release
      - A stalled wormhole is released within its timeout plus 16 cycles.
 
+Measurement of throughput and isolation
+---------------------------------------
+
+Offered load is measured open-loop. Each link port's source stands for the
+far end of the link and the codec's VC buffers. Its words arrive at 5.0 Gbit/s
+(1.628 line slots per cycle, a word taking two slots or one when its end
+marker is in bytes 0 to 3) on the source's own schedule, whatever the router
+accepts, and wait in per-VC queues without a size limit. The codec sends the
+words that have arrived as its credits allow, one word per cycle. Every packet
+is drawn when its first word arrives, from a generator of the source's own
+that is seeded by the run's seed and the port, so the traffic of a port
+depends on nothing else.
+
+The window is 200,000 cycles after 10,000 cycles of warm-up. The figures
+are defined in the following table, counted in words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Figure
+     - Definition
+   * - Offered load of an output
+     - Words that arrived at all sources in the window for packets to that
+       output
+   * - Delivered load of an output
+     - Words the output sent in the window
+   * - Accepted share of a source
+     - Words the source's codec sent in the window over the words that
+       arrived at the source in the window
+   * - Source queue peak
+     - Largest number of words that had arrived and were not yet sent, per
+       VC of each source
+
+A backlog that grows in the source queues is counted as undelivered. The
+throughput target is met when every output delivers at least 99% of its
+offered load and every source has at least 99% of its words accepted, with
+packet sizes drawn uniformly from 16 to 2,048 bytes, destinations and VCs
+drawn uniformly over the eight link ports and the eight VNs (VC v carries VN
+v), codecs that never stall and no credit error.
+
+Isolation is measured over the same traffic in two phases, each started from
+reset with the same seed, so both phases see the same packets in the same
+cycles. The first phase has every sink free, and in the second the codec of
+port 1 returns no credit on VC 0 (VN 0). The change of a VN is the
+difference of the words it delivered in the window over all outputs, taken
+relative to the free phase. With no sink stalled in either phase every VN
+changes by exactly 0.
+
+The smallest packet at line rate is measured with the same sources, each link
+port sending packets of one size to the next link port on its VCs in turn.
+A size holds line rate when every source has at least 99% of its words
+accepted over a window of 5,000 cycles.
+
 Smallest packet at line rate
 ----------------------------
 
