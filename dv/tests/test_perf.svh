@@ -59,8 +59,10 @@ endtask
 function automatic string peak_list(input grm_source src);
   string text;
   text = "";
-  for (int v = 0; v < NUM_VCS; v++)
-    text = {text, $sformatf("%sVC %0d %0d", v == 0 ? "" : ", ", v, src.peak[v])};
+  for (int v = 0; v < NUM_VCS; v++) begin
+    if (v != 0) text = {text, ", "};
+    text = {text, $sformatf("VC %0d %0d", v, src.peak[v])};
+  end
   return text;
 endfunction
 
@@ -143,8 +145,11 @@ task automatic isolation_phase(input bit stall, input int unsigned load_pct,
                                input int unsigned warmup, input int unsigned window,
                                output longint vn_words[NUM_VCS],
                                output longint unsigned signatures[NUM_PORTS]);
+  string phase;
   string label;
-  label = stall ? "isolation stalled" : "isolation free";
+  phase = "free";
+  if (stall) phase = "stalled";
+  label = {"isolation ", phase};
 
   tb_reset(8);
   wait_ports_ready();
@@ -164,8 +169,7 @@ task automatic isolation_phase(input bit stall, input int unsigned load_pct,
     grm_source src;
     src = port_source(p);
     $display("ISOLATION %s input %0d: %0d packets made, %0.2f %% of the words made in the window accepted, source queue peak %s words",
-             stall ? "stalled" : "free", p, src.packets_made, 100.0 * accepted_share(src),
-             peak_list(src));
+             phase, p, src.packets_made, 100.0 * accepted_share(src), peak_list(src));
   end
 
   port_ctl(1).starve[0] = 1'b0;
@@ -181,11 +185,18 @@ task automatic run_isolation(input bit stall, input int unsigned warmup, input i
   real change, worst;
   int worst_vn;
   string second;
+  string note;
+  string scope;
 
   void'($value$plusargs("window=%d", window));
   void'($value$plusargs("warmup=%d", warmup));
   void'($value$plusargs("load=%d", load_pct));
-  second = stall ? "with VN 0 stalled at port 1" : "in the second free phase";
+  second = "in the second free phase";
+  scope  = ", no VN stalled";
+  if (stall) begin
+    second = "with VN 0 stalled at port 1";
+    scope  = "";
+  end
 
   isolation_phase(1'b0, load_pct, warmup, window, free_words, free_sig);
   isolation_phase(stall, load_pct, warmup, window, stalled_words, stalled_sig);
@@ -199,8 +210,10 @@ task automatic run_isolation(input bit stall, input int unsigned warmup, input i
   for (int v = 0; v < NUM_VCS; v++) begin
     change = free_words[v] > 0 ?
              (real'(stalled_words[v]) - real'(free_words[v])) / real'(free_words[v]) : 1.0;
+    note = "";
+    if (stall && v == 0) note = " (stalled VN)";
     $display("ISOLATION VN %0d: %0d words free, %0d words %s, %0.2f %%%s", v, free_words[v],
-             stalled_words[v], second, 100.0 * change, stall && v == 0 ? " (stalled VN)" : "");
+             stalled_words[v], second, 100.0 * change, note);
     if (!stall && stalled_words[v] != free_words[v])
       sb.error($sformatf("VN %0d delivered %0d words in one free phase and %0d in the other", v,
                          free_words[v], stalled_words[v]));
@@ -210,7 +223,7 @@ task automatic run_isolation(input bit stall, input int unsigned warmup, input i
     end
   end
   $display("ISOLATION worst change VN %0d: %0.2f %% over %0d cycles at %0d %% load%s (target below 1 %%)",
-           worst_vn, 100.0 * worst, window, load_pct, stall ? "" : ", no VN stalled");
+           worst_vn, 100.0 * worst, window, load_pct, scope);
   if (stall && stalled_words[0] >= free_words[0])
     sb.error("the stalled VN lost no throughput, so the stall did not take hold");
   if (worst >= 0.01)
