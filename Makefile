@@ -121,20 +121,23 @@ latency: top
 # ============================================================================
 # Performance figures, each a long run outside make test
 # ============================================================================
-# A missed target fails the target after its figures are printed
+# A missed target fails the target after its figures are printed. The
+# throughput, isolation and packet-size runs take open-loop sources, and
+# PERF_ARGS can shorten them (+window=N, +warmup=N, +load=PERCENT).
 FIGURE_LINES := '^(RATE|THROUGHPUT|ISOLATION|MIN_PACKET|BREAKDOWN)|^ERROR|TEST PASSED'
+PERF_ARGS    ?=
 
 rate: top
 	set -o pipefail; $(BUILD)/top/Vtb +test=rate_one_vc +seed=$(SEED) +max_errors=100 | grep -E $(FIGURE_LINES)
 
 throughput: top
-	set -o pipefail; $(BUILD)/top/Vtb +test=throughput +seed=$(SEED) +max_cycles=4000000 | grep -E $(FIGURE_LINES)
+	set -o pipefail; $(BUILD)/top/Vtb +test=throughput +seed=$(SEED) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)
 
 isolation: top
-	set -o pipefail; $(BUILD)/top/Vtb +test=isolation +seed=$(SEED) +max_cycles=4000000 | grep -E $(FIGURE_LINES)
+	set -o pipefail; $(BUILD)/top/Vtb +test=isolation +seed=$(SEED) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)
 
 min_packet: top
-	set -o pipefail; $(BUILD)/top/Vtb +test=min_packet +seed=$(SEED) +max_cycles=4000000 | grep -E $(FIGURE_LINES)
+	set -o pipefail; $(BUILD)/top/Vtb +test=min_packet +seed=$(SEED) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)
 
 # Release of a stalled wormhole past its timeout, source and sink stalls
 release: top
