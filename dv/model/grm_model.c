@@ -54,6 +54,7 @@ typedef struct {
   int done;
   int delivered_port;
   int spilled;
+  int order;
   int len;
   int marker;
   unsigned char *bytes;
@@ -94,6 +95,34 @@ static claim_t claims[MAX_CLAIMS];
 static int num_claims;
 
 /* ============================================================================
+ * Equal words
+ * ============================================================================ */
+/* A word equal to the branch of several packets, each of which may arrive
+ * next on the output VC, names none of them. It is held as a token with
+ * those packets as candidates and given to one once the deliveries after
+ * it leave one choice, or at the end of the test. */
+#define MAX_TOKENS      64
+#define MAX_TOKEN_CANDS 16
+
+typedef struct {
+  int in_port;
+  int in_vc;
+  unsigned seq;
+  int out;
+} token_ref_t;
+
+typedef struct {
+  int port;
+  int vc;
+  int lost;
+  int num;
+  token_ref_t cand[MAX_TOKEN_CANDS];
+} token_t;
+
+static token_t tokens[MAX_TOKENS];
+static int num_tokens;
+
+/* ============================================================================
  * Input VC parser
  * ============================================================================ */
 typedef struct {
@@ -107,6 +136,7 @@ typedef struct {
   expect_t *exp[GRM_PORTS];
   unsigned seq;
   int cfg_vc;
+  int order;
 } input_t;
 
 static input_t inputs[GRM_PORTS][GRM_VCS];
@@ -115,7 +145,7 @@ static input_t inputs[GRM_PORTS][GRM_VCS];
  * and end words that a codec voided because its link fell in that cycle */
 static long packets[GRM_PACKETS_VOID_EEP + 1][GRM_PORTS][GRM_VCS];
 
-static long counts[GRM_COUNT_CREDIT + 1];
+static long counts[GRM_COUNT_EQUAL + 1];
 static int matched_input = -1;
 static char message[4096];
 
@@ -240,11 +270,13 @@ void model_reset(void) {
       in->num_exp = 0;
       in->seq = 0;
       in->cfg_vc = -1;
+      in->order = 0;
     }
   }
   memset(counts, 0, sizeof counts);
   memset(packets, 0, sizeof packets);
   num_claims = 0;
+  num_tokens = 0;
   stamp_now = 0;
   matched_input = -1;
   message[0] = '\0';
@@ -347,6 +379,7 @@ static expect_t *new_expect(int port, int vc, int kind, unsigned cand, const int
   memcpy(e->out_vc, out_vc, sizeof e->out_vc);
   e->del = del;
   e->delivered_port = -1;
+  e->order = inputs[port][vc].order;
   list_push(&lists[port][vc], e);
   return e;
 }
@@ -591,6 +624,14 @@ void model_input_credit_error(int port, int vc, uint64_t data, int flag) {
     }
 }
 
+/* Packets that an input parses from here on keep their order only with
+ * packets of the same key. Replies of the in-band engine use the command's
+ * source as key, because commands of different input VCs may be executed
+ * in either order. Key 0 is normal traffic. */
+void model_set_order(int port, int vc, int key) {
+  if (port_ok(port) && vc_ok(vc)) inputs[port][vc].order = key;
+}
+
 void model_input_port_down(int port) {
   int vc;
   for (vc = 0; vc < GRM_VCS; vc++) model_input_close(port, vc);
@@ -629,8 +670,11 @@ static unsigned owed_ports(const expect_t *e) { return e->done ? 0 : e->cand & ~
 /* An entry that can only arrive on this port */
 static int must_arrive(const expect_t *e, int port) { return owed_ports(e) == 1u << port; }
 
+static void tokens_taken(const expect_t *e);
+
 /* The entry may be freed here, so callers use it before. */
 static void take(expect_t *e, int port) {
+  tokens_taken(e);
   e->done = 1;
   e->delivered_port = port;
   counts[GRM_COUNT_MATCHED]++;
@@ -760,10 +804,24 @@ static int claims_settle(void) {
   return dropped;
 }
 
+static int tokens_settle(void);
+static char token_message[512];
+static char token_note[512];
+
 static int claims_checked(void) {
-  if (claims_settle() == 0) return GRM_CHECK_OK;
-  snprintf(message, sizeof message, "%s", claim_message);
-  return GRM_CHECK_UNEXPECTED;
+  if (claims_settle() != 0) {
+    snprintf(message, sizeof message, "%s", claim_message);
+    return GRM_CHECK_UNEXPECTED;
+  }
+  if (tokens_settle() != 0) {
+    snprintf(message, sizeof message, "%s", token_message);
+    return GRM_CHECK_UNEXPECTED;
+  }
+  if (token_note[0]) {
+    size_t used = strlen(message);
+    snprintf(message + used, sizeof message - used, "%s", token_note);
+  }
+  return GRM_CHECK_OK;
 }
 
 /* A delivery of packet seq of an input rules out that input's later packets
@@ -828,11 +886,303 @@ static int claim_new(int port, int vc) {
   return 1;
 }
 
+/* ============================================================================
+ * Tokens of equal words
+ * ============================================================================ */
+static void token_drop(int at) {
+  memmove(&tokens[at], &tokens[at + 1], (size_t)(num_tokens - at - 1) * sizeof(token_t));
+  num_tokens--;
+}
+
+/* Entry of a candidate on the token's output VC, or NULL once it is freed */
+static expect_t *token_entry(const token_t *t, const token_ref_t *r) {
+  expect_list_t *list = &lists[r->in_port][r->in_vc];
+  int i;
+  for (i = list->head; i < list->tail; i++) {
+    expect_t *e = list->item[i];
+    if (e->seq == r->seq && (e->cand & (1u << t->port)) && e->out_vc[t->port] == t->vc) return e;
+  }
+  return NULL;
+}
+
+static expect_t *token_live(const token_t *t, const token_ref_t *r) {
+  expect_t *e;
+  if (r->out) return NULL;
+  e = token_entry(t, r);
+  return e && !e->done ? e : NULL;
+}
+
+/* A candidate delivered by another word is out. One flushed or looked up
+ * elsewhere is out too, but it may have been the token's packet, so the
+ * token is marked lost and may end with no candidate. */
+static int token_refresh(token_t *t) {
+  int j, n = 0;
+  for (j = 0; j < t->num; j++) {
+    token_ref_t *r = &t->cand[j];
+    expect_t *e;
+    if (r->out) continue;
+    e = token_entry(t, r);
+    if (!e || (e->done && e->delivered_port < 0)) t->lost = 1;
+    if (!e || e->done) continue;
+    t->cand[n++] = *r;
+  }
+  t->num = n;
+  return n;
+}
+
+static void tokens_taken(const expect_t *e) {
+  int at, j;
+  for (at = 0; at < num_tokens; at++) {
+    token_t *t = &tokens[at];
+    if (!(e->cand & (1u << t->port))) continue;
+    for (j = 0; j < t->num; j++)
+      if (t->cand[j].in_port == e->in_port && t->cand[j].in_vc == e->in_vc &&
+          t->cand[j].seq == e->seq)
+        t->cand[j].out = 1;
+  }
+}
+
+/* A delivery of packet seq of an input rules out that input's later packets
+ * of the same order key for the tokens on the output VC */
+static void tokens_see(const expect_t *e, int port, int vc) {
+  int at, j;
+  for (at = 0; at < num_tokens; at++) {
+    token_t *t = &tokens[at];
+    if (t->port != port || t->vc != vc) continue;
+    for (j = 0; j < t->num; j++) {
+      token_ref_t *r = &t->cand[j];
+      expect_t *c;
+      if (r->out || r->in_port != e->in_port || r->in_vc != e->in_vc || r->seq <= e->seq) continue;
+      c = token_entry(t, r);
+      if (c && c->order == e->order) r->out = 1;
+    }
+  }
+}
+
+static int token_new(int port, int vc, expect_t **cand, int n) {
+  token_t *t;
+  size_t used;
+  int j;
+  if (num_tokens == MAX_TOKENS || n > MAX_TOKEN_CANDS) return 0;
+  t = &tokens[num_tokens++];
+  memset(t, 0, sizeof *t);
+  t->port = port;
+  t->vc = vc;
+  t->num = n;
+  counts[GRM_COUNT_EQUAL]++;
+  for (j = 0; j < n; j++) {
+    t->cand[j].in_port = cand[j]->in_port;
+    t->cand[j].in_vc = cand[j]->in_vc;
+    t->cand[j].seq = cand[j]->seq;
+  }
+  count_packet(GRM_PACKETS_TX, port, vc, cand[0]->marker);
+  used = (size_t)snprintf(message, sizeof message, "equal to %d packets, held for one of", n);
+  for (j = 0; j < n && used < sizeof message; j++)
+    used += (size_t)snprintf(message + used, sizeof message - used, "%s packet %u from <%d,%d>",
+                             j ? "," : "", cand[j]->seq, cand[j]->in_port, cand[j]->in_vc);
+  return 1;
+}
+
+/* A token given to its packet, noted for the match trace */
+static void token_give(expect_t *e, int port) {
+  size_t used = strlen(token_note);
+  snprintf(token_note + used, sizeof token_note - used,
+           "; an earlier equal word on <%d,%d> was packet %u from <%d,%d>", port,
+           e->out_vc[port], e->seq, e->in_port, e->in_vc);
+  take(e, port);
+}
+
+/* Whether every candidate of token a is one of token b */
+static int candidates_within(const token_t *a, const token_t *b) {
+  int i, j;
+  if (a->port != b->port || a->vc != b->vc || a->num > b->num) return 0;
+  for (i = 0; i < a->num; i++) {
+    for (j = 0; j < b->num; j++)
+      if (a->cand[i].in_port == b->cand[j].in_port && a->cand[i].in_vc == b->cand[j].in_vc &&
+          a->cand[i].seq == b->cand[j].seq)
+        break;
+    if (j == b->num) return 0;
+  }
+  return 1;
+}
+
+/* When k tokens of one output VC have their candidates among the same k
+ * packets, a token with one candidate included, each of those packets was
+ * one of them. Returns the number of tokens left with too few candidates,
+ * unless a candidate was lost. */
+static int tokens_settle(void) {
+  int failed = 0, again = 1;
+  while (again) {
+    int at, j;
+    again = 0;
+    for (at = 0; at < num_tokens; at++) token_refresh(&tokens[at]);
+    for (at = 0; at < num_tokens && !again; at++) {
+      token_t *t = &tokens[at];
+      expect_t *got[MAX_TOKEN_CANDS];
+      int group[MAX_TOKENS];
+      int n = t->num, same = 0, port = t->port;
+      if (n == 0) {
+        if (!t->lost) {
+          snprintf(token_message, sizeof token_message,
+                   "a word on <%d,%d> equal to several packets is left with none of them", t->port,
+                   t->vc);
+          failed++;
+        }
+        token_drop(at);
+        again = 1;
+        break;
+      }
+      for (j = 0; j < num_tokens; j++)
+        if (candidates_within(&tokens[j], t)) group[same++] = j;
+      if (same < n) continue;
+      if (same > n) {
+        snprintf(token_message, sizeof token_message,
+                 "%d words on <%d,%d> are equal to only %d packets", same, t->port, t->vc, n);
+        failed++;
+      }
+      for (j = 0; j < n; j++) got[j] = token_live(t, &t->cand[j]);
+      for (j = same - 1; j >= 0; j--) token_drop(group[j]);
+      for (j = 0; j < n; j++)
+        if (got[j]) token_give(got[j], port);
+      again = 1;
+    }
+  }
+  return failed;
+}
+
+/* Matching of tokens to live candidates by augmenting paths. The packets
+ * that must still arrive are matched first, and a later augmenting path
+ * never leaves a matched packet unmatched, so as many of those as possible
+ * are accounted for. */
+static expect_t *match_entry[MAX_TOKENS * MAX_TOKEN_CANDS];
+static int match_owner[MAX_TOKENS * MAX_TOKEN_CANDS];
+static int match_seen[MAX_TOKENS * MAX_TOKEN_CANDS];
+static int match_owed[MAX_TOKENS * MAX_TOKEN_CANDS];
+static int match_adj[MAX_TOKENS][MAX_TOKEN_CANDS];
+static int match_deg[MAX_TOKENS];
+static int match_count;
+static int match_any;
+
+static int match_augment(int at) {
+  int k;
+  for (k = 0; k < match_deg[at]; k++) {
+    int r = match_adj[at][k];
+    if (match_seen[r] || !(match_any || match_owed[r])) continue;
+    match_seen[r] = 1;
+    if (match_owner[r] < 0 || match_augment(match_owner[r])) {
+      match_owner[r] = at;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* Port -1 counts every owed candidate, otherwise those owed on that port.
+ * With any, tokens left over then take other candidates. Returns the owed
+ * candidates matched. */
+static int tokens_match(int port, int any) {
+  int matched[MAX_TOKENS];
+  int at, j, k, size = 0;
+  match_count = 0;
+  for (at = 0; at < num_tokens; at++) {
+    const token_t *t = &tokens[at];
+    match_deg[at] = 0;
+    matched[at] = 0;
+    for (j = 0; j < t->num; j++) {
+      expect_t *e = token_live(t, &t->cand[j]);
+      unsigned owed;
+      int counted;
+      if (!e) continue;
+      owed = owed_ports(e);
+      counted = owed && (port < 0 || (owed & (1u << port)));
+      if (!counted && !any) continue;
+      for (k = 0; k < match_count && match_entry[k] != e; k++) continue;
+      if (k == match_count) {
+        match_entry[match_count] = e;
+        match_owed[match_count] = counted;
+        match_owner[match_count++] = -1;
+      }
+      match_adj[at][match_deg[at]++] = k;
+    }
+  }
+  match_any = 0;
+  for (at = 0; at < num_tokens; at++) {
+    memset(match_seen, 0, (size_t)match_count * sizeof match_seen[0]);
+    matched[at] = match_augment(at);
+    size += matched[at];
+  }
+  if (!any) return size;
+  match_any = 1;
+  for (at = 0; at < num_tokens; at++) {
+    if (matched[at]) continue;
+    memset(match_seen, 0, (size_t)match_count * sizeof match_seen[0]);
+    match_augment(at);
+  }
+  return size;
+}
+
+/* At the end every token is given to the packet it is matched with.
+ * Returns the tokens matched with none although none was lost. */
+static int tokens_finish(void) {
+  expect_t *pick[MAX_TOKENS];
+  int at, j, none = 0;
+  tokens_settle();
+  for (at = 0; at < num_tokens; at++) token_refresh(&tokens[at]);
+  tokens_match(-1, 1);
+  for (at = 0; at < num_tokens; at++) pick[at] = NULL;
+  for (j = 0; j < match_count; j++)
+    if (match_owner[j] >= 0) pick[match_owner[j]] = match_entry[j];
+  for (at = 0; at < num_tokens; at++) {
+    const token_t *t = &tokens[at];
+    if (pick[at]) {
+      printf("MODEL equal word on <%d,%d> given at the end to packet %u from <%d,%d>\n", t->port,
+             t->vc, pick[at]->seq, pick[at]->in_port, pick[at]->in_vc);
+      take(pick[at], t->port);
+    } else if (!t->lost) {
+      none++;
+    }
+  }
+  num_tokens = 0;
+  return none;
+}
+
+/* Entries of one input ahead of item upto that block it on the output VC
+ * were each delivered as an equal word if every one is a candidate of a
+ * token of its own. With apply the tokens are given to them. */
+static int tokens_cover(expect_list_t *list, int upto, int port, int vc, int order, int apply) {
+  int used[MAX_TOKENS];
+  expect_t *ahead[MAX_TOKENS];
+  int i, j, at, n = 0;
+  memset(used, 0, sizeof used);
+  for (i = list->head; i < upto; i++) {
+    expect_t *e = list->item[i];
+    if (!waits_on(e, port, vc) || e->order != order || e->kind == KIND_GROUP ||
+        (e->optional & (1u << port)))
+      continue;
+    for (at = 0; at < num_tokens; at++) {
+      const token_t *t = &tokens[at];
+      if (used[at] || t->port != port || t->vc != vc) continue;
+      for (j = 0; j < t->num; j++)
+        if (token_live(t, &t->cand[j]) == e) break;
+      if (j < t->num) break;
+    }
+    if (at == num_tokens || n == MAX_TOKENS) return 0;
+    used[at] = 1;
+    ahead[n++] = e;
+  }
+  if (n == 0 || !apply) return n > 0;
+  for (at = num_tokens - 1; at >= 0; at--)
+    if (used[at]) token_drop(at);
+  for (i = 0; i < n; i++) token_give(ahead[i], port);
+  return 1;
+}
+
 /* A whole packet taken by the output VC */
 static int deliver(expect_t *e, int port, int vc, int end_marker) {
   snprintf(message, sizeof message, "from <%d,%d> packet %u", e->in_port, e->in_vc, e->seq);
   count_packet(GRM_PACKETS_TX, port, vc, end_marker);
   claims_see(e, port, vc);
+  tokens_see(e, port, vc);
   take(e, port);
   return claims_checked();
 }
@@ -950,38 +1300,87 @@ void model_drop_input(int port) {
   claims_settle();
 }
 
+/* An entry that later entries of its input and order key on the output VC
+ * must wait for. A group entry may still leave by another port and an
+ * optional one may never come, so neither blocks. */
+static int blocks(const expect_t *e, int port) {
+  return e->kind != KIND_GROUP && !(e->optional & (1u << port));
+}
+
+#define MAX_KEYS     8
+#define MAX_ELIGIBLE 64
+
+static int tokens_on(int port, int vc) {
+  int at, n = 0;
+  for (at = 0; at < num_tokens; at++) n += tokens[at].port == port && tokens[at].vc == vc;
+  return n;
+}
+
+/* Whether the entry may have left as an earlier equal word */
+static int token_holds(const expect_t *e, int port, int vc) {
+  int at, j;
+  for (at = 0; at < num_tokens; at++) {
+    const token_t *t = &tokens[at];
+    if (t->port != port || t->vc != vc) continue;
+    for (j = 0; j < t->num; j++)
+      if (token_live(t, &t->cand[j]) == e) return 1;
+  }
+  return 0;
+}
+
 int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
                        int end_marker) {
-  expect_t *late = NULL, *late_blocker = NULL, *closest = NULL, *loose = NULL;
-  expect_t *covered = NULL;
-  expect_list_t *covered_list = NULL;
-  int p, v, i, closest_prefix = -1, pending = 0, covered_at = 0;
+  expect_t *late = NULL, *late_blocker = NULL, *closest = NULL;
+  expect_t *covered = NULL, *eligible[MAX_ELIGIBLE];
+  expect_list_t *covered_list = NULL, *late_list = NULL, *eligible_list[MAX_ELIGIBLE];
+  int p, v, i, closest_prefix = -1, pending = 0, covered_at = 0, late_at = 0;
+  int num_eligible = 0, held = 0, eligible_at[MAX_ELIGIBLE], eligible_behind[MAX_ELIGIBLE];
 
   matched_input = -1;
   message[0] = '\0';
+  token_note[0] = '\0';
   if (!port_ok(port) || !vc_ok(vc)) {
     snprintf(message, sizeof message, "output <%d,%d> is outside the switch", port, vc);
     return GRM_CHECK_UNEXPECTED;
   }
 
+  /* Every entry that may take the word now, first of its input and key or
+   * behind entries that may each have left as an earlier equal word */
+  if (num_tokens > 0) held = tokens_on(port, vc);
   for (p = 0; p < GRM_PORTS; p++) {
     for (v = 0; v < GRM_VCS; v++) {
       expect_list_t *list = &lists[p][v];
-      expect_t *blocker = NULL;
+      expect_t *blocker[MAX_KEYS];
+      int key[MAX_KEYS], stopped[MAX_KEYS], skipped[MAX_KEYS];
+      int num_keys = 0;
       for (i = list->head; i < list->tail; i++) {
         expect_t *e = list->item[i];
-        int prefix;
+        int prefix, k;
         if (!waits_on(e, port, vc)) continue;
         pending++;
-        prefix = e->complete ? compare(e, port, bytes, len, end_marker) : 0;
-        if (prefix < 0) {
-          if (!blocker && must_arrive(e, port)) return deliver(e, port, vc, end_marker);
-          /* Equal words of an optional or group entry are taken only when no
-           * entry that must arrive here matches them. */
-          if (!blocker) {
-            if (!loose) loose = e;
-            continue;
+        for (k = 0; k < num_keys && key[k] != e->order; k++) continue;
+        if (k == num_keys) {
+          /* more keys than slots share the last one, which only adds order */
+          if (num_keys == MAX_KEYS) {
+            k = MAX_KEYS - 1;
+          } else {
+            key[k] = e->order;
+            blocker[k] = NULL;
+            stopped[k] = 0;
+            skipped[k] = 0;
+            num_keys++;
           }
+        }
+        if (stopped[k]) continue;
+        prefix = e->complete ? compare(e, port, bytes, len, end_marker) : 0;
+        if (prefix < 0 && !blocker[k]) {
+          if (num_eligible < MAX_ELIGIBLE) {
+            eligible[num_eligible] = e;
+            eligible_list[num_eligible] = list;
+            eligible_at[num_eligible] = i;
+            eligible_behind[num_eligible++] = skipped[k] > 0;
+          }
+        } else if (prefix < 0) {
           /* Packets ahead of it that EEPs alone can have closed */
           if (!covered && claims_cover(list, i, port, vc, 0)) {
             covered = e;
@@ -989,27 +1388,61 @@ int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
             covered_at = i;
           } else if (!late) {
             late = e;
-            late_blocker = blocker;
+            late_blocker = blocker[k];
+            late_list = list;
+            late_at = i;
           }
-          break;
-        }
-        if (prefix > closest_prefix) {
+          stopped[k] = 1;
+          continue;
+        } else if (prefix > closest_prefix) {
           closest_prefix = prefix;
           closest = e;
         }
-        /* A group entry may still leave by another port and an optional one
-         * may never come, so neither blocks. */
-        if (e->kind != KIND_GROUP && !(e->optional & (1u << port)) && !blocker) blocker = e;
+        /* an equal entry that blocks hides the later ones of its key */
+        if (!blocker[k] && blocks(e, port)) {
+          if (skipped[k] < held && token_holds(e, port, vc)) {
+            skipped[k]++;
+            continue;
+          }
+          blocker[k] = e;
+          stopped[k] = prefix < 0;
+        }
       }
     }
   }
 
-  if (loose) return deliver(loose, port, vc, end_marker);
+  /* One that is behind packets held in tokens takes those tokens */
+  if (num_eligible == 1) {
+    expect_t *e = eligible[0];
+    if (!eligible_behind[0] ||
+        tokens_cover(eligible_list[0], eligible_at[0], port, vc, e->order, 1))
+      return deliver(e, port, vc, end_marker);
+    snprintf(message, sizeof message,
+             "packet %u from <%d,%d> arrived on <%d,%d> ahead of earlier packets of the same "
+             "input that equal words held for them cannot all have been",
+             e->seq, e->in_port, e->in_vc, port, vc);
+    take(e, port);
+    return GRM_CHECK_ORDER;
+  }
+  if (num_eligible > 1) {
+    if (token_new(port, vc, eligible, num_eligible)) return claims_checked();
+    /* No room for a token, so one that must arrive here goes first */
+    for (i = 0; i < num_eligible; i++)
+      if (!eligible_behind[i] && must_arrive(eligible[i], port))
+        return deliver(eligible[i], port, vc, end_marker);
+    for (i = 0; i < num_eligible; i++)
+      if (!eligible_behind[i]) return deliver(eligible[i], port, vc, end_marker);
+    return deliver(eligible[0], port, vc, end_marker);
+  }
 
   if (covered) {
     claims_cover(covered_list, covered_at, port, vc, 1);
     return deliver(covered, port, vc, end_marker);
   }
+
+  /* Packets ahead of it that arrived as equal words held in tokens */
+  if (late && tokens_cover(late_list, late_at, port, vc, late->order, 1))
+    return deliver(late, port, vc, end_marker);
 
   if (late) {
     if (late_blocker->complete)
@@ -1163,6 +1596,7 @@ int model_reroute(int port, int vc) {
   }
   for (j = 0; j < n; j++) {
     fresh[j]->stamp = first->stamp;
+    fresh[j]->order = first->order;
     fresh[j]->complete = first->complete;
     if (first->complete) {
       fresh[j]->len = first->len;
@@ -1211,6 +1645,8 @@ int model_expect_count_port(int port) {
         if (owed && (port < 0 || (owed & (1u << port)))) n++;
       }
     }
+  /* packets that equal words held in tokens can be */
+  if (num_tokens > 0) n -= tokens_match(port, 0);
   return n;
 }
 
@@ -1245,12 +1681,14 @@ int model_packet_count(int which, int port, int vc) {
 
 int model_count(int which) {
   if (which == GRM_COUNT_OUTSTANDING) return model_expect_count();
-  if (which < 0 || which > GRM_COUNT_CREDIT) return 0;
+  if (which < 0 || which > GRM_COUNT_EQUAL) return 0;
   return (int)counts[which];
 }
 
 int model_unmatched_report(int limit) {
-  int p, v, i, q, n = 0;
+  int p, v, i, q, n, none;
+  none = tokens_finish();
+  n = 0;
   for (p = 0; p < GRM_PORTS; p++)
     for (v = 0; v < GRM_VCS; v++) {
       expect_list_t *list = &lists[p][v];
@@ -1276,6 +1714,10 @@ int model_unmatched_report(int limit) {
     if (n <= limit)
       printf("MODEL unmatched: EEP alone on <%d,%d> given to no packet\n", claims[i].port,
              claims[i].vc);
+  }
+  for (i = 0; i < none; i++) {
+    n++;
+    if (n <= limit) printf("MODEL unmatched: a word equal to several packets given to none\n");
   }
   fflush(stdout);
   return n;

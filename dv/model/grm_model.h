@@ -49,6 +49,7 @@ extern "C" {
 #define GRM_COUNT_OUTSTANDING 7
 #define GRM_COUNT_CLOSED      8
 #define GRM_COUNT_CREDIT      9
+#define GRM_COUNT_EQUAL       10
 
 /* model_packet_count selectors */
 #define GRM_PACKETS_RX     0
@@ -82,6 +83,7 @@ void model_input_packet(int port, int vc, const svOpenArrayHandle bytes, int len
 void model_input_credit_error(int port, int vc, uint64_t data, int flag);
 void model_input_close(int port, int vc);
 void model_input_port_down(int port);
+void model_set_order(int port, int vc, int key);
 int  model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
                         int end_marker);
 const char *model_message(void);

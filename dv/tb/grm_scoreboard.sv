@@ -9,6 +9,12 @@ class grm_scoreboard;
   int unsigned max_errors = 1;
   longint      checked = 0;
   byte_buf_t   buffer;
+  bit          match_trace;
+
+  // The packet that the model gives each delivery to, with +match_trace
+  function new();
+    match_trace = $test$plusargs("match_trace");
+  endfunction
 
   function void error(string text);
     errors++;
@@ -57,6 +63,9 @@ class grm_scoreboard;
     foreach (pkt.bytes[i]) buffer[i] = pkt.bytes[i];
     code = model_check_output(port, vc, buffer, len, int'(pkt.end_marker));
     checked++;
+    if (match_trace)
+      $display("MATCH [cycle %0d] <%0d,%0d> %0d bytes + %s: %s", tb_cycle, port, vc, len,
+               pkt.end_marker == CTRL_EEP ? "EEP" : "EOP", model_message());
     case (code)
       CHECK_OK: ;
       CHECK_ORDER: error($sformatf("order: %s%s", model_message(), trace(pkt)));

@@ -28,6 +28,7 @@ package grm_tb_pkg;
   localparam int COUNT_OUTSTANDING = 7;
   localparam int COUNT_CLOSED      = 8;
   localparam int COUNT_CREDIT      = 9;
+  localparam int COUNT_EQUAL       = 10;
 
   // Line rate of 156.25 M 32-bit slots per second against 96 MHz, kept as
   // 15625 units per cycle with 9600 units to the slot
@@ -56,6 +57,7 @@ package grm_tb_pkg;
                                                         int flag);
   import "DPI-C" function void model_input_close(int port, int vc);
   import "DPI-C" function void model_input_port_down(int port);
+  import "DPI-C" function void model_set_order(int port, int vc, int key);
   import "DPI-C" function int model_check_output(int port, int vc, input byte unsigned bytes[],
                                                  int len, int end_marker);
   import "DPI-C" function string model_message();

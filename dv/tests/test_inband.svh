@@ -73,6 +73,11 @@ endtask
 // byte. The image executes it and the model then expects the reply, which
 // enters port 0 on the VC the command left by. Returns the reply length, or
 // -1 when the packet is to be refused.
+//
+// Commands of different input VCs that meet on one VC of port 0 may be
+// executed in either order, so their replies are ordered only with replies
+// to the same input VC. The image executes them in the order sent, so
+// commands sent together must not read what another of them writes.
 task automatic ib_send(input int port, input int vc, input byte unsigned path[$],
                        input byte unsigned cmds[$], output int reply_len,
                        input bit eep = 1'b0);
@@ -91,7 +96,9 @@ task automatic ib_send(input int port, input int vc, input byte unsigned path[$]
     out_vc = model_out_vc(port, vc, 0);
     if (out_vc < 0) sb.error($sformatf("<%0d,%0d> has no VC on port 0", port, vc));
     for (int i = 0; i < reply_len; i++) ib_reply[i] = byte'(ib_model_reply_byte(i));
+    model_set_order(0, out_vc, 1 + port * NUM_VCS + vc);
     model_input_packet(0, out_vc, ib_reply, reply_len, CTRL_EOP);
+    model_set_order(0, out_vc, 0);
   end
 
   pkt = new();
