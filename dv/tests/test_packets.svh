@@ -681,6 +681,68 @@ task automatic test_address_only();
 endtask
 
 // ============================================================================
+// equal_words
+// ============================================================================
+// Two inputs send address-only packets to one deleting output VC, where each
+// leaves as a word holding EOP alone. Input a's packet waits behind a short
+// packet that waits in turn for an output VC held by a long packet to a
+// starved sink, so input b's address-only packet and the longer packet
+// behind it leave first, and a's equal word comes last. The first EOP word
+// is b's, and giving it to a would put b's longer packet ahead of b's own
+// address-only packet. Both input orders are run.
+//
+// Input a's address-only packet must not take the output VC before b's
+// packets, so the stimulus relies on a VC being looked up only once the
+// packet ahead has its output VCs. The order on the output is checked.
+task automatic test_equal_words();
+  localparam int STALL  = 5;
+  localparam int OUT    = 9;
+  localparam int VC     = 4;
+  localparam int HOLDER = 7;
+  int inputs[2][2] = '{'{2, 3}, '{6, 3}};
+  grm_port_ctl sink, stalled;
+  int stall_vc, held;
+
+  sink = port_ctl(OUT);
+  stalled = port_ctl(STALL);
+  sink.log_rx = 1'b1;
+  held = model_count(COUNT_EQUAL);
+  foreach (inputs[round]) begin
+    int a, b;
+    grm_packet longer;
+    a = inputs[round][0];
+    b = inputs[round][1];
+    stall_vc = model_out_vc(a, VC, STALL);
+    sink.rx_log.delete();
+
+    stalled.starve[stall_vc] = 1'b1;
+    send(HOLDER, VC, new_packet(STALL, 600));
+    repeat (300) @(posedge clk);
+    send(a, VC, new_packet(STALL, 40));
+    send(a, VC, new_packet(OUT, 1));
+    repeat (300) @(posedge clk);
+    send(b, VC, new_packet(OUT, 1));
+    longer = new_packet(OUT, 20);
+    send(b, VC, longer);
+    wait_words_received(OUT, 4, 2000);
+    repeat (100) @(posedge clk);
+    stalled.starve[stall_vc] = 1'b0;
+    expect_quiet($sformatf("equal_words, inputs %0d and %0d", a, b));
+
+    // the stimulus must have put the longer packet between the equal words
+    if (sink.rx_log.size() != 3 || sink.rx_log[0].bytes.size() != 0 ||
+        sink.rx_log[1].bytes.size() != longer.bytes.size() - 1 ||
+        sink.rx_log[2].bytes.size() != 0)
+      sb.error($sformatf("equal_words, inputs %0d and %0d: port %0d did not deliver EOP alone, the longer packet and EOP alone (%0d packets)",
+                         a, b, OUT, sink.rx_log.size()));
+  end
+  if (model_count(COUNT_EQUAL) - held < 2)
+    sb.error($sformatf("equal_words: the model held %0d equal words, expected one per round",
+                       model_count(COUNT_EQUAL) - held));
+  sink.log_rx = 1'b0;
+endtask
+
+// ============================================================================
 // deleted_handover
 // ============================================================================
 // Deleted packets of every end-marker position share output VC 0 of the
@@ -840,6 +902,7 @@ task automatic run_packet_test(input string name, output bit handled);
     "framing_errors":    test_framing_errors();
     "address_only":      test_address_only();
     "deleted_handover":  test_deleted_handover();
+    "equal_words":       test_equal_words();
     default:             handled = 1'b0;
   endcase
 endtask
