@@ -340,15 +340,6 @@ longer connected can still hold pool credits, and words sent on them are
 accepted for the packet behind the one that was connected. Every VC is
 always credited up to at least its quota, so no VC is left without credit.
 
-The buffer of a port is built as two banks of 256 words, and in every cycle
-one word can be read and one written. A credited word is written in the cycle
-it reaches the buffer. To keep room for such writes, no word is read from one
-bank while the other bank has fewer free words than the writes that can still
-land before that read, which are the words waiting to be written and the
-outstanding credits, counted up to two. With no credit outstanding and no
-word waiting no read is held back, so a full buffer always drains. The codec
-sees this rule only through the credits, which never wait for it.
-
 Link state
 ----------
 

@@ -206,37 +206,18 @@ module grm_ibuf
   assign write_addr = write_bank ? cand_full[1] : cand_full[0];
   assign bank_write = write_en ? (write_bank ? 2'b10 : 2'b01) : 2'b00;
 
-  // ==========================================================================
-  // Bank rule
-  // ==========================================================================
-  // The veto loaded at this edge governs the requests of the next cycle,
-  // whose reads launch at the second edge from now. Writes that can land
-  // before such a read are those of the next edge and of the launch edge,
-  // at most one each. They are the words waiting in the FIFO after this
-  // edge plus the credits outstanding after it, counted up to two. The
-  // credit issued at this edge is included, so the rule does not depend on
-  // the delay of the codec. Reads are held back from a bank while the other
-  // bank has fewer free words after this edge than that count, so with no
-  // word waiting and no credit outstanding no read is held back.
-  //
-  // The free counts after this edge are known only with the write bank,
-  // which follows the late read launch, so both outcomes are compared ahead
-  // and the write bank selects. A close word carries no credit and is not
-  // foreseen, so it can wait in the FIFO for two edges until the veto has
-  // caught up with it.
-  logic [ FIFO_CNT_W:0] landing_sum;
-  logic [          1:0] landing;
-  logic [          1:0] outstanding_next;
-  logic [NUM_BANKS-1:0] short_kept;
-  logic [NUM_BANKS-1:0] short_taken;
-
-  assign landing_sum = (FIFO_CNT_W + 1)'(fifo_count_d) + (FIFO_CNT_W + 1)'(outstanding_next);
-  assign landing     = (landing_sum > (FIFO_CNT_W + 1)'(2)) ? 2'd2 : landing_sum[1:0];
+  // A bank is vetoed for reads while words wait and the other bank is down
+  // to its last free word. A read formed before the veto rises can still
+  // land at the next edge, and that last word takes the write of that edge.
+  // The free count of this edge is known only with the write bank, so both
+  // outcomes are compared ahead and the write bank selects.
+  logic [NUM_BANKS-1:0] low_kept;
+  logic [NUM_BANKS-1:0] low_taken;
 
   always_comb begin
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      short_kept[bank]  = free_count_base[bank] < bank_count_t'(landing);
-      short_taken[bank] = free_count_base[bank] <= bank_count_t'(landing);
+      low_kept[bank]  = free_count_base[bank] <= bank_count_t'(1);
+      low_taken[bank] = free_count_base[bank] <= bank_count_t'(2);
     end
   end
 
@@ -246,8 +227,9 @@ module grm_ibuf
       veto_seen_q         <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        ibuf_xsch_bank_veto[bank] <= bank_write[NUM_BANKS-1-bank] ? short_taken[NUM_BANKS-1-bank]
-                                                                  : short_kept[NUM_BANKS-1-bank];
+        ibuf_xsch_bank_veto[bank] <= (fifo_count_d != '0) && !flush_q
+            && (bank_write[NUM_BANKS-1-bank] ? low_taken[NUM_BANKS-1-bank]
+                                             : low_kept[NUM_BANKS-1-bank]);
       end
       veto_seen_q <= ibuf_xsch_bank_veto;
     end
@@ -466,23 +448,22 @@ module grm_ibuf
   grm_ibuf_space #(
       .NUM_FREES(NUM_FREES)
   ) u_space (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (flush_q),
-      .port_up         (rxp_ibuf_port_up),
-      .share_limit     (cfg_ibuf_share_limit),
-      .connected       (conn_ibuf_connected),
-      .arrive_valid    (incoming_valid),
-      .arrive_close    (rxp_ibuf_write.close),
-      .arrive_vc       (incoming.vc),
-      .alloc_valid     (write_en),
-      .alloc_vc        (write_entry.vc),
-      .free_valid      (free_valid),
-      .free_vc         (free_vc),
-      .free_words      (free_words),
-      .credit          (ibuf_rxp_credit),
-      .outstanding_next(outstanding_next),
-      .err_count       (err_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (flush_q),
+      .port_up     (rxp_ibuf_port_up),
+      .share_limit (cfg_ibuf_share_limit),
+      .connected   (conn_ibuf_connected),
+      .arrive_valid(incoming_valid),
+      .arrive_close(rxp_ibuf_write.close),
+      .arrive_vc   (incoming.vc),
+      .alloc_valid (write_en),
+      .alloc_vc    (write_entry.vc),
+      .free_valid  (free_valid),
+      .free_vc     (free_vc),
+      .free_words  (free_words),
+      .credit      (ibuf_rxp_credit),
+      .err_count   (err_count)
   );
 
   // ==========================================================================

@@ -26,7 +26,6 @@ module grm_ibuf_space
     input logic [BUF_CNT_W-1:0]           free_words,
 
     output logic [NUM_VCS-1:0] credit,
-    output logic [        1:0] outstanding_next,
     output logic               err_count
 );
 
@@ -169,7 +168,6 @@ module grm_ibuf_space
   logic   [NUM_VCS-1:0]      alloc;
   logic   [NUM_VCS-1:0][1:0] freed;
   count_t [NUM_VCS-1:0]      credits_kept;
-  count_t [NUM_VCS-1:0]      credits_next;
   count_t [NUM_VCS-1:0]      words_next;
   held_t  [NUM_VCS-1:0]      held_kept;
 
@@ -194,23 +192,11 @@ module grm_ibuf_space
     end
   end
 
-  // Outstanding credits are dropped while the port is down, the words stay
-  always_comb begin
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (clear || !port_up) begin
-        credits_next[v] = '0;
-      end else if (issue[v]) begin
-        credits_next[v] = credits_kept[v] + count_t'(1);
-      end else begin
-        credits_next[v] = credits_kept[v];
-      end
-    end
-  end
-
   // Pool words taken this cycle, by a pool credit or by a word without one
   assign pool_step[0] = |(issue & pool_gnt);
   assign pool_step[1] = |(arrive & ~credited);
 
+  // Outstanding credits are dropped while the port is down, the words stay
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_q  <= '0;
@@ -224,36 +210,21 @@ module grm_ibuf_space
       held_q     <= '0;
     end else begin
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
-        credits_q[v] <= credits_next[v];
         if (!port_up) begin
-          held_q[v] <= held_t'(words_next[v]);
+          credits_q[v] <= '0;
+          held_q[v]    <= held_t'(words_next[v]);
         end else if (issue[v]) begin
-          held_q[v] <= held_kept[v] + held_t'(1);
+          credits_q[v] <= credits_kept[v] + count_t'(1);
+          held_q[v]    <= held_kept[v] + held_t'(1);
         end else begin
-          held_q[v] <= held_kept[v];
+          credits_q[v] <= credits_kept[v];
+          held_q[v]    <= held_kept[v];
         end
         words_q[v]    <= words_next[v];
         occupied_q[v] <= occupied_q[v] + count_t'(alloc[v]) - count_t'(freed[v]);
       end
     end
   end
-
-  // Credits outstanding after this edge, counted up to two for the bank rule
-  logic [NUM_VCS-1:0] credits_one;
-  logic [NUM_VCS-1:0] credits_two;
-  logic               credits_spread;
-
-  always_comb begin
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      credits_one[v] = credits_next[v] != '0;
-      credits_two[v] = credits_next[v] > count_t'(1);
-    end
-  end
-
-  assign credits_spread   = (credits_one & (credits_one - NUM_VCS'(1))) != '0;
-  assign outstanding_next = ((credits_two != '0) || credits_spread) ? 2'd2
-                          : (credits_one != '0)                     ? 2'd1
-                          :                                           2'd0;
 
   // ==========================================================================
   // Integrity

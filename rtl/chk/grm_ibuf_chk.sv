@@ -17,20 +17,14 @@ module grm_ibuf_chk
     input logic               flush,
 
     // Write FIFO and banks
-    input logic                                       incoming_valid,
-    input logic                                       incoming_close,
-    input logic [            VC_W-1:0]                incoming_vc,
-    input logic [$clog2(FIFO_DEPTH):0]                fifo_count,
-    input logic                                       fifo_push,
-    input logic                                       fifo_pop,
-    input logic                                       write_pending,
-    input logic                                       write_en,
-    input logic [       NUM_BANKS-1:0]                bank_write,
-    input logic [       NUM_BANKS-1:0]                bank_read,
-    input logic [       NUM_BANKS-1:0]                bank_veto,
-    input logic [       NUM_BANKS-1:0]                veto_seen,
-    input logic [       NUM_BANKS-1:0]                cand_valid,
-    input logic [       NUM_BANKS-1:0][BANK_ADDR_W:0] free_count,
+    input logic                        incoming_valid,
+    input logic [$clog2(FIFO_DEPTH):0] fifo_count,
+    input logic                        fifo_push,
+    input logic                        fifo_pop,
+    input logic [       NUM_BANKS-1:0] bank_write,
+    input logic [       NUM_BANKS-1:0] bank_read,
+    input logic [       NUM_BANKS-1:0] bank_veto,
+    input logic [       NUM_BANKS-1:0] veto_seen,
 
     // Windows, reads, commits and lookups
     input win_entry_t [NUM_VCS-1:0][  WIN_DEPTH-1:0] win,
@@ -127,28 +121,6 @@ module grm_ibuf_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     read.valid |-> !veto_seen[read.addr[0]])
   else $error("read launched from bank %0d vetoed since the cycle before", read.addr[0]);
-
-  logic settled_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settled_q <= 1'b0;
-    end else begin
-      settled_q <= !flush;
-    end
-  end
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_write_bank
-    a_write_has_word :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) bank_write[b] |-> cand_valid[b])
-    else $error("write to bank %0d with no free word", b);
-
-    // The search offers its first word one cycle after a reset or flush
-    a_candidate_when_free :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      settled_q |-> cand_valid[b] == (free_count[b] != '0))
-    else $error("bank %0d: candidate %b with %0d free words", b, cand_valid[b], free_count[b]);
-  end
 
   // ==========================================================================
   // Windows, reads, commits and lookups
@@ -284,53 +256,6 @@ module grm_ibuf_chk
   a_occupancy_sum :
   assert property (@(posedge clk) disable iff (!rst_n || flush) occupied_sum == BUF_WORDS)
   else $error("free words plus occupancy is %0d", occupied_sum);
-
-  // ==========================================================================
-  // Bank rule
-  // ==========================================================================
-  // Writes that can land before a read requested now: the words waiting and
-  // the credits outstanding, at most two
-  logic [31:0] landing;
-  logic        uncredited;
-  logic        uncredited_q;
-
-  assign landing    = (32'(fifo_count) + credit_sum > 32'd2) ? 32'd2 : 32'(fifo_count) + credit_sum;
-  assign uncredited = incoming_valid && (incoming_close || credits_out[incoming_vc] == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      uncredited_q <= 1'b0;
-    end else begin
-      uncredited_q <= uncredited;
-    end
-  end
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rule
-    a_veto_rule :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      bank_veto[b] == (32'(free_count[NUM_BANKS-1-b]) < landing))
-    else
-      $error(
-          "bank %0d veto %b with %0d free in the other bank and %0d writes to land",
-          b,
-          bank_veto[b],
-          free_count[NUM_BANKS-1-b],
-          landing
-      );
-  end
-
-  // A credited word is written at the edge it reaches the banks. Only a word
-  // without a credit, which the rule cannot foresee, may wait, and the words
-  // behind it for at most one more edge.
-  a_credited_write_lands :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    write_pending && !write_en |-> uncredited || uncredited_q)
-  else $error("credited word found no writable bank");
-
-  // Both banks as full as the writes still to land, with writes to land
-  c_rule_boundary :
-  cover property (@(posedge clk) disable iff (!rst_n || flush)
-    landing != 0 && 32'(free_count[0]) == landing && 32'(free_count[1]) == landing);
 
   // ==========================================================================
   // Spill counts

@@ -160,7 +160,6 @@ module tb_ibuf;
   bit src_on     [NUM_VCS];
   bit src_pause  [NUM_VCS];
   int src_limit  [NUM_VCS];
-  int send_budget = -1;
   int src_rate = 100;
   int max_len = 8;
   int fixed_len = 0;
@@ -898,7 +897,7 @@ module tb_ibuf;
         v = (start + k) % NUM_VCS;
         if (src_on[v] && pending[v].size() == 0 && !open_packet[v]) make_packet(v, fixed_len);
         if (chosen < 0 && !src_pause[v] && credits[v] > 0 && pending[v].size() > 0
-            && sent[v] < src_limit[v] && send_budget != 0) begin
+            && sent[v] < src_limit[v]) begin
           chosen = v;
         end
       end
@@ -906,7 +905,6 @@ module tb_ibuf;
         v = chosen;
         last_vc = v;
         credits[v]--;
-        if (send_budget > 0) send_budget--;
         send(v, pending[v].pop_front());
       end
     end
@@ -1311,80 +1309,6 @@ module tb_ibuf;
     drain("full");
   endtask
 
-  // PR-4 and a full buffer. Both banks fill together while the sinks are
-  // stalled. First the link drops with a packet open on every VC, so the
-  // closing EEPs take the reserve words and all 512 words are in use with
-  // no credit outstanding. Then the buffer stops short of its credits, so
-  // that each bank has as many free words as there are credits outstanding,
-  // and the codec uses those credits while the sinks drain.
-  task automatic phase_banks();
-    int outstanding;
-    int start;
-    set_all(1'b1, 1'b1);
-    drop_credits();
-    src_rate  = 100;
-    fixed_len = 200;
-    last_send_cycle = cycle;
-    while (cycle - last_send_cycle < 50) @(posedge clk);
-    if (buffered() != NUM_VCS * QUOTA + POOL) fail("banks: every credit did not land");
-    for (int v = 0; v < NUM_VCS; v++) begin
-      if (!open_packet[v]) fail($sformatf("banks: VC %0d has no open packet", v));
-    end
-    drop_credits();
-    outstanding = 0;
-    for (int v = 0; v < NUM_VCS; v++) outstanding += credits[v];
-`ifndef GRM_GATES
-    $display("[%0d] banks: %0d words buffered, %0d and %0d free in the banks, %0d credits out",
-             cycle, buffered(), dut.free_count[0], dut.free_count[1], outstanding);
-`endif
-    if (buffered() != BUF_WORDS || outstanding != 0) fail("banks: buffer not full after the EEPs");
-    if (veto != '0) fail($sformatf("banks: bank veto %b on a full buffer", veto));
-    for (int v = 0; v < NUM_VCS; v++) begin
-      src_on[v]     = 1'b0;
-      sink_stall[v] = 1'b0;
-    end
-    start = cycle;
-    while (buffered() > 0 || !all_pending_sent()) begin
-      @(posedge clk);
-      if (cycle - start > 5000) fail("banks: full buffer does not drain");
-    end
-    $display("[%0d] banks: full buffer drained in %0d cycles", cycle, cycle - start);
-    drain("banks full");
-
-    // Eight credits short of full, so 16 words are free
-    send_budget = 0;
-    set_all(1'b1, 1'b1);
-    drop_credits();
-    send_budget     = NUM_VCS * QUOTA + POOL - 8;
-    last_send_cycle = cycle;
-    while (cycle - last_send_cycle < 50) @(posedge clk);
-    outstanding = 0;
-    for (int v = 0; v < NUM_VCS; v++) outstanding += credits[v];
-`ifndef GRM_GATES
-    $display("[%0d] banks: %0d words buffered, %0d and %0d free in the banks, %0d credits out",
-             cycle, buffered(), dut.free_count[0], dut.free_count[1], outstanding);
-    if (int'(dut.free_count[0]) != outstanding || int'(dut.free_count[1]) != outstanding) begin
-      fail("banks: bank free words differ from the credits outstanding");
-    end
-`endif
-    if (outstanding != 8) fail($sformatf("banks: %0d credits outstanding", outstanding));
-    if (veto != '0) fail($sformatf("banks: bank veto %b with room for every credit", veto));
-    for (int v = 0; v < NUM_VCS; v++) begin
-      src_on[v]     = 1'b0;
-      sink_stall[v] = 1'b0;
-    end
-    send_budget = -1;
-    start = cycle;
-    while (buffered() > 0 || !all_pending_sent()) begin
-      @(posedge clk);
-      if (cycle - start > 5000) fail("banks: buffer with credits outstanding does not drain");
-    end
-    $display("[%0d] banks: drained with the credited words landing in %0d cycles", cycle,
-             cycle - start);
-    fixed_len = 0;
-    drain("banks");
-  endtask
-
   // Single and double bit errors in buffered words
   task automatic phase_ecc();
     int address;
@@ -1669,7 +1593,6 @@ module tb_ibuf;
     phase_eighth();
     phase_pool_rule();
     phase_full();
-    phase_banks();
     // Errors are injected through the RTL's RAM models and free map, which
     // the synthesized netlist does not have
 `ifndef GRM_GATES
