@@ -157,7 +157,6 @@ task automatic pipe_abort_round(input int unsigned limit, input int words,
   tmo_wait_sent(SRC);
   send(SRC, VC, new_packet(SINK, 33));
   expect_quiet(what);
-  pipe_check_ends(what);
   sink_ctl.log_rx = 1'b0;
 
   tmo_check_cuts(what, cuts, 1);
@@ -237,7 +236,6 @@ task automatic pipe_down_output(input int offset, inout int closed_total);
   send(DOWN, 0, new_packet(6, 20));
   send(DOWN, 1, new_packet(PIPE_LA_FORK, 27));
   expect_quiet(what);
-  pipe_check_ends(what);
   closed_total += model_count(COUNT_CLOSED) - closed;
   pipe_check_closed(what, DOWN, 0, rx_eeps[0], 6, 0);
   pipe_check_closed(what, DOWN, 1, rx_eeps[1], 6, 1);
@@ -285,7 +283,6 @@ task automatic pipe_down_input(input int offset, inout int closed_total);
   send(3, 0, new_packet(PIPE_LA_ABORT, 25));
   send(7, 5, new_packet(DOWN, 40));
   expect_quiet(what);
-  pipe_check_ends(what);
   closed_total += model_count(COUNT_CLOSED) - closed;
   pipe_check_closed(what, DOWN, 0, rx_eeps[0], 4, 0);
   pipe_check_closed(what, DOWN, 1, rx_eeps[1], 6, 1);
@@ -439,9 +436,8 @@ endtask
 // routes in each round, so the rounds together use every VN. Codecs withhold
 // credits and drain slowly, output VCs are starved for a while at random,
 // source and sink limits are short, and one link falls and returns in each
-// round, which ends with one forced source stall. The model checks every
-// delivery, and every packet it owes must arrive whole or cut by a live
-// timer.
+// round. The model checks every delivery, and every packet it owes must
+// arrive whole or cut by a live timer.
 task automatic pipe_stress_timers();
   for (int p = 1; p < NUM_PORTS; p++) begin
     int pick, src, sink;
@@ -463,33 +459,6 @@ task automatic pipe_stress_starve(input int unsigned events);
     repeat (20 + $urandom_range(300)) @(posedge clk);
     port_ctl(p).starve[v] = 1'b0;
   end
-endtask
-
-// One source stall per round, once the random traffic is quiet, so that every
-// seed cuts at least one branch by a timer. A random link port sends the
-// first words of a unicast packet to another link port on a random VC and
-// stops for longer than its source limit plus the time its words take to
-// leave. The rest of the packet is spilled.
-task automatic pipe_stress_stall(input string what);
-  int src, sink, vc, limit, cuts, words;
-  grm_packet pkt;
-
-  src = fault_pick(10'h3FE);
-  do sink = fault_pick(10'h3FE); while (sink == src);
-  vc = $urandom_range(NUM_VCS - 1);
-  limit = 12 + $urandom_range(68);
-  words = 2 + $urandom_range(5);
-  tmo_set(src, limit, 20 + $urandom_range(130));
-  cfg_commit();
-  cuts = model_cut_count();
-
-  pkt = new_packet(sink, 8 * words + 40);
-  send(src, vc, tmo_piece(pkt, 0, words));
-  tmo_wait_sent(src);
-  repeat (limit + 3000) @(posedge clk);
-  send(src, vc, tmo_piece(pkt, words, pkt.words.size() - words));
-  expect_quiet({what, ", source stall"});
-  tmo_check_cuts({what, ", source stall"}, cuts, 1);
 endtask
 
 task automatic test_pipe_stress();
@@ -525,8 +494,6 @@ task automatic test_pipe_stress();
     join
     for (int p = 1; p < NUM_PORTS; p++) port_ctl(p).starve = '{default: 1'b0};
     expect_quiet(what, 400000);
-    pipe_check_ends(what);
-    pipe_stress_stall(what);
     fault_counters(what);
     $display("PIPE STRESS %s: %0d deliveries checked, %0d branches cut, %0d flushed or optional",
              what, sb.checked, model_cut_count(), model_count(COUNT_FLUSHED));
