@@ -40,8 +40,8 @@ The findings of the review are listed in the following table.
        at most one free word. Quota plus share is capped at 128 words per VC.
      - ibuf unit test with the alternating stalled and flowing pattern on a
        near-full buffer, top-level isolation run with one stalled VN
-     - ibuf unit test passes. Isolation is missed at 6.12 % with the
-       pipelined matcher (``make isolation``, seed 1)
+     - ibuf unit test passes. Isolation is missed (``make isolation``, see
+       the known-issues list)
    * - DR-2
      - A VC sends packet A to a port with slow credits and packet B to
        another port. B is connected while A is open, and A's middle words
@@ -414,12 +414,13 @@ following table.
      - ``pipe_credit_stream`` on seeds 1 to 3
      - Passes
 
-Pool and Bank Rule Review
-=========================
+Pending Requests, Pool Rule and Offered Load Review
+===================================================
 
-The pool rule of the input buffer and its bank rule were reviewed against
-the specification before they were built. The findings are listed in the
-following table.
+The early requests of pending VCs in the matcher, the pool rule and bank
+rule of the input buffer and the open-loop method of the performance
+figures were reviewed against the specification before they were built. The
+findings are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -431,6 +432,18 @@ following table.
      - Fix
      - Covered by
      - State
+   * - PR-1
+     - A switch that isolates perfectly is measured over a fresh random
+       window of 200,000 cycles in each phase. A VN's delivered load
+       differs by 2 to 4 % between two windows from packet sizes alone, so
+       the 1 % limit fails on most VNs.
+     - High
+     - Both phases replay the same seeded traffic from reset. Every source
+       draws its packets from a generator of its own, seeded by the seed and
+       the port, on its own schedule.
+     - ``make isolation`` (equal packet signatures in both phases),
+       ``isolation_replay``
+     - ``isolation_replay`` passes with a change of 0 on every VN
    * - PR-2
      - An empty VC is credited to its quota plus the share limit. A
        128-word packet arrives, and its head waits 300 cycles for an output
@@ -445,8 +458,26 @@ following table.
      - ibuf unit test (an empty VC and a waiting VC held to their quota
        beside a flowing VC, the first pool credit in the cycle after the
        connection), ``pool_wait``
-     - ibuf unit test passes on seeds 1 to 5, and ``pool_wait``
-       passes
+     - Passes. The throughput of this rule has not been compared with the
+       share limit alone
+   * - PR-3
+     - A pending unicast VC requests early. Iteration 2 grants word E1 at
+       the edge where its port's loss is registered, the next match's
+       grant, formed before the loss and counting E1 as granted, reads E2,
+       and only E1's grant is cancelled at commit, so E2 leaves ahead of E1.
+     - High
+     - A grant whose branch is closed, aborted or lost by its commit,
+       whenever that happened, is cancelled, and so is every later grant of
+       its input VC in flight.
+     - ``pipe_cut_pending_down``, ``pipe_cut_pending_disable``,
+       ``pipe_cut_pending_close``
+     - The matcher of this release lets no pending VC request, so no grant
+       is formed on an undecided earlier grant, and a hit cancels every
+       grant in flight on its port and every later grant of each VC so hit.
+       ``pipe_cut_pending_down`` and ``pipe_cut_pending_close`` pass, and
+       ``pipe_cut_pending_disable`` fails on a sent counter (see the
+       known-issues list). A matcher with early requests was built and not
+       taken in
    * - PR-4
      - Both banks fill together, each with as many free words as credited
        writes outstanding, so reads are held back from both. Once the
@@ -454,12 +485,23 @@ following table.
        the rule still holds and the port never reads again.
      - High
      - Reads from a bank are held back only while received words wait in
-       the write FIFO and the other bank has at most one free word (the
-       rule of SR-1, kept). A credit the codec has not used never holds a
-       read back, and a full buffer with every credit landed has no word
-       waiting, so it always drains.
+       the write queue and the other bank has at most one free word. A
+       credit the codec has not used never holds a read back, and a full
+       buffer with no word waiting always drains. The rule of the review
+       notes, which counts outstanding credits as writes still due, was
+       built and taken back, because an idle VC's unused quota credits then
+       held reads back for ever and a buffer of the formal harness build did
+       not drain.
      - ibuf unit test that fills the buffer with every credit landed, and
        again with 24 credits left unused, then opens the sinks and requires
        the buffer to drain, ``full_drain``
-     - ibuf unit test passes on seeds 1 to 5, and ``full_drain``
-       passes
+     - Passes
+   * - PR-5
+     - One input VC is served at half rate. Its port accepts 94 % of its
+       load, but each output loses under 1 % because its load comes from
+       seven or eight sources, and the run passes.
+     - High
+     - Every source must also have at least 99 % of the words it generated
+       in the window accepted.
+     - ``make throughput``, which checks both and prints both
+     - Built. The target is missed (see the known-issues list)

@@ -340,6 +340,15 @@ longer connected can still hold pool credits, and words sent on them are
 accepted for the packet behind the one that was connected. Every VC is
 always credited up to at least its quota, so no VC is left without credit.
 
+The buffer of a port is built as two banks of 256 words, and in every cycle
+one word can be read and one written. A credited word is written in the
+cycle it reaches the buffer, or waits in a write queue of four words. To
+keep room for such writes, no word is read from one bank while received
+words wait to be written and the other bank has one free word or fewer. A
+credit that the codec has not used never holds a read back, so a full buffer
+with no word waiting always drains. The codec sees this rule only through
+the credits, which never wait for it.
+
 Link state
 ----------
 

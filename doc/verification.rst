@@ -57,6 +57,21 @@ packet that arrives after a claim rules out the later packets of its input
 for that claim, because they would have been closed ahead of it. A claim
 left without a candidate is an error, and so is one still open at the end
 of a test.
+
+A delivered word can equal the expected word of several packets that may
+each arrive next on its output VC, for example the word holding only EOP of
+two address-only packets on deleting branches. The model then holds the word
+as a token with those packets as candidates, and later deliveries rule
+candidates out. When a number of tokens of one output VC have their
+candidates among as many packets, each of those packets is taken. At the end
+of a test the tokens are matched to their candidates, and the count of owed
+packets leaves out the packets that tokens can account for. The replies of
+the in-band engine are ordered only against replies to commands from the
+same input VC, because the order of packets from two input VCs on one output
+VC is free. The test ``equal_words`` places the address-only packet of one
+input behind the address-only packet and a longer packet of another input on
+one output VC.
+
 Each link port also has a broadcast model, which offers messages at set
 cycles and takes messages with random ``ready`` withholding or a full stall.
 Separate C models predict the broadcast forwarding rule with its repeat, rate
@@ -569,6 +584,24 @@ The top-level tests are listed in the following table.
        drains at 40 % and every packet must arrive. A second round fills
        the buffer through a sink that withholds 90 % of its credits, with a
        second input on the same output VCs.
+   * - ``pipe_cut_pending_down``, ``pipe_cut_pending_disable``,
+       ``pipe_cut_pending_close``
+     - One VC streams a unicast packet of 700 to 1,200 bytes, whole or
+       deleted, to a port that three other inputs load on other VNs while a
+       fourth waits for the same output VC. The port's link falls, a
+       ``PORT_CTRL`` disable is committed, or its codec stops and returns
+       one credit near the sink limit, at one of 150 offsets swept cycle by
+       cycle. Every delivery is checked by the model, a cut packet must end
+       after exactly the words sent before the stop, and the counters are
+       checked at the end.
+   * - ``equal_words``
+     - The address-only packet of one input follows the address-only packet
+       and a longer packet of another input on one deleting output VC, so
+       that two equal words meet on one output VC. The delivery order on
+       that port is checked.
+   * - ``isolation_replay``
+     - The isolation measurement with no sink stalled in either phase, over
+       20,000 cycles. Every VN must change by exactly 0.
 
 Every top-level test checks the receive credits of every port at the pins.
 No credit is pulsed from reset until the port is first ready, and at most
@@ -600,15 +633,15 @@ Extra Seeds
 -----------
 
 The random tests ``random_traffic``, ``mixed_all_vns``, ``fault_mix`` and
-``pipe_stress`` were run once more, outside ``make test``, on seeds from 4 to 23
-and on the RTL at commit e5f4a9d. Each run was made directly with the
-top-level binary that ``make test`` builds, three at a time, with a limit of
-20 minutes. The performance monitor therefore kept sampling, with its
-counting off as in every test that takes no figure. A seed that passes is
-not added to ``make test``, to keep its run time, and a seed that fails is
-added with its entry in the known-issues list. Runs still under way at the
-end were stopped and are given as not run. The results are given in the
-following table.
+``pipe_stress`` were run once more, outside ``make test``, on seeds from 4 to
+23, each run made directly with the top-level binary that ``make test``
+builds, with the performance monitor off (``+no_perf_mon``) and a limit of
+20 minutes. The seeds of ``random_traffic`` and the first seeds of the
+others were run on the RTL at commit e5f4a9d, and ``mixed_all_vns`` 12 and
+14 to 22 on commit bb2e75e with the model of this release. A seed that
+passes is not added to ``make test``, to keep its run time, and a seed that
+fails is added with its entry in the known-issues list. The results are
+given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -623,20 +656,20 @@ following table.
      - none
      - none
    * - ``mixed_all_vns``
-     - 4, 6 to 11, 13
-     - 5
-     - 12, 14 to 23
+     - 4 to 22
+     - 5, since passed
+     - 23
    * - ``fault_mix``
-     - 4 to 8, 10 to 12
-     - 9
+     - 4 to 12
+     - 9, since passed
      - 13 to 23
    * - ``pipe_stress``
      - 4 to 10, 12
      - 11
      - 13 to 23
 
-The three failing seeds are listed with their causes, as far as they are
-known, in the known-issues list (section Failing Tests) and run in
+``mixed_all_vns:5`` and ``fault_mix:9`` failed on faults of the model and
+the testbench, which are fixed (section Environment), and both stay in
 ``make test``.
 
 Coverage
@@ -1285,9 +1318,36 @@ as for the drawn table. The faults are given in the following table.
      - A deleted head that is not the tail is charged a credit
      - ``pipe_deleted_heads``, ``pipe_credit_stream``,
        ``pipe_deleted_straight``
+   * - P09
+     - ``grm_sched_pkg.sv``
+     - A new owner is held off from seven owed EEPs instead of five
+     - ``pipe_many_closes``
+   * - P10
+     - ``grm_xsch_req.sv``
+     - An owner that has sent no word does not run the sink timer
+     - ``pipe_bare_eep``
+   * - P11
+     - ``grm_txp.sv``
+     - An output holding a second word of a packet past its mark ignores
+       another output's report of that packet
+     - ``pipe_spill_branches_late``
+   * - P12
+     - ``grm_txp.sv``
+     - A second word dropped when the port goes down is not reported to the
+       spill count
+     - ``pipe_spill_port_down``
+   * - P13
+     - ``grm_txp.sv``
+     - A second word of a packet past its mark is not reported
+     - ``pipe_spill_branches_late``
+   * - P14
+     - ``grm_xsch.sv``
+     - The owed-EEP hold does not reach the allocator
+     - ``pipe_many_closes``
 
-Rows P01 to P04 were run on the RTL of commit 970b115, each on seed 1, and
-P05 to P08 were not run. Their results are given in the following table.
+Rows P01 to P04 were run on the RTL of commit 970b115 and rows P09, P11 and
+P12 on commit bb2e75e, each on seed 1. The other rows have not been run. The
+results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1313,12 +1373,44 @@ P05 to P08 were not run. Their results are given in the following table.
      - none
      - ``pipe_inflight_cut``, ``pipe_down_inflight``,
        ``pipe_abort_inflight``, ``pipe_flush_waiting``, ``pipe_stress``
+   * - P09
+     - none (seven of twelve owners closed, five without the fault)
+     - ``pipe_many_closes``
+   * - P11
+     - none
+     - ``pipe_spill_branches_late``
+   * - P12
+     - ``pipe_spill_port_down``, by its counter check (spill counter of
+       <1,5> reads 0, expected 1, cycle 754)
+     - none
 
-P03 and P04 survive every test of their rows, so the tests of the source
-timer's run condition and of the grants cut in flight are not yet shown to
-fail on a fault of their own logic, and they are to be strengthened. The
-tests that a row names but that did not catch its fault are likewise not
-yet shown to fail.
+For a unicast VC, P03 changes nothing: a grant in flight names a word that
+the rest of the run condition already counts as held. It differs only for a
+multicast word that reaches its branches in different cycles, where the
+timer then also runs while the late branch's grant is in flight. The
+specification lets the timer run while branches wait for a word that
+another branch took, so the fault never cuts earlier than the specification
+allows, and no test built on the specification's bounds can catch it. P04 is
+masked for unicast traffic to one port, because the commit tests the port
+again, and it shows when one VC sends short packets alternately to two
+ports while the first of them is cut, which no test does yet. P09 needs
+``pipe_many_closes`` to require exactly five closed packets instead of five
+to seven, and P11 needs the two outputs of ``pipe_spill_branches_late`` to
+be released some cycles apart.
+
+The tests of the source timer and of cuts were strengthened after these
+runs and have not been run against the faults since. ``pipe_source_limit``
+also runs a source limit of one cycle with packets sent back to back, where
+any cut is an error. The source sweep of ``pipe_inflight_cut`` requires a
+cut once the next word arrives more than the limit plus one cycle after the
+last word left, with the EEP within the limit plus 16 cycles, and its sink
+sweep requires a closed packet to end after exactly the five words carried
+by the held credits. Every test that cuts branches checks that no output VC
+is left with a packet without its end word. Each ``pipe_stress`` round ends
+with a forced source stall that must cut one branch.
+``pipe_cut_pending_down``, ``pipe_cut_pending_disable`` and
+``pipe_cut_pending_close`` cut a VC that streams a long packet to a loaded
+output port, over 150 timings each.
 
 Performance Figures
 ===================
@@ -1338,20 +1430,24 @@ the target is missed. They run outside ``make test`` because of their length.
        output span of the last 144 packets, against the line rate of that
        size. The one-word, 16-byte and 24-byte figures are printed apart.
    * - ``make throughput``
-     - Every link port paced at line rate with packets of 16 to 2,048 bytes
-       to uniform link ports and VCs, codecs never stalling. Over 200,000
-       cycles after 10,000 cycles of warm-up, the offered load of an output
-       is the words each input sent it, scaled up by that input's shortfall
-       from line rate. Every output must deliver 99 % of it.
+     - Every link port's open-loop source generates packets of 16 to 2,048
+       bytes at line rate to uniform link ports and VCs, codecs never
+       stalling (interface specification, section Performance). Over
+       200,000 cycles after 10,000 cycles of warm-up, every output must
+       deliver 99 % of the words generated for it and every source must
+       have 99 % of its generated words accepted. The peak depth of every
+       source queue is printed.
    * - ``make isolation``
-     - The same traffic at 90 % of line rate, each input VC fed on a
-       schedule of its own, run twice from one seed: once free and once
-       with VN 0 stalled at port 1 (the codec returns no credit). The words
-       delivered per VN over 100,000 cycles must change by less than 1 %
-       for every other VN.
+     - The same traffic, run twice from reset with one seed: once free and
+       once with VN 0 stalled at port 1 (the codec returns no credit). The
+       packet signatures of every source must be equal in both phases, and
+       the words delivered per VN in the window must change by less than
+       1 % for every other VN. ``isolation_replay`` in ``make test`` runs
+       both phases free over 20,000 cycles and requires a change of exactly
+       0 on every VN.
    * - ``make min_packet``
-     - Every link port sends packets of one size to the next link port on
-       its VCs in turn, for every size from 16 to 40 bytes. A size holds
-       line rate when every input is accepted at 99 % of line rate or more
-       over 5,000 cycles. The figure is the smallest size from which every
+     - Every link port's open-loop source sends packets of one size to the
+       next link port on its VCs in turn, for every size from 16 to 40
+       bytes. A size holds line rate when every source has 99 % of its
+       generated words accepted over 5,000 cycles. The figure is the smallest size from which every
        larger size of the sweep holds, against 24 bytes.
