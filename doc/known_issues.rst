@@ -174,14 +174,15 @@ printed by the make target named, which fails while the target is missed.
    * - Throughput, eight link ports at line rate, uniform destinations
      - 99 % of offered load on every output, 99 % of every source's
        words accepted
-     - 88.88 % on the worst output (output 7) and 87.12 % accepted at
-       the worst source (input 7), seed 1, peak source queue 7,008 words
+     - 88.88 %, 88.05 % and 88.18 % on the worst output and 87.12 %,
+       88.33 % and 87.19 % accepted at the worst source on seeds 1 to 3,
+       with source queues peaking at about 7,000 words
      - ``make throughput``
    * - Isolation, one VN stalled at one sink
      - every other VN changes by less than 1 %
-     - +14.44 % (VN 4), +20.81 % (VN 3) and +11.69 % (VN 4) on seeds 1
-       to 3, over a window of 50,000 cycles
-       (``PERF_ARGS=+window=50000``)
+     - +11.67 % (VN 4) and +15.65 % (VN 5) on seeds 1 and 2 over
+       200,000 cycles, seed 3 run only over 50,000 cycles
+       (``PERF_ARGS=+window=50000``, +11.69 %)
      - ``make isolation``
    * - One VC of back-to-back 16-byte packets
      - line rate, 0.977 words per cycle
@@ -204,8 +205,8 @@ slot taken by another input. In the blocked cycles, VCs that wait for an
 output VC held by another input hold 51.8 % of the buffered words. The
 isolation figures are gains, not losses, because the free phase is already
 short of line rate and the stalled VN leaves its output slots to the others.
-The full window of ``make isolation`` and seeds 2 and 3 of
-``make throughput`` were not run on this release.
+Seed 3 of ``make isolation`` was not run over the full window on this
+release.
 
 The pool rule (pool credits only to connected VCs) has not been compared
 with the static share limit alone on the open-loop sources, so it is kept

@@ -65,8 +65,8 @@ rates use closed-loop sources.
 | Latency, unicast with deletion | within 10 cycles | 10 cycles | `make latency` |
 | Release of a source stall, unicast and multicast | within the timeout plus 16 cycles | 5 cycles past the timeout | `make release` |
 | Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 9 cycles past the timeout | `make release` |
-| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output and 99 % of every source's words accepted | 88.88 % on the worst output, 87.12 % at the worst source, missed | `make throughput` |
-| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | +20.81 % on the worst VN (seed 2, 50,000-cycle window, seeds 1 to 3 run), missed | `make isolation PERF_ARGS=+window=50000` |
+| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output and 99 % of every source's words accepted | 88.05 % on the worst output and 87.12 % at the worst source over seeds 1 to 3, missed | `make throughput` |
+| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | +15.65 % on the worst VN over seeds 1 and 2, missed | `make isolation` |
 | Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.624, missed | `make rate` |
 | Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | 1.000, met | `make rate` |
 | Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | 0.335, missed | `make rate` |
@@ -212,7 +212,12 @@ testbench is built once, with coverage, and `make coverage` merges the data
 that the runs of `make test` wrote. Verilator keeps every file of its split
 C++ an object of its own (`--output-groups 0`), because by default it joins
 them into one file per build job, and each such file of the top level took
-over 20 minutes to compile.
+over 20 minutes to compile. A run of `.ci/run` in a clean clone of this release
+took 31 min 4 s on eight cores, of which the top-level build took 16 min
+with four compiler jobs and an empty compiler cache. It passed lint,
+elaboration, 119 tests with 3 known failures, 30 of 30 mutants killed or
+waived, 6 of 6 proofs, and coverage of 848 of 851 lines (99.6 %) and 846 of
+854 branches (99.1 %).
 
 | Target | Function |
 |---|---|
