@@ -283,4 +283,6 @@ their own logic, nor are the strengthened source and cut tests.
 outside CI. The Verilator lint of the build with the bound checkers is not
 part of ``make lint``, because it takes several minutes more. The checkers
 are compiled with every simulation and checked there by slang. A machine
-with two cores has not been timed.
+with two cores has not been timed. The clean-clone run of the test command took 31 min on
+eight cores, just over the half-hour aim, of which the three
+``pipe_cut_pending`` tests take about 5 min each of one core.
