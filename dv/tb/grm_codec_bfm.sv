@@ -65,12 +65,6 @@ module grm_codec_bfm
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function automatic int unsigned word_slots(word_t word);
-    for (int unsigned k = 0; k < BYTES_W; k++)
-      if (word.flag[k]) return (k + 1 > 4) ? 2 : 1;
-    return 2;
-  endfunction
-
   // Bytes 1 to 3 carry the tag of a generated packet, as the scoreboard reads it
   function automatic string send_tag(grm_packet pkt);
     if (pkt.bytes.size() < 4) return "no tag";

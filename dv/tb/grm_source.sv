@@ -125,13 +125,6 @@ class grm_source;
     return pkt != filling || index < arrived;
   endfunction
 
-  // A word ending in its first four bytes takes one 32-bit line slot
-  function int unsigned line_slots(word_t word);
-    for (int unsigned k = 0; k < BYTES_W; k++)
-      if (word.flag[k]) return (k < 4) ? 1 : 2;
-    return 2;
-  endfunction
-
   // FNV-1a over every packet made, compared between replays
   function void fold(longint unsigned value);
     signature = (signature ^ value) * 64'h0000_0100_0000_01B3;
@@ -162,7 +155,7 @@ class grm_source;
     forever begin
       int unsigned cost;
       if (filling == null) new_packet(ctl, cycle);
-      cost = line_slots(filling.words[arrived]) * PACE_PER_SLOT;
+      cost = word_slots(filling.words[arrived]) * PACE_PER_SLOT;
       if (budget < longint'(cost) * 100) break;
       budget -= longint'(cost) * 100;
       arrived++;

@@ -36,6 +36,13 @@ package grm_tb_pkg;
   localparam int unsigned PACE_PER_SLOT  = 9600;
   localparam int unsigned PACE_CAP       = 4 * PACE_PER_SLOT;
 
+  // A word ending in its first four bytes takes one 32-bit line slot
+  function automatic int unsigned word_slots(word_t word);
+    for (int unsigned k = 0; k < BYTES_W; k++)
+      if (word.flag[k]) return (k + 1 > 4) ? 2 : 1;
+    return 2;
+  endfunction
+
   // ==========================================================================
   // Reference model
   // ==========================================================================
