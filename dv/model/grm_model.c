@@ -1146,27 +1146,34 @@ static int tokens_finish(void) {
   return none;
 }
 
+/* First token on the output VC, not marked in used, that holds the entry as
+ * a live candidate, or -1 */
+static int token_find(const expect_t *e, int port, int vc, const int *used) {
+  int at, j;
+  for (at = 0; at < num_tokens; at++) {
+    const token_t *t = &tokens[at];
+    if ((used && used[at]) || t->port != port || t->vc != vc) continue;
+    for (j = 0; j < t->num; j++)
+      if (token_live(t, &t->cand[j]) == e) return at;
+  }
+  return -1;
+}
+
 /* Entries of one input ahead of item upto that block it on the output VC
  * were each delivered as an equal word if every one is a candidate of a
  * token of its own. With apply the tokens are given to them. */
 static int tokens_cover(expect_list_t *list, int upto, int port, int vc, int order, int apply) {
   int used[MAX_TOKENS];
   expect_t *ahead[MAX_TOKENS];
-  int i, j, at, n = 0;
+  int i, at, n = 0;
   memset(used, 0, sizeof used);
   for (i = list->head; i < upto; i++) {
     expect_t *e = list->item[i];
     if (!waits_on(e, port, vc) || e->order != order || e->kind == KIND_GROUP ||
         (e->optional & (1u << port)))
       continue;
-    for (at = 0; at < num_tokens; at++) {
-      const token_t *t = &tokens[at];
-      if (used[at] || t->port != port || t->vc != vc) continue;
-      for (j = 0; j < t->num; j++)
-        if (token_live(t, &t->cand[j]) == e) break;
-      if (j < t->num) break;
-    }
-    if (at == num_tokens || n == MAX_TOKENS) return 0;
+    at = token_find(e, port, vc, used);
+    if (at < 0 || n == MAX_TOKENS) return 0;
     used[at] = 1;
     ahead[n++] = e;
   }
@@ -1318,14 +1325,7 @@ static int tokens_on(int port, int vc) {
 
 /* Whether the entry may have left as an earlier equal word */
 static int token_holds(const expect_t *e, int port, int vc) {
-  int at, j;
-  for (at = 0; at < num_tokens; at++) {
-    const token_t *t = &tokens[at];
-    if (t->port != port || t->vc != vc) continue;
-    for (j = 0; j < t->num; j++)
-      if (token_live(t, &t->cand[j]) == e) return 1;
-  }
-  return 0;
+  return token_find(e, port, vc, NULL) >= 0;
 }
 
 int model_check_output(int port, int vc, const svOpenArrayHandle bytes, int len,
