@@ -437,7 +437,9 @@ endtask
 // credits and drain slowly, output VCs are starved for a while at random,
 // source and sink limits are short, and one link falls and returns in each
 // round. The model checks every delivery, and every packet it owes must
-// arrive whole or cut by a live timer.
+// arrive whole or cut by a live timer. Each round then stages one sink stall
+// and one source stall on multicast packets, so that every seed cuts
+// branches by a timer.
 task automatic pipe_stress_timers();
   for (int p = 1; p < NUM_PORTS; p++) begin
     int pick, src, sink;
@@ -459,6 +461,132 @@ task automatic pipe_stress_starve(input int unsigned events);
     repeat (20 + $urandom_range(300)) @(posedge clk);
     port_ctl(p).starve[v] = 1'b0;
   end
+endtask
+
+// Stall packets may not use VCs whose VN a random map left out of their
+// output ports, because such a packet is spilled at its lookup and never
+// opens. A link port and VC are drawn until two other link ports hold the
+// VC's VN.
+task automatic pipe_stress_pick(input string what, output int src, output int vc,
+                                output int first, output int second);
+  for (int tries = 0; tries < 200; tries++) begin
+    int ports[$];
+    src = fault_pick(10'h3FE);
+    vc = $urandom_range(NUM_VCS - 1);
+    for (int q = 1; q < NUM_PORTS; q++)
+      if (q != src && model_out_vc(src, vc, q) >= 0) ports.push_back(q);
+    if (ports.size() >= 2) begin
+      int i, j;
+      i = $urandom_range(ports.size() - 1);
+      do j = $urandom_range(ports.size() - 1); while (j == i);
+      first = ports[i];
+      second = ports[j];
+      return;
+    end
+  end
+  sb.error($sformatf("%s: no link port and VC whose VN reaches two other link ports", what));
+  src = -1;
+endtask
+
+// Only the staged timer may cut, so every other limit is cleared first
+task automatic pipe_stress_timers_off();
+  for (int p = 1; p < NUM_PORTS; p++) tmo_set(p, 0, 0);
+endtask
+
+// Sink stall. The output VC of the sink branch is starved before the packet
+// is sent, and the packet is longer than the credits the codec can have
+// given, so the branch stops with a word waiting and its sink timer expires.
+// The branch must end with one EEP after exactly the words it received
+// before the starve was lifted, and the other branch gets the whole packet.
+task automatic pipe_stress_sink_stall(input string what);
+  grm_port_ctl sink_ctl;
+  grm_packet pkt;
+  int src, vc, sink, partner, out_vc, limit, cuts, eeps, words;
+  bit deleted;
+  longint first_words;
+
+  what = {what, ", sink stall"};
+  pipe_stress_pick(what, src, vc, sink, partner);
+  if (src < 0) return;
+  limit = 20 + $urandom_range(130);
+  deleted = $urandom_range(1) != 0;
+  pipe_stress_timers_off();
+  tmo_set(sink, 0, limit);
+  cfg_route(FAULT_LA_SINK, (1 << sink) | (1 << partner), MODE_MCAST,
+            (deleted ? 1 << sink : 0) | ($urandom_range(1) << partner));
+  cfg_commit();
+
+  sink_ctl = port_ctl(sink);
+  out_vc = model_out_vc(src, vc, sink);
+  cuts = model_cut_count();
+  eeps = tmo_eeps[sink][out_vc];
+  first_words = sink_ctl.words_on_vc[out_vc];
+  sink_ctl.rx_log.delete();
+  sink_ctl.log_rx = 1'b1;
+  $display("PIPE STRESS %s: <%0d,%0d> to ports %0d and %0d, <%0d,%0d> starved, limit %0d%s", what,
+           src, vc, sink, partner, sink, out_vc, limit, deleted ? ", deleted" : "");
+
+  sink_ctl.starve[out_vc] = 1'b1;
+  pkt = new_packet(FAULT_LA_SINK, 8 * (sink_ctl.depth[out_vc] + 20) + $urandom_range(7));
+  send(src, vc, pkt);
+  tmo_wait_sent(src);
+  repeat (limit + 200) @(posedge clk);
+  words = int'(sink_ctl.words_on_vc[out_vc] - first_words);
+  sink_ctl.starve[out_vc] = 1'b0;
+  pipe_wait_eep(what, sink, out_vc, eeps, 2000);
+
+  // The VC goes on to the other port alone, because the sink's codec may
+  // still withhold credits for longer than the live sink limit.
+  send(src, vc, new_packet(partner, 40));
+  expect_quiet(what);
+  pipe_check_ends(what);
+  sink_ctl.log_rx = 1'b0;
+
+  tmo_check_cuts(what, cuts, 1);
+  pipe_check_eep_count(what, sink, out_vc, eeps, 1);
+  pipe_check_cut(what, sink, out_vc, pkt, deleted, deleted ? words + 1 : words);
+endtask
+
+// Source stall. The source sends the first words of a multicast packet and
+// stops for longer than its limit, so both branches must end with one EEP.
+// The rest of the packet is spilled, and the next packet of the VC is whole.
+task automatic pipe_stress_source_stall(input string what);
+  grm_packet pkt;
+  int src, vc, partner, third, limit, cuts, words, del_mask;
+  int ports[2], out_vc[2], eeps[2];
+
+  what = {what, ", source stall"};
+  pipe_stress_pick(what, src, vc, partner, third);
+  if (src < 0) return;
+  limit = 12 + $urandom_range(68);
+  words = 2 + $urandom_range(5);
+  ports = '{partner, third};
+  del_mask = $urandom_range(10'h3FF) & ((1 << partner) | (1 << third));
+  pipe_stress_timers_off();
+  tmo_set(src, limit, 0);
+  cfg_route(FAULT_LA_SOURCE, (1 << partner) | (1 << third), MODE_MCAST, del_mask);
+  cfg_commit();
+
+  cuts = model_cut_count();
+  foreach (ports[i]) begin
+    out_vc[i] = model_out_vc(src, vc, ports[i]);
+    eeps[i] = tmo_eeps[ports[i]][out_vc[i]];
+  end
+  $display("PIPE STRESS %s: <%0d,%0d> to ports %0d and %0d, stops after %0d words, limit %0d",
+           what, src, vc, partner, third, words, limit);
+
+  pkt = new_packet(FAULT_LA_SOURCE, 8 * words + 40 + $urandom_range(200));
+  send(src, vc, tmo_piece(pkt, 0, words));
+  tmo_wait_sent(src);
+  foreach (ports[i]) pipe_wait_eep(what, ports[i], out_vc[i], eeps[i], limit + 3000);
+
+  send(src, vc, tmo_piece(pkt, words, pkt.words.size() - words));
+  send(src, vc, new_packet(partner, 40));
+  expect_quiet(what);
+  pipe_check_ends(what);
+
+  tmo_check_cuts(what, cuts, 2);
+  foreach (ports[i]) pipe_check_eep_count(what, ports[i], out_vc[i], eeps[i], 1);
 endtask
 
 task automatic test_pipe_stress();
@@ -497,6 +625,11 @@ task automatic test_pipe_stress();
     fault_counters(what);
     $display("PIPE STRESS %s: %0d deliveries checked, %0d branches cut, %0d flushed or optional",
              what, sb.checked, model_cut_count(), model_count(COUNT_FLUSHED));
+
+    pipe_stress_sink_stall(what);
+    pipe_stress_source_stall(what);
+    fault_counters({what, ", staged stalls"});
+    $display("PIPE STRESS %s, staged stalls: %0d branches cut", what, model_cut_count());
   end
   check_all_ports("pipe_stress");
   if (model_cut_count() == 0) sb.error("pipe_stress: no branch was cut by a timer in any round");
