@@ -122,12 +122,6 @@ list stays current. A name without a seed covers every seed of the test.
        ``port_ready`` falls is void at the codec, and the test may not yet
        allow the counter to include it, as the link-loss tests do. The cause
        has not been traced.
-   * - ``known-fail:pipe_stress:11``
-     - Every delivery and every counter matches the model in all eight
-       rounds, but the random source and sink limits of this seed never
-       expire, so the test's own check that some branch was cut by a timer
-       fails. No fault of the switch is seen. The stimulus does not force a
-       cut in every seed.
 
 Cover Points Never Hit
 ======================
