@@ -567,8 +567,10 @@ The top-level tests are listed in the following table.
        (all 64 VNs over the rounds) and new random routes, under random
        credit withholding, draining, pacing and output VC starves, random
        source and sink limits and one link loss per round. Model and
-       scoreboard check every delivery and every counter each round. Three
-       seeds.
+       scoreboard check every delivery and every counter each round. Each
+       round then stages a sink stall on one branch of a multicast and a
+       source stall on another multicast, with every other limit cleared,
+       which must cut exactly one and two branches. Seeds 1, 2, 3 and 11.
    * - ``pool_wait``
      - Six VCs of one input wait for output VCs that another input holds
        without credit while two VCs of the same input flow to a free
