@@ -611,7 +611,6 @@ endtask
 // owed until the output VC takes no new owner. Once credits return, every
 // closed packet must end with its own EEP and the others arrive whole.
 localparam int PIPE_EEP_HOLD = 5;
-localparam int PIPE_EEP_MOST = 7;
 
 task automatic pipe_closes(input int packets, input string what);
   localparam int HELD  = 6;
@@ -619,7 +618,7 @@ task automatic pipe_closes(input int packets, input string what);
   localparam int LIMIT = 40;
   int sources[8] = '{1, 2, 3, 4, 5, 7, 8, 9};
   int spilled_before[8];
-  int eeps, cuts, spilled, fewest, most;
+  int eeps, cuts, spilled, expected;
   longint start, released;
 
   cfg_route(PIPE_LA_WHOLE, 1 << HELD, MODE_SINGLE, 0);
@@ -663,15 +662,15 @@ task automatic pipe_closes(input int packets, input string what);
       spilled = total;
     end
   end
-  // An output VC that owes five EEPs takes no new owner, so five owners are
-  // closed without credit, up to seven with owners taken on in flight, and
-  // the packets after them wait whole for the credits
-  fewest = packets < PIPE_EEP_HOLD ? packets : PIPE_EEP_HOLD;
-  most   = packets < PIPE_EEP_MOST ? packets : PIPE_EEP_MOST;
-  if (spilled < fewest || spilled > most)
+  // An output VC that owes five EEPs takes no new owner. Every packet is
+  // sent after the close of the one before it, so no owner is taken on in
+  // flight, exactly five owners are closed without credit, and the packets
+  // after them wait whole for the credits.
+  expected = packets < PIPE_EEP_HOLD ? packets : PIPE_EEP_HOLD;
+  if (spilled != expected)
     sb.error($sformatf({"%s: %0d of %0d owners closed after %0d cycles without credit, ",
-                        "limit %0d, expected %0d to %0d"}, what, spilled, packets,
-                       tb_cycle - start, LIMIT, fewest, most));
+                        "limit %0d, expected %0d"}, what, spilled, packets,
+                       tb_cycle - start, LIMIT, expected));
   if (tmo_eeps[HELD][VC] != eeps)
     sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> before any credit", what,
                        tmo_eeps[HELD][VC] - eeps, HELD, VC));
