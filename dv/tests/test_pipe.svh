@@ -827,14 +827,19 @@ endtask
 // words on each branch, and both second words wait for credits that the
 // codecs hold back. Later packets of the same input VC leave meanwhile, so
 // the discards can come after the packet's mark is forgotten at the input.
-// The sink timers discard the second words in the same cycle, in
-// consecutive cycles or far apart, or one branch gets its credit. The
-// packet must count once in every case.
+// The sink timers close both branches, and a second word is discarded only
+// when the EEP of its close takes a credit. The codecs therefore return
+// credits to the two outputs as far apart as the timers' limits, so that
+// the discards come in the same cycle, in consecutive cycles or far apart,
+// or one branch gets its credit. The packet must count once in every case.
 localparam int PIPE_LA_FORKED = 147;
 
 task automatic pipe_branches_late(input int limits[2], input int later, input bit release_one,
                                   input string what);
   int held[2] = '{6, 7};
+  int out_vc[2];
+  int eeps[2];
+  int gap;
   int cuts;
 
   foreach (held[i]) tmo_set(held[i], 0, limits[i]);
@@ -851,9 +856,28 @@ task automatic pipe_branches_late(input int limits[2], input int later, input bi
   end
   repeat (limits[0] > limits[1] ? limits[0] + 200 : limits[1] + 200) @(posedge clk);
 
-  foreach (held[i]) tmo_unclog(held[i]);
+  // credits back to the two outputs gap cycles apart
+  foreach (held[i]) begin
+    out_vc[i] = model_out_vc(PIPE_SPILL_SRC, PIPE_SPILL_VC, held[i]);
+    eeps[i] = tmo_eeps[held[i]][out_vc[i]];
+  end
+  gap = release_one ? 0 : limits[1] - limits[0];
+  tmo_unclog(held[0]);
+  repeat (gap) @(posedge clk);
+  tmo_unclog(held[1]);
   expect_quiet(what);
   tmo_check_cuts(what, cuts, release_one ? 1 : 2);
+  if (!release_one) begin
+    foreach (held[i])
+      if (tmo_eeps[held[i]][out_vc[i]] != eeps[i] + 1)
+        sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> after the release, expected 1", what,
+                           tmo_eeps[held[i]][out_vc[i]] - eeps[i], held[i], out_vc[i]));
+    if (gap != 0 && tmo_eep_cycle[held[0]][out_vc[0]] == tmo_eep_cycle[held[1]][out_vc[1]])
+      sb.error($sformatf("%s: both EEPs sent in cycle %0d, expected %0d cycles apart", what,
+                         tmo_eep_cycle[held[0]][out_vc[0]], gap));
+    $display("PIPE SPILL %s: EEPs sent in cycles %0d and %0d", what,
+             tmo_eep_cycle[held[0]][out_vc[0]], tmo_eep_cycle[held[1]][out_vc[1]]);
+  end
   $display("PIPE SPILL %s: model counts %0d spilled packets on <%0d,%0d>", what,
            model_spill_count(PIPE_SPILL_SRC, PIPE_SPILL_VC), PIPE_SPILL_SRC, PIPE_SPILL_VC);
   tmo_check_spills(what);
