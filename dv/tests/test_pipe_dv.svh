@@ -712,6 +712,90 @@ task automatic pipe_cut_pending(input pipe_cut_e kind);
 endtask
 
 // ============================================================================
+// pipe_cut_alternate
+// ============================================================================
+// <1,4> sends short whole packets alternately to ports 5 and 6, so that its
+// grants in flight often switch output between packets. A rival packet from
+// port 2 owns another output VC of port 5 and is starved there, and its sink
+// timer closes it at a swept phase of the stream. The close kills the
+// stream's grants in flight to port 5 and must leave the grants to port 6
+// behind them unsent. Every stream packet must arrive whole and in order,
+// and the rival's branch is the only one cut.
+localparam int PIPE_LA_ALT_CUT  = 149;
+localparam int PIPE_LA_ALT_ON   = 151;
+localparam int PIPE_ALT_SRC     = 1;
+localparam int PIPE_ALT_VC      = 4;
+localparam int PIPE_ALT_RIVAL   = 2;
+localparam int PIPE_ALT_CUT     = 5;
+localparam int PIPE_ALT_ON      = 6;
+localparam int PIPE_ALT_LIMIT   = 40;
+localparam int PIPE_ALT_TRIES   = 24;
+localparam int PIPE_ALT_PACKETS = 80;
+
+task automatic pipe_alt_attempt(input int offset, input int rival_vc, input int rival_out_vc);
+  grm_port_ctl sink_ctl;
+  int heads, cuts;
+  string what;
+
+  what = $sformatf("pipe_cut_alternate, stream %0d cycles after the rival's head", offset);
+  sink_ctl = port_ctl(PIPE_ALT_CUT);
+  heads = tmo_heads[PIPE_ALT_CUT][rival_out_vc];
+  cuts = model_cut_count();
+
+  // rival owns its output VC, then gets no credit
+  send(PIPE_ALT_RIVAL, rival_vc, new_packet(PIPE_LA_ALT_CUT, 600));
+  for (int c = 0; c < 3000 && tmo_heads[PIPE_ALT_CUT][rival_out_vc] == heads; c++)
+    @(posedge clk);
+  @(negedge clk);
+  sink_ctl.starve[rival_out_vc] = 1'b1;
+
+  // stream flows across the close
+  repeat (offset) @(posedge clk);
+  for (int i = 0; i < PIPE_ALT_PACKETS; i++)
+    send(PIPE_ALT_SRC, PIPE_ALT_VC,
+         new_packet(i % 2 == 0 ? PIPE_LA_ALT_CUT : PIPE_LA_ALT_ON, pipe_short_size()));
+  repeat (3 * PIPE_ALT_PACKETS + 2 * PIPE_ALT_LIMIT) @(posedge clk);
+
+  @(negedge clk);
+  sink_ctl.starve[rival_out_vc] = 1'b0;
+  expect_quiet(what);
+  pipe_check_ends(what);
+  cuts = model_cut_count() - cuts;
+  if (cuts != 1)
+    sb.error($sformatf("%s: %0d branches cut, expected the rival's alone", what, cuts));
+endtask
+
+task automatic test_pipe_cut_alternate();
+  int out_vc, rival_vc, rival_out_vc;
+
+  cfg_route(PIPE_LA_ALT_CUT, 1 << PIPE_ALT_CUT, MODE_SINGLE, 0);
+  cfg_route(PIPE_LA_ALT_ON, 1 << PIPE_ALT_ON, MODE_SINGLE, 0);
+  tmo_set(PIPE_ALT_CUT, 0, PIPE_ALT_LIMIT);
+  cfg_commit();
+  for (int p = 1; p < NUM_PORTS; p++) port_ctl(p).pace = 1'b0;
+
+  // a rival VC on another output VC of the cut port
+  out_vc = model_out_vc(PIPE_ALT_SRC, PIPE_ALT_VC, PIPE_ALT_CUT);
+  rival_vc = -1;
+  for (int v = NUM_VCS - 1; v >= 0; v--)
+    if (model_out_vc(PIPE_ALT_RIVAL, v, PIPE_ALT_CUT) != out_vc) rival_vc = v;
+  if (rival_vc < 0) begin
+    sb.error("pipe_cut_alternate: no VC of port 2 takes another output VC of port 5");
+    return;
+  end
+  rival_out_vc = model_out_vc(PIPE_ALT_RIVAL, rival_vc, PIPE_ALT_CUT);
+
+  for (int offset = 0; offset < PIPE_ALT_TRIES; offset++)
+    pipe_alt_attempt(offset, rival_vc, rival_out_vc);
+
+  tmo_set(PIPE_ALT_CUT, 0, 0);
+  cfg_commit();
+  tmo_check_spills("pipe_cut_alternate");
+  fault_counters("pipe_cut_alternate");
+  set_pacing(1'b1);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_pipe_dv_test(input string name, output bit handled);
@@ -724,6 +808,7 @@ task automatic run_pipe_dv_test(input string name, output bit handled);
     "pipe_cut_pending_down":    pipe_cut_pending(PIPE_CUT_DOWN);
     "pipe_cut_pending_disable": pipe_cut_pending(PIPE_CUT_DISABLE);
     "pipe_cut_pending_close":   pipe_cut_pending(PIPE_CUT_CLOSE);
+    "pipe_cut_alternate":       test_pipe_cut_alternate();
     default:                    handled = 1'b0;
   endcase
 endtask
