@@ -57,7 +57,7 @@ module grm_ibuf
   localparam int unsigned FLUSH_CYCLES = 24;
   localparam int unsigned FLUSH_QUIET = 4;
   localparam int unsigned FLUSH_CNT_W = $clog2(FLUSH_CYCLES);
-  localparam int unsigned SPILL_WAIT_W = 5;
+  localparam int unsigned SPILL_WAIT_W = 6;
 
   typedef logic [BANK_ADDR_W:0] bank_count_t;
 
@@ -533,7 +533,8 @@ module grm_ibuf
 
   // Losses of this cycle. An output that saw its packet as the oldest kept
   // one reports it a cycle later, when it may have been forgotten, so it
-  // counts without a mark unless it is still the oldest.
+  // counts without a mark unless it is still the oldest. The outputs count
+  // packets that were forgotten before the loss themselves.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       pkt_seq_t             oldest;
@@ -546,15 +547,14 @@ module grm_ibuf
         loss_hit[v][oldest]        |= txp_ibuf_second_spill.oldest[v][oldest];
         loss_hit[v][open_seq_q[v]] |= spill_pop[v] || conn_ibuf_cut[v];
         loss_hit[v][read_seq_q]    |= read_fatal && read_vc_q == VC_W'(v);
-        gone_hit[v]                 = txp_ibuf_second_spill.gone[v];
         for (int unsigned slot = 0; slot < PKT_SLOTS; slot++) begin
           if (pkt_seq_t'(slot) != oldest) begin
-            gone_hit[v][slot] |= txp_ibuf_second_spill.oldest[v][slot];
+            gone_hit[v][slot] = txp_ibuf_second_spill.oldest[v][slot];
           end
         end
       end
       fresh        = loss_hit[v] & ~counted_q[v];
-      spill_new[v] = '0;
+      spill_new[v] = SPILL_WAIT_W'(txp_ibuf_second_spill.late[v]);
       for (int unsigned slot = 0; slot < PKT_SLOTS; slot++) begin
         spill_new[v] = spill_new[v] + SPILL_WAIT_W'(fresh[slot])
                      + SPILL_WAIT_W'(gone_hit[v][slot]);
@@ -583,21 +583,13 @@ module grm_ibuf
     end
   end
 
-  // Packet numbers for the outputs that hold second words. A packet past
-  // its mark is counted by its first report, and the outputs that hold more
-  // of its second words see that report here in the cycle it is counted and
-  // stay quiet.
+  // Packet numbers and marks for the outputs that hold second words
   always_comb begin
     ibuf_txp_seq.flush    = flush_q;
     ibuf_txp_seq.rd_seq   = read_seq_q;
     ibuf_txp_seq.open_seq = open_seq_q;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      pkt_seq_t oldest;
-      oldest = open_seq_q[v] - pkt_seq_t'(PKT_KEPT);
-      ibuf_txp_seq.oldest_counted[v] = counted_q[v][oldest] || loss_hit[v][oldest];
-      ibuf_txp_seq.late_hit[v]       = flush_q ? '0
-                                     : txp_ibuf_second_spill.oldest[v]
-                                     | txp_ibuf_second_spill.gone[v];
+      ibuf_txp_seq.counted[v] = counted_q[v] | loss_hit[v];
     end
   end
 

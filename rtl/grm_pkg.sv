@@ -351,15 +351,13 @@ package grm_pkg;
   typedef logic [PKT_SEQ_W-1:0] pkt_seq_t;
 
   // ibuf to txp, per input port. rd_seq is the packet of the word in
-  // ibuf_xbar_rd_s7, oldest_counted is the mark of packet open_seq - PKT_KEPT,
-  // the next to be forgotten, and late_hit holds this cycle's reports of
-  // packets at that age or older, by VC and packet number.
+  // ibuf_xbar_rd_s7, and counted holds the marks of the kept packets with
+  // this cycle's losses included, by VC and packet number.
   typedef struct packed {
     logic                                  flush;
     pkt_seq_t                              rd_seq;
     pkt_seq_t [NUM_VCS-1:0]                open_seq;
-    logic     [NUM_VCS-1:0]                oldest_counted;
-    logic     [NUM_VCS-1:0][PKT_SLOTS-1:0] late_hit;
+    logic     [NUM_VCS-1:0][PKT_SLOTS-1:0] counted;
   } pkt_seq_state_t;
 
   // Age of a packet with a second word held at an output
@@ -370,8 +368,9 @@ package grm_pkg;
   } pkt_age_e;
 
   // txp to ibuf, per output VC: a close or the port going down discarded the
-  // second word of a deleted tail. A live packet is marked by its number. An
-  // oldest or gone packet is reported only if it was not yet counted.
+  // second word of a deleted tail of a live or oldest packet, which is
+  // marked by its number. Also, per output port, a word dropped with its
+  // port, and a packet already forgotten at its input counted once.
   typedef struct packed {
     logic              valid;
     logic [PORT_W-1:0] in_port;
@@ -380,11 +379,27 @@ package grm_pkg;
     pkt_age_e          age;
   } second_spill_t;
 
-  // Reports of all outputs gathered per input port, by VC and packet number
+  // Registered state of one held second word, seen by every output. The
+  // outputs that hold second words of one packet find each other by
+  // packet number while the input keeps its mark, and by these bits after.
+  typedef struct packed {
+    logic              held;
+    logic              lost;
+    logic              left;
+    logic              kept;
+    logic [PORT_W-1:0] in_port;
+    logic [VC_W-1:0]   in_vc;
+    pkt_seq_t          seq;
+  } second_peer_t;
+
+  localparam int unsigned LATE_W = $clog2(NUM_PORTS + 1);
+
+  // Reports of all outputs gathered per input port, by VC and packet number,
+  // and the count of forgotten packets per VC
   typedef struct packed {
     logic [NUM_VCS-1:0][PKT_SLOTS-1:0] live;
     logic [NUM_VCS-1:0][PKT_SLOTS-1:0] oldest;
-    logic [NUM_VCS-1:0][PKT_SLOTS-1:0] gone;
+    logic [NUM_VCS-1:0][ LATE_W-1:0]   late;
   } second_hits_t;
 
   // --------------------------------------------------------------------------

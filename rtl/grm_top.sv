@@ -208,25 +208,36 @@ module grm_top
   port_events_t [NUM_PORTS-1:0]                txp_stat_events;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   txp_xsch_credit_return;
   second_spill_t [NUM_PORTS-1:0][NUM_VCS-1:0]  txp_second_spill;
+  second_spill_t [NUM_PORTS-1:0]               txp_drop_spill;
+  second_spill_t [NUM_PORTS-1:0]               txp_late_spill;
+  second_peer_t  [NUM_PORTS-1:0][NUM_VCS-1:0]  txp_peer;
   second_hits_t  [NUM_PORTS-1:0]               txp_ibuf_second_spill;
   pkt_seq_state_t [NUM_PORTS-1:0]              ibuf_txp_seq;
 
-  // Discarded second words reported by the outputs, gathered per input VC
-  // and packet number, so that reports of one packet count once
+  // Discarded words reported by the outputs, gathered per input VC and
+  // packet number, so that reports of one kept packet count once. Counts
+  // of forgotten packets are added up.
   always_comb begin
     txp_ibuf_second_spill = '0;
     for (int unsigned q = 0; q < NUM_PORTS; q++) begin
-      for (int unsigned w = 0; w < NUM_VCS; w++) begin
+      for (int unsigned w = 0; w <= NUM_VCS; w++) begin
         second_spill_t report;
-        report = txp_second_spill[q][w];
+        report = txp_drop_spill[q];
+        if (w < NUM_VCS) report = txp_second_spill[q][w[VC_W-1:0]];
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
           if (report.valid && report.in_port == PORT_W'(p)) begin
-            case (report.age)
-              PKT_LIVE:   txp_ibuf_second_spill[p].live[report.in_vc][report.seq] = 1'b1;
-              PKT_OLDEST: txp_ibuf_second_spill[p].oldest[report.in_vc][report.seq] = 1'b1;
-              default:    txp_ibuf_second_spill[p].gone[report.in_vc][report.seq] = 1'b1;
-            endcase
+            if (report.age == PKT_OLDEST) begin
+              txp_ibuf_second_spill[p].oldest[report.in_vc][report.seq] = 1'b1;
+            end else begin
+              txp_ibuf_second_spill[p].live[report.in_vc][report.seq] = 1'b1;
+            end
           end
+        end
+      end
+
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (txp_late_spill[q].valid && txp_late_spill[q].in_port == PORT_W'(p)) begin
+          txp_ibuf_second_spill[p].late[txp_late_spill[q].in_vc] += LATE_W'(1);
         end
       end
     end
@@ -409,9 +420,13 @@ module grm_top
       .codec_txp_link_up(codec_link_up[p]),
       .codec_txp_credit (codec_tx_credit[p]),
       .ibuf_txp_seq     (ibuf_txp_seq),
+      .txp_txp_peer     (txp_peer),
       .txp_codec_word   (txp_codec_word[p]),
       .txp_xsch_credit_return(txp_xsch_credit_return[p]),
       .txp_ibuf_spill   (txp_second_spill[p]),
+      .txp_ibuf_drop    (txp_drop_spill[p]),
+      .txp_ibuf_late    (txp_late_spill[p]),
+      .txp_peer         (txp_peer[p]),
       .txp_stat_events  (txp_stat_events[p])
     );
   end

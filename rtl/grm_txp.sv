@@ -5,10 +5,7 @@
 module grm_txp
   import grm_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // The port number is used only by the bound checker
     parameter int unsigned PORT = 1
-    // verilator lint_on UNUSEDPARAM
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,18 +15,23 @@ module grm_txp
     input logic                   codec_txp_link_up,
     input logic     [NUM_VCS-1:0] codec_txp_credit,
 
-    input pkt_seq_state_t [NUM_PORTS-1:0] ibuf_txp_seq,
+    input pkt_seq_state_t [NUM_PORTS-1:0]              ibuf_txp_seq,
+    input second_peer_t   [NUM_PORTS-1:0][NUM_VCS-1:0] txp_txp_peer,
 
-    output link_word_t                 txp_codec_word,
-    output logic         [NUM_VCS-1:0] txp_xsch_credit_return,
+    output link_word_t                  txp_codec_word,
+    output logic          [NUM_VCS-1:0] txp_xsch_credit_return,
     output second_spill_t [NUM_VCS-1:0] txp_ibuf_spill,
-    output port_events_t               txp_stat_events
+    output second_spill_t               txp_ibuf_drop,
+    output second_spill_t               txp_ibuf_late,
+    output second_peer_t  [NUM_VCS-1:0] txp_peer,
+    output port_events_t                txp_stat_events
 );
 
   localparam int unsigned RES_BYTES = BYTES_W - 1;
   localparam int unsigned RES_W = 8 * RES_BYTES;
   localparam int unsigned CREDIT_W = 8;
   localparam int unsigned UP_HIST = 3;
+  localparam int unsigned HOLDERS = NUM_PORTS * NUM_VCS;
 
   typedef enum logic [1:0] {
     VC_PASS,
@@ -204,20 +206,32 @@ module grm_txp
   // ==========================================================================
   // Packet numbers of held second words
   // ==========================================================================
-  // The input buffer forgets a packet's mark once PKT_KEPT later tails have
-  // left. A held second word follows its packet's age there, takes the mark
-  // while the packet is the oldest kept, and from then on is reported only
-  // if the packet was not yet counted. A report of a packet past its mark
-  // comes back from the input buffer in the cycle it counts, so that the
-  // other outputs holding second words of the same packet stay quiet.
-  pkt_seq_t                read_seq;
-  pkt_seq_t [NUM_VCS-1:0] held_open;
-  logic     [NUM_VCS-1:0] held_counted;
-  logic     [NUM_VCS-1:0] held_late;
-  logic     [NUM_VCS-1:0] held_flush;
-  logic     [NUM_VCS-1:0] at_oldest;
-  pkt_age_e [NUM_VCS-1:0] age_next;
-  logic     [NUM_VCS-1:0] counted_next;
+  // While the input buffer keeps a packet's mark (its number at most
+  // PKT_KEPT behind the open packet), a discarded second word is reported by
+  // number and the mark counts the packet once. The outputs holding second
+  // words of one kept packet find each other by input VC and number, and
+  // each keeps that set of peers when the mark is forgotten. From then on a
+  // discard counts unless a peer has already discarded, and of peers that
+  // discard in one cycle only the lowest numbered output counts.
+  pkt_seq_t                             read_seq;
+  second_peer_t [HOLDERS-1:0]           peer_all;
+  logic         [HOLDERS-1:0]           peer_lost;
+  logic         [HOLDERS-1:0]           peer_left;
+  logic         [NUM_VCS-1:0][HOLDERS-1:0] second_peers;
+  logic         [NUM_VCS-1:0][HOLDERS-1:0] peers_next;
+  pkt_seq_t     [NUM_VCS-1:0]           held_open;
+  logic         [NUM_VCS-1:0]           held_mark;
+  logic         [NUM_VCS-1:0]           held_flush;
+  logic         [NUM_VCS-1:0]           at_oldest;
+  logic         [NUM_VCS-1:0]           mark_ok;
+  pkt_age_e     [NUM_VCS-1:0]           age_next;
+  logic         [NUM_VCS-1:0]           counted_next;
+  logic         [NUM_VCS-1:0]           discard;
+  logic         [NUM_VCS-1:0]           leaving;
+  logic         [NUM_VCS-1:0]           lost_q;
+  logic         [NUM_VCS-1:0]           left_q;
+  logic         [NUM_VCS-1:0]           late_pend;
+  logic         [NUM_VCS-1:0]           late_count;
 
   always_comb begin
     read_seq = '0;
@@ -226,25 +240,30 @@ module grm_txp
     end
   end
 
+  assign peer_all = txp_txp_peer;
+
+  always_comb begin
+    for (int unsigned g = 0; g < HOLDERS; g++) begin
+      peer_lost[g] = peer_all[g].lost;
+      peer_left[g] = peer_all[g].left;
+    end
+  end
+
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      held_open[v]    = '0;
-      held_counted[v] = 1'b0;
-      held_late[v]    = 1'b0;
-      held_flush[v]   = 1'b0;
+      held_open[v]  = '0;
+      held_mark[v]  = 1'b0;
+      held_flush[v] = 1'b0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (second_port[v] == PORT_W'(p)) begin
-          held_open[v]    = ibuf_txp_seq[p].open_seq[second_vc[v]];
-          held_counted[v] = ibuf_txp_seq[p].oldest_counted[second_vc[v]];
-          held_late[v]    = ibuf_txp_seq[p].late_hit[second_vc[v]][second_seq[v]];
-          held_flush[v]   = ibuf_txp_seq[p].flush;
+          held_open[v]  = ibuf_txp_seq[p].open_seq[second_vc[v]];
+          held_mark[v]  = ibuf_txp_seq[p].counted[second_vc[v]][second_seq[v]];
+          held_flush[v] = ibuf_txp_seq[p].flush;
         end
       end
 
       at_oldest[v] = (second_age[v] != PKT_GONE)
                   && (held_open[v] - second_seq[v] == pkt_seq_t'(PKT_KEPT));
-      counted_next[v] = second_counted[v] || (at_oldest[v] && held_counted[v])
-                     || (second_age[v] != PKT_LIVE && held_late[v]);
       if (held_flush[v]) begin
         age_next[v] = PKT_GONE;
       end else if (at_oldest[v]) begin
@@ -254,16 +273,52 @@ module grm_txp
       end else begin
         age_next[v] = second_age[v];
       end
+
+      // The mark slot of a packet that was oldest is reused in the cycle
+      // after its last tail, so it is read only up to then. A flush clears
+      // the marks a cycle after it starts.
+      mark_ok[v] = (second_age[v] == PKT_LIVE) || at_oldest[v];
+    end
+  end
+
+  // Peers by input VC and number while kept, then only fewer
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      for (int unsigned g = 0; g < HOLDERS; g++) begin
+        peers_next[v][g] = 1'b0;
+        if (g != PORT * NUM_VCS + v) begin
+          if (second_age[v] != PKT_GONE) begin
+            peers_next[v][g] = peer_all[g].held && peer_all[g].kept
+                            && peer_all[g].in_port == second_port[v]
+                            && peer_all[g].in_vc == second_vc[v]
+                            && peer_all[g].seq == second_seq[v];
+          end else begin
+            peers_next[v][g] = second_peers[v][g] && !peer_left[g];
+          end
+        end
+      end
+      counted_next[v] = second_counted[v] || (mark_ok[v] && held_mark[v])
+                     || (|(second_peers[v] & peer_lost));
     end
   end
 
   // A second word is discarded by a close in its slot, or by the port going
-  // down, which reports every VC's held word at once
+  // down, which reports every VC's held word at once. A kept packet is
+  // reported at once, a forgotten one a cycle later, when the discards of
+  // its peers in the same cycle are known.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      logic discard;
-      discard = (second_spill && out_vc == VC_W'(v)) || (!txp_port_up && second_valid[v]);
-      second_report[v] = discard && (age_next[v] == PKT_LIVE || !counted_next[v]);
+      logic [HOLDERS-1:0] lower;
+      for (int unsigned g = 0; g < HOLDERS; g++) begin
+        lower[g] = g < PORT * NUM_VCS + v;
+      end
+
+      discard[v] = (second_spill && out_vc == VC_W'(v)) || (!txp_port_up && second_valid[v]);
+      leaving[v] = discard[v] || (is_second && second_now && out_vc == VC_W'(v));
+      second_report[v] = discard[v] && (age_next[v] == PKT_LIVE
+                                        || (age_next[v] == PKT_OLDEST && !counted_next[v]));
+      late_count[v] = late_pend[v] && !second_counted[v]
+                   && !(|(second_peers[v] & peer_lost & lower));
     end
   end
 
@@ -324,15 +379,145 @@ module grm_txp
       if (!rst_n) begin
         second_age[v]     <= PKT_LIVE;
         second_counted[v] <= 1'b0;
+        second_peers[v]   <= '0;
       end else if (this_vc && second_load) begin
         second_age[v]     <= PKT_LIVE;
         second_counted[v] <= 1'b0;
+        second_peers[v]   <= '0;
       end else begin
         second_age[v]     <= age_next[v];
         second_counted[v] <= counted_next[v];
+        second_peers[v]   <= peers_next[v];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lost_q[v]    <= 1'b0;
+        left_q[v]    <= 1'b0;
+        late_pend[v] <= 1'b0;
+      end else begin
+        lost_q[v]    <= discard[v];
+        left_q[v]    <= leaving[v];
+        late_pend[v] <= discard[v] && age_next[v] == PKT_GONE;
+      end
+    end
+
+    always_comb begin
+      txp_peer[v].held    = second_valid[v];
+      txp_peer[v].lost    = lost_q[v];
+      txp_peer[v].left    = left_q[v];
+      txp_peer[v].kept    = second_age[v] != PKT_GONE;
+      txp_peer[v].in_port = second_port[v];
+      txp_peer[v].in_vc   = second_vc[v];
+      txp_peer[v].seq     = second_seq[v];
+    end
+  end
+
+  // ==========================================================================
+  // Counts of forgotten packets
+  // ==========================================================================
+  // One count leaves per cycle. A VC raises its next count at least eight
+  // cycles after the last one, because its output VC must first take a new
+  // tail and see six more tails leave its input, so every count is sent
+  // before the VC can owe another.
+  logic [NUM_VCS-1:0]               late_owed;
+  logic [NUM_VCS-1:0][PORT_W-1:0]   late_port;
+  logic [NUM_VCS-1:0][  VC_W-1:0]   late_vc;
+  logic [NUM_VCS-1:0]               late_pick;
+  logic [NUM_VCS-1:0]               late_prio_q;
+  logic [   VC_W-1:0]               late_pick_vc;
+
+  grm_rr_arb #(
+      .N(NUM_VCS)
+  ) u_late_arb (
+      .req (late_owed),
+      .prio(late_prio_q),
+      .gnt (late_pick)
+  );
+
+  assign late_pick_vc = vc_of_onehot(late_pick);
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_late
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_owed[v] <= 1'b0;
+      end else begin
+        late_owed[v] <= late_count[v] || (late_owed[v] && !late_pick[v]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_port[v] <= '0;
+        late_vc[v]   <= '0;
+      end else if (late_count[v]) begin
+        late_port[v] <= second_port[v];
+        late_vc[v]   <= second_vc[v];
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_prio_q <= '0;
+    end else if (late_owed != '0) begin
+      late_prio_q <= ~((late_pick << 1) - NUM_VCS'(1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_ibuf_late.valid <= 1'b0;
+    end else begin
+      txp_ibuf_late.valid <= late_owed != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_ibuf_late.in_port <= '0;
+      txp_ibuf_late.in_vc   <= '0;
+    end else if (late_owed != '0) begin
+      txp_ibuf_late.in_port <= late_port[late_pick_vc];
+      txp_ibuf_late.in_vc   <= late_vc[late_pick_vc];
+    end
+  end
+
+  assign txp_ibuf_late.seq = '0;
+  assign txp_ibuf_late.age = PKT_GONE;
+
+  // ==========================================================================
+  // Words dropped with their port
+  // ==========================================================================
+  // A slot whose port fell after its grant discards its word. The word's
+  // packet is at most two tails behind its input's open packet here, so it
+  // is still kept and is reported by number.
+  logic drop_word;
+
+  assign drop_word = grant.valid && !port_ok && (grant.kind == SLOT_WORD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_ibuf_drop.valid <= 1'b0;
+    end else begin
+      txp_ibuf_drop.valid <= drop_word;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_ibuf_drop.in_port <= '0;
+      txp_ibuf_drop.in_vc   <= '0;
+      txp_ibuf_drop.seq     <= '0;
+    end else if (drop_word) begin
+      txp_ibuf_drop.in_port <= grant.in_port;
+      txp_ibuf_drop.in_vc   <= grant.in_vc;
+      txp_ibuf_drop.seq     <= read_seq;
+    end
+  end
+
+  assign txp_ibuf_drop.age = PKT_LIVE;
 
   // ==========================================================================
   // Codec credits
@@ -406,11 +591,13 @@ module grm_txp
     end
   end
 
-  // The codec voids a word on the pins in the cycle link_up falls, so that
-  // word is not counted as sent
+  // The codec voids a word on the pins in a cycle with link_up or port_ready
+  // low, so that word is not counted as sent. A word reaches the pins only
+  // after a cycle with the port up, and txp_port_up then falls in the same
+  // cycle as port_ready.
   always_comb begin
     txp_stat_events = events_q;
-    if (!codec_txp_link_up) begin
+    if (!codec_txp_link_up || !txp_port_up) begin
       txp_stat_events.tx_packet = 1'b0;
       txp_stat_events.tx_eep    = 1'b0;
       txp_stat_events.tx_vc     = '0;

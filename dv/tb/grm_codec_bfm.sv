@@ -231,6 +231,9 @@ module grm_codec_bfm
         for (int k = 0; k < BYTES_W; k++)
           if (tx_flag[k]) begin
             model_void_tail(PORT, int'(tx_vc), int'(tx_data[8*k+:8]));
+            if (rx_trace)
+              $display("RX <%0d,%0d> cycle %0d: end word void, link_up %b port_ready %b", PORT,
+                       tx_vc, longint'(tb_cycle) - 1, link_up, port_ready);
             break;
           end
       end
