@@ -23,8 +23,14 @@ module tb_txp;
   link_word_t                 tx_word;
   logic         [NUM_VCS-1:0] credit_return;
   second_spill_t [NUM_VCS-1:0] second_spill;
+  second_spill_t              drop_spill;
+  second_spill_t              late_spill;
+  second_peer_t  [NUM_VCS-1:0] own_peer;
+  second_peer_t  [NUM_PORTS-1:0][NUM_VCS-1:0] peer_in;
   port_events_t               events;
   pkt_seq_state_t [NUM_PORTS-1:0] seq_state;
+
+  localparam int unsigned HOLDERS = NUM_PORTS * NUM_VCS;
 
   grm_txp #(
       .PORT(TEST_PORT)
@@ -36,9 +42,13 @@ module tb_txp;
       .codec_txp_link_up     (link_up),
       .codec_txp_credit      (codec_credit),
       .ibuf_txp_seq          (seq_state),
+      .txp_txp_peer          (peer_in),
       .txp_codec_word        (tx_word),
       .txp_xsch_credit_return(credit_return),
       .txp_ibuf_spill        (second_spill),
+      .txp_ibuf_drop         (drop_spill),
+      .txp_ibuf_late         (late_spill),
+      .txp_peer              (own_peer),
       .txp_stat_events       (events)
   );
 
@@ -135,6 +145,22 @@ module tb_txp;
   int unsigned               spill_due_cycle[          $];
   int                        spill_due_vc   [          $];
   int                        stale_slots;
+
+  // Held second words of the same packet at other outputs. Every output's
+  // registered state is driven at random, with keys copied from the held
+  // words here now and then, and this port's own entries are fed back.
+  // A held word takes as peers the outputs that hold its key while both are
+  // kept, and keeps them, less those that left, once it is gone. A gone
+  // word that is discarded is counted a cycle later unless a peer was
+  // discarded before or a lower numbered peer in the same cycle.
+  logic        [HOLDERS-1:0] held_peers     [   NUM_VCS];
+  logic        [HOLDERS-1:0] late_peers     [   NUM_VCS];
+  logic                      late_counted   [   NUM_VCS];
+  logic                      late_wait      [   NUM_VCS];
+  second_spill_t             late_due       [          $];
+  int unsigned               late_due_cycle [          $];
+  second_spill_t             drop_due       [          $];
+  int unsigned               drop_due_cycle [          $];
   logic                      port_up_q;
   logic                      link_up_q;
   int                        up_run;
@@ -150,6 +176,9 @@ module tb_txp;
   int unsigned               num_quiet;
   int unsigned               num_late;
   int unsigned               num_lost;
+  int unsigned               num_peer_late;
+  int unsigned               num_tie;
+  int unsigned               num_drop;
 
   task automatic fail(string msg);
     $display("tb_txp: cycle %0d: %s", cycle, msg);
@@ -232,38 +261,177 @@ module tb_txp;
       for (int v = 0; v < NUM_VCS; v++) begin
         if (flush_left[p] > 0) open_count[p][v] = 0;
         else if (($urandom % 16) < advance_per_16) open_count[p][v]++;
-        seq_state[p].open_seq[v]       = seq_of(open_count[p][v]);
-        seq_state[p].oldest_counted[v] = ($urandom % 4) == 0;
-        for (int k = 0; k < PKT_SLOTS; k++) seq_state[p].late_hit[v][k] = ($urandom % 32) == 0;
+        seq_state[p].open_seq[v] = seq_of(open_count[p][v]);
+        for (int k = 0; k < PKT_SLOTS; k++) seq_state[p].counted[v][k] = ($urandom % 16) == 0;
       end
     end
   endtask
 
-  // Age of each held second word in this cycle, and its count so far. A
-  // report of its packet from another output counts it once it is past the
-  // live age.
+  // Peer entries of every output for this cycle
+  task automatic drive_peers();
+    logic spare;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        second_peer_t entry;
+        if (q == TEST_PORT) begin
+          entry = own_peer[w];
+        end else begin
+          entry = peer_in[q][w];
+          spare = 1'b0;
+          for (int c = 0; c < NUM_VCS; c++)
+            spare |= q < TEST_PORT && second_due[c] && held_age[c] == PKT_GONE &&
+                     held_peers[c][q*NUM_VCS+w];
+          entry.lost = !spare && ($urandom % (q < TEST_PORT ? 8 : 24)) == 0;
+          entry.left = entry.lost || (!spare && ($urandom % 48) == 0);
+          if (($urandom % 64) == 0) begin
+            int c = $urandom % NUM_VCS;
+            entry.held    = 1'b1;
+            entry.in_port = second_src[c].in_port;
+            entry.in_vc   = second_src[c].in_vc;
+            entry.seq     = seq_of(held_packet[c]);
+            entry.kept    = 1'($urandom % 4 != 0);
+          end else if (($urandom % 128) == 0) begin
+            entry.held = 1'b0;
+          end
+        end
+        peer_in[q][w] = entry;
+      end
+    end
+
+    // Now and then a lower peer is discarded in the cycle a gone word is
+    // decided
+    for (int c = 0; c < NUM_VCS; c++) begin
+      if (!late_wait[c] || ($urandom % 2) == 0) continue;
+      for (int g = 0; g < TEST_PORT * NUM_VCS; g++) begin
+        if (late_peers[c][g]) begin
+          peer_in[g/NUM_VCS][g%NUM_VCS].lost = 1'b1;
+          peer_in[g/NUM_VCS][g%NUM_VCS].left = 1'b1;
+          break;
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [HOLDERS-1:0] peer_bits(int which);
+    logic [HOLDERS-1:0] bits;
+    for (int q = 0; q < NUM_PORTS; q++)
+      for (int w = 0; w < NUM_VCS; w++)
+        bits[q*NUM_VCS+w] = which == 0 ? peer_in[q][w].lost : peer_in[q][w].left;
+    return bits;
+  endfunction
+
+  // This port's own entries against the model of its held words
+  task automatic check_own_peers();
+    for (int c = 0; c < NUM_VCS; c++) begin
+      logic holds;
+      holds = second_due[c] && second_pkt[c].fatal_word < 0;
+      if (own_peer[c].held != holds)
+        fail($sformatf("VC %0d: peer entry held %b, expected %b", c, own_peer[c].held, holds));
+      if (holds && (own_peer[c].kept != (held_age[c] != PKT_GONE) ||
+                            own_peer[c].in_port != second_src[c].in_port ||
+                            own_peer[c].in_vc != second_src[c].in_vc ||
+                            own_peer[c].seq != seq_of(held_packet[c])))
+        fail($sformatf("VC %0d: peer entry %p for a held word of <%0d,%0d> number %0d, %s", c,
+                       own_peer[c], second_src[c].in_port, second_src[c].in_vc,
+                       seq_of(held_packet[c]), held_age[c].name()));
+    end
+  endtask
+
+  // Gone words discarded in the last cycle are counted now, by the peers
+  // they had then and the discards seen now
+  task automatic decide_late();
+    logic [HOLDERS-1:0] lost;
+    lost = peer_bits(0);
+    for (int c = 0; c < NUM_VCS; c++) begin
+      logic [HOLDERS-1:0] lower;
+      if (!late_wait[c]) continue;
+      late_wait[c] = 1'b0;
+      lower = '0;
+      for (int g = 0; g < TEST_PORT * NUM_VCS + c; g++) lower[g] = 1'b1;
+      if (late_counted[c]) begin
+        num_quiet++;
+      end else if ((late_peers[c] & lost & lower) != '0) begin
+        num_tie++;
+      end else begin
+        second_spill_t report;
+        report         = '0;
+        report.valid   = 1'b1;
+        report.in_port = second_src[c].in_port;
+        report.in_vc   = second_src[c].in_vc;
+        report.age     = PKT_GONE;
+        late_due.push_back(report);
+        late_due_cycle.push_back(cycle + 2 + NUM_VCS);
+        num_report[PKT_GONE]++;
+      end
+    end
+  endtask
+
+  // Age of each held second word in this cycle, its count so far and its
+  // peers. The input's mark is read while the packet is kept.
   task automatic age_held();
+    logic [HOLDERS-1:0] lost;
+    logic [HOLDERS-1:0] left;
+    lost = peer_bits(0);
+    left = peer_bits(1);
     for (int c = 0; c < NUM_VCS; c++) begin
       int       p, v, behind;
       pkt_age_e last_age;
+      logic     mark_ok;
       if (!second_due[c]) continue;
       p = second_src[c].in_port;
       v = second_src[c].in_vc;
       last_age = held_age[c];
-      if (last_age != PKT_LIVE && seq_state[p].late_hit[v][seq_of(held_packet[c])]) begin
-        if (!held_counted[c]) num_late++;
+      behind = open_count[p][v] - held_packet[c];
+
+      mark_ok = last_age == PKT_LIVE || (last_age != PKT_GONE && behind == int'(PKT_KEPT));
+      if (mark_ok && seq_state[p].counted[v][seq_of(held_packet[c])]) held_counted[c] = 1'b1;
+      if ((held_peers[c] & lost) != '0) begin
+        if (!held_counted[c] && last_age == PKT_GONE) num_late++;
         held_counted[c] = 1'b1;
       end
+
+      if (last_age != PKT_GONE) begin
+        for (int q = 0; q < NUM_PORTS; q++)
+          for (int w = 0; w < NUM_VCS; w++)
+            held_peers[c][q*NUM_VCS+w] = !(q == TEST_PORT && w == c) && peer_in[q][w].held &&
+                peer_in[q][w].kept && peer_in[q][w].in_port == second_src[c].in_port &&
+                peer_in[q][w].in_vc == second_src[c].in_vc &&
+                peer_in[q][w].seq == seq_of(held_packet[c]);
+        if (held_peers[c] != '0) num_peer_late++;
+      end else begin
+        held_peers[c] &= ~left;
+      end
+
       if (seq_state[p].flush) held_flushed[c] = 1'b1;
-      behind = open_count[p][v] - held_packet[c];
-      if (held_flushed[c] || behind > int'(PKT_KEPT)) begin
+      if (held_flushed[c] || (last_age == PKT_OLDEST && behind != int'(PKT_KEPT)) ||
+          last_age == PKT_GONE) begin
         held_age[c] = PKT_GONE;
       end else if (behind == int'(PKT_KEPT)) begin
         held_age[c] = PKT_OLDEST;
-        held_counted[c] |= seq_state[p].oldest_counted[v];
       end else begin
         held_age[c] = PKT_LIVE;
       end
+    end
+  endtask
+
+  // A discarded second word is reported at once while its packet is kept,
+  // and decided a cycle later once it is gone
+  task automatic discard_second(int c);
+    if (held_age[c] == PKT_GONE) begin
+      late_wait[c]    = 1'b1;
+      late_peers[c]   = held_peers[c];
+      late_counted[c] = held_counted[c];
+    end else if (held_age[c] == PKT_LIVE || !held_counted[c]) begin
+      second_spill_t report;
+      report     = second_src[c];
+      report.seq = seq_of(held_packet[c]);
+      report.age = held_age[c];
+      spill_due.push_back(report);
+      spill_due_cycle.push_back(cycle + 1);
+      spill_due_vc.push_back(c);
+      num_report[held_age[c]]++;
+    end else begin
+      num_quiet++;
     end
   endtask
 
@@ -301,6 +469,16 @@ module tb_txp;
       slot.grant       = grant;
       slot.word        = word_t'({$urandom, $urandom, $urandom});
       slot.ecc_fatal   = ($urandom % 4) == 0;
+      if (grant.kind == SLOT_WORD && !(port_up && link_up && up_run > CREDIT_LAG)) begin
+        second_spill_t report;
+        report         = '0;
+        report.valid   = 1'b1;
+        report.seq     = seq_state[0].rd_seq;
+        report.age     = PKT_LIVE;
+        drop_due.push_back(report);
+        drop_due_cycle.push_back(cycle + 1);
+        num_drop++;
+      end
       stale_slots--;
       num_stale++;
       return;
@@ -340,18 +518,7 @@ module tb_txp;
       slot.grant    = grant;
       second_due[v] = 1'b0;
       expected[v][$] = expect_of(second_pkt[v], 1'b1);
-      if (held_age[v] == PKT_LIVE || !held_counted[v]) begin
-        second_spill_t report;
-        report     = second_src[v];
-        report.seq = seq_of(held_packet[v]);
-        report.age = held_age[v];
-        spill_due.push_back(report);
-        spill_due_cycle.push_back(cycle + 1);
-        spill_due_vc.push_back(v);
-        num_report[held_age[v]]++;
-      end else begin
-        num_quiet++;
-      end
+      discard_second(v);
       num_second_close++;
       return;
     end
@@ -423,6 +590,7 @@ module tb_txp;
       held_packet[v]        = open_count[p][grant.in_vc] - 1 + $urandom % 4;
       held_flushed[v]       = 1'b0;
       held_counted[v]       = 1'b0;
+      held_peers[v]         = '0;
       held_age[v]           = PKT_LIVE;
       seq_state[p].rd_seq   = seq_of(held_packet[v]);
     end
@@ -547,6 +715,34 @@ module tb_txp;
       fail($sformatf("spill of %p on VC %0d not reported", spill_due[0], spill_due_vc[0]));
   endtask
 
+  // Counts of gone packets leave in any order within a few cycles, and a
+  // word dropped with its port is reported in the next cycle
+  task automatic check_late_drop();
+    if (late_spill.valid) begin
+      int hit;
+      hit = -1;
+      foreach (late_due[i])
+        if (hit < 0 && late_due[i].in_port == late_spill.in_port &&
+            late_due[i].in_vc == late_spill.in_vc) hit = i;
+      if (hit < 0 || late_spill != late_due[hit])
+        fail($sformatf("count of a gone packet %p not expected", late_spill));
+      late_due.delete(hit);
+      late_due_cycle.delete(hit);
+    end
+    foreach (late_due_cycle[i])
+      if (late_due_cycle[i] < cycle) fail($sformatf("count of gone packet %p not sent", late_due[i]));
+
+    if (drop_spill.valid) begin
+      if (drop_due.size() == 0 || drop_due_cycle[0] != cycle || drop_spill != drop_due[0])
+        fail($sformatf("dropped word reported as %p, expected %p", drop_spill,
+                       drop_due.size() ? drop_due[0] : second_spill_t'('0)));
+      void'(drop_due.pop_front());
+      void'(drop_due_cycle.pop_front());
+    end
+    if (drop_due.size() > 0 && drop_due_cycle[0] <= cycle)
+      fail($sformatf("dropped word %p not reported", drop_due[0]));
+  endtask
+
   // The port going down drops every held second word at once, and each is
   // reported as a close would report it
   task automatic lose_seconds();
@@ -556,18 +752,7 @@ module tb_txp;
       second_due[c] = 1'b0;
       if (second_pkt[c].fatal_word >= 0) continue;
       void'(expected[c].pop_back());
-      if (held_age[c] == PKT_LIVE || !held_counted[c]) begin
-        second_spill_t report;
-        report     = second_src[c];
-        report.seq = seq_of(held_packet[c]);
-        report.age = held_age[c];
-        spill_due.push_back(report);
-        spill_due_cycle.push_back(cycle + 1);
-        spill_due_vc.push_back(c);
-        num_report[held_age[c]]++;
-      end else begin
-        num_quiet++;
-      end
+      discard_second(c);
       num_lost++;
     end
   endtask
@@ -638,6 +823,12 @@ module tb_txp;
     num_quiet      = 0;
     num_late       = 0;
     num_lost       = 0;
+    num_peer_late  = 0;
+    num_tie        = 0;
+    num_drop       = 0;
+    peer_in        = '0;
+    foreach (late_wait[c]) late_wait[c] = 1'b0;
+    foreach (held_peers[c]) held_peers[c] = '0;
     advance_per_16 = 2;
     foreach (num_report[k]) num_report[k] = 0;
     foreach (open_count[p, v]) open_count[p][v] = 0;
@@ -675,6 +866,8 @@ module tb_txp;
       @(negedge clk);
       check_word();
       check_second_spill();
+      check_late_drop();
+      check_own_peers();
       take_credits();
       check_accounts();
 
@@ -706,6 +899,8 @@ module tb_txp;
       end
 
       drive_seq();
+      drive_peers();
+      decide_late();
       age_held();
       lose_seconds();
       grant_slot();
@@ -743,19 +938,22 @@ module tb_txp;
         num_down == 0 || num_stale == 0) begin
       fail("an error, close, second slot or port-down case was never exercised");
     end
-    if (num_report[PKT_LIVE] == 0 || num_report[PKT_OLDEST] == 0 || num_report[PKT_GONE] == 0 ||
-        num_quiet == 0 || num_late == 0 || num_lost == 0) begin
-      fail("a discarded second word of some packet age was never reported or left out");
-    end
     $display("tb_txp: %0d packets, %0d uncorrectable words, %0d closes, %0d second slots",
              packets_done, num_fatal, num_close, num_second);
     $display("tb_txp: %0d second words discarded by a close", num_second_close);
     $display("tb_txp: reported live %0d, oldest %0d, gone %0d, already counted %0d",
              num_report[PKT_LIVE], num_report[PKT_OLDEST], num_report[PKT_GONE], num_quiet);
-    $display("tb_txp: %0d held second words taken as counted by a late report, %0d lost with the port",
+    $display("tb_txp: %0d gone second words taken as counted by a peer, %0d lost with the port",
              num_late, num_lost);
+    $display("tb_txp: %0d cycles with kept peers, %0d gone discards left to a lower peer, %0d words dropped",
+             num_peer_late, num_tie, num_drop);
     $display("tb_txp: %0d port-down pulses, %0d stale slots, %0d cycles", num_down, num_stale,
              cycle);
+    if (late_due.size() != 0 || drop_due.size() != 0) fail("counts or dropped words never reported");
+    if (num_report[PKT_LIVE] == 0 || num_report[PKT_OLDEST] == 0 || num_report[PKT_GONE] == 0 ||
+        num_quiet == 0 || num_late == 0 || num_lost == 0 || num_tie == 0 || num_drop == 0) begin
+      fail("a discarded second word of some packet age was never reported or left out");
+    end
     $display("TEST PASSED");
     $finish;
   end
