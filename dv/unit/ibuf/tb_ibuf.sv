@@ -295,8 +295,9 @@ module tb_ibuf;
   // Discarded second words, each for a packet whose tail left the window.
   // A live packet is one to three tails back. The oldest kept is found from
   // the buffer's own open number, because an output sees it exactly when it
-  // is PKT_KEPT tails back. A gone packet is seven or more back. Outputs
-  // report the last two only for a packet not yet counted.
+  // is PKT_KEPT tails back, and it is reported only if not yet counted. The
+  // outputs count packets that are already forgotten themselves, so those
+  // counts are added as they come.
   function automatic second_hits_t report_second();
     second_hits_t hits;
     hits = '0;
@@ -317,16 +318,17 @@ module tb_ibuf;
              k++)
           if (k >= 0 && pkt_seq_t'(k) == seq) index = k;
       end else begin
-        index = tails_left[v] - 7 - int'($urandom % 8);
+        int count = 1 + $urandom % 3;
+        hits.late[v] = LATE_W'(count);
+        spill_expected[v] += count;
+        second_kinds[kind]++;
+        continue;
       end
       if (index < 0 || !tail_pkt_at[v].exists(index)) continue;
       if (kind != PKT_LIVE && pkt_marked[v].exists(tail_pkt_at[v][index])) continue;
       seq = pkt_seq_t'(index);
-      case (kind)
-        PKT_LIVE:   hits.live[v][seq] = 1'b1;
-        PKT_OLDEST: hits.oldest[v][seq] = 1'b1;
-        default:    hits.gone[v][seq] = 1'b1;
-      endcase
+      if (kind == PKT_LIVE) hits.live[v][seq] = 1'b1;
+      else hits.oldest[v][seq] = 1'b1;
       second_due_pkt[v] = tail_pkt_at[v][index];
       second_kinds[kind]++;
     end
