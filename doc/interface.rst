@@ -639,7 +639,9 @@ including the packet's end marker without sending them. Spilled words are
 freed at least one word every two cycles and their credits are returned to the
 codec. A packet counts once as spilled at its input <port,VC> when it is
 discarded whole at its lookup or when any of its words is discarded for any
-branch.
+branch. An end word that is void at the codec because the port fell while it
+was on the transmit pins was not discarded by the router, so a packet that
+loses only that word is not counted as spilled.
 
 Port disable and flush
 ----------------------

@@ -1264,9 +1264,11 @@ static int cut_match(int port, int vc, const svOpenArrayHandle bytes, int len, i
 
 /* A link loss discards the part of a branch that the codec of the output
  * port had received, and the router discards the rest, so the packet counts
- * as spilled. The part is whole words of the oldest entry waiting on the
- * output VC whose bytes it begins. Returns 0 when no entry matches. */
-int model_output_lost(int port, int vc, const svOpenArrayHandle bytes, int len) {
+ * as spilled. When the rest was only the end word, on the pins in the cycle
+ * the port fell and void at the codec, the router discarded nothing and the
+ * packet is not spilled. The part is whole words of the oldest entry waiting
+ * on the output VC whose bytes it begins. Returns 0 when no entry matches. */
+int model_output_lost(int port, int vc, const svOpenArrayHandle bytes, int len, int end_void) {
   int p, v, i, k;
   if (!port_ok(port) || !vc_ok(vc) || len <= 0 || len % 8 != 0) return 0;
   for (p = 0; p < GRM_PORTS; p++)
@@ -1281,7 +1283,7 @@ int model_output_lost(int port, int vc, const svOpenArrayHandle bytes, int len) 
         for (k = 0; k < len && k < want_len; k++)
           if (*(const unsigned char *)svGetArrElemPtr1(bytes, k) != want[k]) break;
         if (k == len && len <= want_len) {
-          spill_once(e);
+          if (!end_void) spill_once(e);
           return 1;
         }
         if (must_arrive(e, port)) break;

@@ -109,7 +109,7 @@ void model_set_timeout(int port, int src_stall, int sink_stall);
 void model_allow_cut(int port, int allow);
 int  model_flush_expected(int port);
 void model_drop_input(int port);
-int  model_output_lost(int port, int vc, const svOpenArrayHandle bytes, int len);
+int  model_output_lost(int port, int vc, const svOpenArrayHandle bytes, int len, int end_void);
 int  model_spill_count(int port, int vc);
 int  model_route_error_count(int port);
 void model_ecc_fatal(int port, int vc);

@@ -49,6 +49,7 @@ module grm_codec_bfm
   int            owed        [NUM_VCS];
   int unsigned   applied     [NUM_VCS];
   grm_packet     assembly    [NUM_VCS];
+  bit            end_void    [NUM_VCS];
 
   bit            was_up;
   int unsigned   down_cycles;
@@ -95,12 +96,14 @@ module grm_codec_bfm
         if (ctl.report_lost && assembly[v].bytes.size() <= MAX_BYTES) begin
           byte_buf_t part;
           foreach (assembly[v].bytes[i]) part[i] = assembly[v].bytes[i];
-          if (model_output_lost(PORT, int'(v), part, assembly[v].bytes.size()) == 0)
+          if (model_output_lost(PORT, int'(v), part, assembly[v].bytes.size(),
+                                int'(end_void[v])) == 0)
             sb.error($sformatf("port %0d VC %0d: part of a packet lost with the link matches no packet owed",
                                PORT, v));
         end
       end
       assembly[v] = null;
+      end_void[v] = 1'b0;
     end
     ctl.partial_discarded += longint'(partial);
     pace_budget = 0;
@@ -183,6 +186,7 @@ module grm_codec_bfm
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       current[v]  = null;
       assembly[v] = null;
+      end_void[v] = 1'b0;
     end
     link_lost();
     last_vc      = 0;
@@ -231,6 +235,7 @@ module grm_codec_bfm
         for (int k = 0; k < BYTES_W; k++)
           if (tx_flag[k]) begin
             model_void_tail(PORT, int'(tx_vc), int'(tx_data[8*k+:8]));
+            end_void[tx_vc] = 1'b1;
             if (rx_trace)
               $display("RX <%0d,%0d> cycle %0d: end word void, link_up %b port_ready %b", PORT,
                        tx_vc, longint'(tb_cycle) - 1, link_up, port_ready);

@@ -72,7 +72,7 @@ package grm_tb_pkg;
   import "DPI-C" function void model_flush_output(int port);
   import "DPI-C" function void model_loosen_output(int port);
   import "DPI-C" function int model_output_lost(int port, int vc, input byte unsigned bytes[],
-                                                int len);
+                                                int len, int end_void);
   import "DPI-C" function int model_reroute(int port, int vc);
   import "DPI-C" function int model_expect_count();
   import "DPI-C" function int model_expect_count_port(int port);

@@ -942,6 +942,131 @@ task automatic test_pipe_spill_port_down();
 endtask
 
 // ============================================================================
+// pipe_spill_forgotten
+// ============================================================================
+// A multicast of 20 bytes from <1,5>, deleted on ports 6 and 7, holds the
+// second word of its tail at a clogged output while fourteen later packets
+// of the input VC leave, so its input forgets it. The eighth of them is a
+// deleted packet of 20 bytes to port 8, whose packet number is the same
+// modulo eight and whose second word is held there too. Sink timers discard
+// the held words after both packets are forgotten, in the order set by the
+// limits. Each packet must count once.
+localparam int PIPE_FORGOTTEN_LATER = 14;
+localparam int PIPE_FORGOTTEN_ALIAS = 7;
+
+task automatic pipe_forgotten(input int limits[3], input string what);
+  int held[3] = '{6, 7, 8};
+  int cuts;
+
+  foreach (held[i]) tmo_set(held[i], 0, limits[i]);
+  cfg_commit();
+  foreach (held[i]) if (limits[i] != 0) tmo_clog(held[i], 2);
+  cuts = model_cut_count();
+
+  send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(PIPE_LA_FORKED, 20));
+  for (int i = 0; i < PIPE_FORGOTTEN_LATER; i++) begin
+    if (i == PIPE_FORGOTTEN_ALIAS) send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(8, 20));
+    else send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(4, 24 + 8 * (i % 3)));
+  end
+  repeat ((limits[1] > limits[2] ? limits[1] : limits[2]) + 300) @(posedge clk);
+
+  foreach (held[i]) if (limits[i] != 0) tmo_unclog(held[i]);
+  expect_quiet(what);
+  tmo_check_cuts(what, cuts, limits[0] != 0 ? 3 : 2);
+  $display("PIPE SPILL %s: model counts %0d spilled packets on <%0d,%0d>", what,
+           model_spill_count(PIPE_SPILL_SRC, PIPE_SPILL_VC), PIPE_SPILL_SRC, PIPE_SPILL_VC);
+  tmo_check_spills(what);
+
+  foreach (held[i]) begin
+    tmo_set(held[i], 0, 0);
+    if (limits[i] != 0) codec_restart(held[i], 32);
+  end
+  cfg_commit();
+endtask
+
+task automatic test_pipe_spill_forgotten();
+  cfg_route(PIPE_LA_FORKED, (1 << 6) | (1 << 7), MODE_MCAST, (1 << 6) | (1 << 7));
+  cfg_commit();
+  pipe_forgotten('{0, 600, 350}, "pipe_spill_forgotten, later packet discards first");
+  pipe_forgotten('{0, 350, 600}, "pipe_spill_forgotten, multicast discards first");
+  pipe_forgotten('{300, 600, 450}, "pipe_spill_forgotten, later packet between two branches");
+  pipe_forgotten('{450, 450, 300}, "pipe_spill_forgotten, both branches in one cycle");
+  pipe_forgotten('{450, 451, 600}, "pipe_spill_forgotten, both branches in consecutive cycles");
+endtask
+
+// ============================================================================
+// pipe_spill_dropped_tail
+// ============================================================================
+// A whole packet of 12 words from <1,3> streams to port 5, and the link of
+// port 5 falls at a swept cycle after the packet's first word reached the
+// codec, so that the codec always holds part of it. In
+// some attempts the tail was granted while the port was up and is dropped
+// at the transmit port, after its input has released the packet. The codec
+// drops the words it received, and the packet counts once as spilled. An
+// end word on the pins in the cycle the link falls is void at the codec,
+// and a packet that lost only that word is not spilled.
+localparam int PIPE_LA_DROP    = 149;
+localparam int PIPE_DROP_SRC   = 1;
+localparam int PIPE_DROP_VC    = 3;
+localparam int PIPE_DROP_SINK  = 5;
+localparam int PIPE_DROP_TRIES = 24;
+
+int pipe_tails_dropped = 0;
+
+always @(posedge clk)
+  if (dut.g_egress[PIPE_DROP_SINK].u_txp.drop_word && dut.g_egress[PIPE_DROP_SINK].u_txp.grant.tail)
+    pipe_tails_dropped++;
+
+task automatic test_pipe_spill_dropped_tail();
+  grm_port_ctl ctl;
+  int dropped, void_ends;
+
+  ctl = port_ctl(PIPE_DROP_SINK);
+  cfg_route(PIPE_LA_DROP, 1 << PIPE_DROP_SINK, MODE_SINGLE, 0);
+  cfg_commit();
+  port_ctl(PIPE_DROP_SRC).pace = 1'b0;
+  dropped = 0;
+  void_ends = 0;
+
+  for (int attempt = 0; attempt < PIPE_DROP_TRIES; attempt++) begin
+    grm_packet stream;
+    int tails, voids, out_vc;
+    longint words;
+    string what;
+
+    what = $sformatf("pipe_spill_dropped_tail, link down %0d cycles after the first word out",
+                     attempt);
+    out_vc = model_out_vc(PIPE_DROP_SRC, PIPE_DROP_VC, PIPE_DROP_SINK);
+    tails = pipe_tails_dropped;
+    voids = model_packet_count(PACKETS_VOID, PIPE_DROP_SINK, out_vc);
+    words = ctl.words_on_vc[out_vc];
+    stream = new_packet(PIPE_LA_DROP, 12 * 8 - 3);
+    send(PIPE_DROP_SRC, PIPE_DROP_VC, stream);
+    for (int c = 0; c < 2000 && ctl.words_on_vc[out_vc] == words; c++) @(posedge clk);
+    repeat (attempt) @(posedge clk);
+
+    model_set_uncertain(PIPE_DROP_SINK, 1);
+    ctl.report_lost = 1'b1;
+    ctl.link_req = 1'b0;
+    repeat (30) @(posedge clk);
+    ctl.link_req = 1'b1;
+    wait_port_up(PIPE_DROP_SINK);
+    ctl.report_lost = 1'b0;
+    model_set_uncertain(PIPE_DROP_SINK, 0);
+
+    expect_quiet(what);
+    tmo_check_spills(what);
+    dropped += pipe_tails_dropped - tails;
+    void_ends += model_packet_count(PACKETS_VOID, PIPE_DROP_SINK, out_vc) - voids;
+  end
+
+  $display("PIPE SPILL pipe_spill_dropped_tail: %0d tails dropped at the transmit port, %0d end words void in %0d attempts",
+           dropped, void_ends, PIPE_DROP_TRIES);
+  if (dropped == 0) sb.error("pipe_spill_dropped_tail: no tail was dropped at the transmit port");
+  port_ctl(PIPE_DROP_SRC).pace = 1'b1;
+endtask
+
+// ============================================================================
 // pipe_source_limit
 // ============================================================================
 // Source limits of a few cycles, with the words of each packet spaced at
@@ -1102,6 +1227,8 @@ task automatic run_pipe_test(input string name, output bit handled);
     "pipe_source_limit":      test_pipe_source_limit();
     "pipe_spill_branches_late": test_pipe_spill_branches_late();
     "pipe_spill_port_down":   test_pipe_spill_port_down();
+    "pipe_spill_forgotten":   test_pipe_spill_forgotten();
+    "pipe_spill_dropped_tail": test_pipe_spill_dropped_tail();
     default:                  handled = 1'b0;
   endcase
 endtask
