@@ -274,14 +274,15 @@ module grm_txp
         age_next[v] = second_age[v];
       end
 
-      // The mark slot of a packet that was oldest is reused in the cycle
-      // after its last tail, so it is read only up to then. A flush clears
-      // the marks a cycle after it starts.
+      // The mark of the oldest packet is cleared when the next tail leaves,
+      // so it is read only up to then. The marks are still valid in the
+      // first cycle of a flush.
       mark_ok[v] = (second_age[v] == PKT_LIVE) || at_oldest[v];
     end
   end
 
-  // Peers by input VC and number while kept, then only fewer
+  // Peers are found by input VC and number while kept, and after that
+  // only the ones that leave are dropped
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       for (int unsigned g = 0; g < HOLDERS; g++) begin
