@@ -262,7 +262,7 @@ module tb_txp;
         if (flush_left[p] > 0) open_count[p][v] = 0;
         else if (($urandom % 16) < advance_per_16) open_count[p][v]++;
         seq_state[p].open_seq[v] = seq_of(open_count[p][v]);
-        for (int k = 0; k < PKT_SLOTS; k++) seq_state[p].counted[v][k] = ($urandom % 16) == 0;
+        for (int k = 0; k < PKT_SLOTS; k++) seq_state[p].counted[v][k] = ($urandom % 256) == 0;
       end
     end
   endtask
@@ -283,7 +283,7 @@ module tb_txp;
                      held_peers[c][q*NUM_VCS+w];
           entry.lost = !spare && ($urandom % (q < TEST_PORT ? 8 : 24)) == 0;
           entry.left = entry.lost || (!spare && ($urandom % 48) == 0);
-          if (($urandom % 64) == 0) begin
+          if (($urandom % (q < TEST_PORT ? 24 : 64)) == 0) begin
             int c = $urandom % NUM_VCS;
             entry.held    = 1'b1;
             entry.in_port = second_src[c].in_port;
@@ -301,7 +301,7 @@ module tb_txp;
     // Now and then a lower peer is discarded in the cycle a gone word is
     // decided
     for (int c = 0; c < NUM_VCS; c++) begin
-      if (!late_wait[c] || ($urandom % 2) == 0) continue;
+      if (!late_wait[c] || ($urandom % 4) == 0) continue;
       for (int g = 0; g < TEST_PORT * NUM_VCS; g++) begin
         if (late_peers[c][g]) begin
           peer_in[g/NUM_VCS][g%NUM_VCS].lost = 1'b1;
