@@ -953,6 +953,7 @@ endtask
 // limits. Each packet must count once.
 localparam int PIPE_FORGOTTEN_LATER = 14;
 localparam int PIPE_FORGOTTEN_ALIAS = 7;
+localparam int PIPE_FORGOTTEN_CHECK = 450;
 
 task automatic pipe_forgotten(input int limits[3], input string what);
   int held[3] = '{6, 7, 8};
@@ -968,7 +969,22 @@ task automatic pipe_forgotten(input int limits[3], input string what);
     if (i == PIPE_FORGOTTEN_ALIAS) send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(8, 20));
     else send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(4, 24 + 8 * (i % 3)));
   end
-  repeat ((limits[1] > limits[2] ? limits[1] : limits[2]) + 300) @(posedge clk);
+  // before the first timer expires, both held words are of packets that
+  // their input has forgotten, under one packet number
+  repeat (PIPE_FORGOTTEN_CHECK) @(posedge clk);
+  begin
+    int vc7, vc8;
+    vc7 = model_out_vc(PIPE_SPILL_SRC, PIPE_SPILL_VC, 7);
+    vc8 = model_out_vc(PIPE_SPILL_SRC, PIPE_SPILL_VC, 8);
+    if (!(dut.g_egress[7].u_txp.second_valid[vc7] && dut.g_egress[8].u_txp.second_valid[vc8] &&
+          dut.g_egress[7].u_txp.second_age[vc7] == PKT_GONE &&
+          dut.g_egress[8].u_txp.second_age[vc8] == PKT_GONE &&
+          dut.g_egress[7].u_txp.second_seq[vc7] == dut.g_egress[8].u_txp.second_seq[vc8]))
+      sb.error($sformatf("%s: the second words on <7,%0d> and <8,%0d> are not both held for forgotten packets of one number",
+                         what, vc7, vc8));
+  end
+  repeat ((limits[1] > limits[2] ? limits[1] : limits[2]) + 300 - PIPE_FORGOTTEN_CHECK)
+    @(posedge clk);
 
   foreach (held[i]) if (limits[i] != 0) tmo_unclog(held[i]);
   expect_quiet(what);
@@ -987,11 +1003,11 @@ endtask
 task automatic test_pipe_spill_forgotten();
   cfg_route(PIPE_LA_FORKED, (1 << 6) | (1 << 7), MODE_MCAST, (1 << 6) | (1 << 7));
   cfg_commit();
-  pipe_forgotten('{0, 600, 350}, "pipe_spill_forgotten, later packet discards first");
-  pipe_forgotten('{0, 350, 600}, "pipe_spill_forgotten, multicast discards first");
-  pipe_forgotten('{300, 600, 450}, "pipe_spill_forgotten, later packet between two branches");
-  pipe_forgotten('{450, 450, 300}, "pipe_spill_forgotten, both branches in one cycle");
-  pipe_forgotten('{450, 451, 600}, "pipe_spill_forgotten, both branches in consecutive cycles");
+  pipe_forgotten('{0, 800, 550}, "pipe_spill_forgotten, later packet discards first");
+  pipe_forgotten('{0, 550, 800}, "pipe_spill_forgotten, multicast discards first");
+  pipe_forgotten('{500, 800, 650}, "pipe_spill_forgotten, later packet between two branches");
+  pipe_forgotten('{650, 650, 500}, "pipe_spill_forgotten, both branches in one cycle");
+  pipe_forgotten('{650, 651, 800}, "pipe_spill_forgotten, both branches in consecutive cycles");
 endtask
 
 // ============================================================================
