@@ -15,5 +15,8 @@ bind grm_txp grm_txp_chk #(
     .txp_codec_word        (txp_codec_word),
     .txp_xsch_credit_return(txp_xsch_credit_return),
     .credit_count          (credit_count),
-    .send_onehot           (send_onehot)
+    .send_onehot           (send_onehot),
+    .late_count            (late_count),
+    .late_owed             (late_owed),
+    .late_pick             (late_pick)
 );

@@ -17,7 +17,10 @@ module grm_txp_chk
     input link_word_t                             txp_codec_word,
     input logic       [NUM_VCS-1:0]               txp_xsch_credit_return,
     input logic       [NUM_VCS-1:0][CREDIT_W-1:0] credit_count,
-    input logic       [NUM_VCS-1:0]               send_onehot
+    input logic       [NUM_VCS-1:0]               send_onehot,
+    input logic       [NUM_VCS-1:0]               late_count,
+    input logic       [NUM_VCS-1:0]               late_owed,
+    input logic       [NUM_VCS-1:0]               late_pick
 );
 
   // Checks start one cycle after reset so that rst_n stays a pure async net
@@ -149,5 +152,17 @@ module grm_txp_chk
   assert property (@(posedge clk) disable iff (!active_q || !up_settled)
     (grant.valid && (grant.kind == SLOT_WORD)) |-> !second_owed_q[grant.out_vc])
   else $error("grm_txp %0d: word sent ahead of the second word its VC owes", PORT);
+
+  // ==========================================================================
+  // Counts of forgotten packets
+  // ==========================================================================
+  // Each VC holds one count until it is sent
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_late
+    a_late_not_lost :
+    assert property (@(posedge clk) disable iff (!active_q)
+      late_count[v] |-> !late_owed[v] || late_pick[v])
+    else $error("grm_txp %0d: count of a forgotten packet on VC %0d overwrites an unsent one",
+                PORT, v);
+  end
 
 endmodule
