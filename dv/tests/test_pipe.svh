@@ -1034,13 +1034,14 @@ always @(posedge clk)
     pipe_tails_dropped++;
 
 task automatic test_pipe_spill_dropped_tail();
-  grm_port_ctl ctl;
+  grm_port_ctl ctl, src;
   int dropped, void_ends;
 
   ctl = port_ctl(PIPE_DROP_SINK);
+  src = port_ctl(PIPE_DROP_SRC);
   cfg_route(PIPE_LA_DROP, 1 << PIPE_DROP_SINK, MODE_SINGLE, 0);
   cfg_commit();
-  port_ctl(PIPE_DROP_SRC).pace = 1'b0;
+  src.pace = 1'b0;
   dropped = 0;
   void_ends = 0;
 
@@ -1079,7 +1080,7 @@ task automatic test_pipe_spill_dropped_tail();
   $display("PIPE SPILL pipe_spill_dropped_tail: %0d tails dropped at the transmit port, %0d end words void in %0d attempts",
            dropped, void_ends, PIPE_DROP_TRIES);
   if (dropped == 0) sb.error("pipe_spill_dropped_tail: no tail was dropped at the transmit port");
-  port_ctl(PIPE_DROP_SRC).pace = 1'b1;
+  src.pace = 1'b1;
 endtask
 
 // ============================================================================
