@@ -34,8 +34,10 @@ branch that a codec model held when its link fell is reported to the model,
 which counts its packet as spilled, only in tests that ask for it, because
 the model cannot tell in general which packets a link loss cut before any
 of their words arrived. An end
-word on the transmit pins in the cycle in which ``link_up`` falls is void at
-the codec, and the sent counters of its output VC may include it or not.
+word on the transmit pins in the cycle in which ``link_up`` or ``port_ready``
+falls is void at the codec. The codec model reports it to the model, which
+leaves it out of the sent counters and does not count its packet as spilled
+for it.
 
 The model routes a packet when its first word is accepted. Two cases need
 help from the test, because the model does not see when a connection is
@@ -537,6 +539,22 @@ The top-level tests are listed in the following table.
        is delivered, closed by its sink timer or lost with a second link
        loss. The codec model reports the part of the branch it discards, and
        the packet must count once on the SPILL counters, as in the model.
+   * - ``pipe_spill_forgotten``
+     - A multicast deleted on two clogged outputs holds its second words
+       while fourteen later packets of its input VC leave, so its input
+       forgets it. The eighth of them, deleted to a third clogged output,
+       has the same packet number modulo eight and holds its second word
+       there too. The sink timers discard the held words in five orders,
+       one and two in one cycle included, and each packet must count once
+       on the SPILL counters, as in the model.
+   * - ``pipe_spill_dropped_tail``
+     - A unicast packet of 12 words streams to a port whose link falls at
+       24 swept cycles after its first word reached the codec. Tails granted
+       while the port was up are dropped at the transmit port, and end words
+       on the pins as the link falls are void at the codec. The codec model
+       reports the part it discards, and the SPILL counters must match the
+       model, which counts no packet that lost only a void end word. At
+       least one tail must be dropped at the transmit port.
    * - ``pipe_source_limit``
      - Source limits of 2 to 8 cycles, with the words of a packet spaced
        from one cycle up to the limit on the pins. No packet may be cut.
@@ -1110,7 +1128,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_txp.sv``
      - control
      - ``unit_txp``
-     - Killed by a check of the testbench: 584 words charged and 582 sent on VC 4 at cycle 7,424
+     - Killed by a check of the testbench: 623 words charged and 622 sent on VC 4 at cycle 7,375
    * - M02
      - ``grm_ibuf_space.sv``
      - control
@@ -1120,7 +1138,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_free.sv``
      - control
      - ``unit_ibuf``
-     - Killed by a check of the testbench: an unexpected integrity error at cycle 14,517
+     - Killed by a check of the testbench: an unexpected integrity error at cycle 14,467
    * - M04
      - ``grm_ibuf_free.sv``
      - control
@@ -1135,12 +1153,12 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_txp.sv``
      - control
      - ``unit_txp``
-     - Killed by a check of the testbench: a statistics event for a word on VC 4 at cycle 8
+     - Killed by a check of the testbench: a statistics event for a word on VC 2 at cycle 5
    * - M08
      - ``grm_txp.sv``
      - control
      - ``unit_txp``
-     - Killed by a check of the testbench: a word charged and not sent on VC 4 at cycle 8
+     - Killed by a check of the testbench: a word charged and not sent on VC 2 at cycle 5
    * - M10
      - ``grm_secded_enc.sv``
      - data
@@ -1225,7 +1243,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: 108 spilled packets counted on VC 1 where 113 are due
+     - Killed by a check of the testbench: 155 spilled packets counted on VC 0 where 156 are due
    * - M34
      - ``grm_cfg_inband.sv``
      - data
@@ -1255,7 +1273,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_lists.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: a link error not reported once at cycle 16,246
+     - Killed by a check of the testbench: a link error not reported once at cycle 16,243
 
 Matcher Pipeline Faults
 -----------------------
@@ -1328,9 +1346,9 @@ as for the drawn table. The faults are given in the following table.
      - ``pipe_bare_eep``
    * - P11
      - ``grm_txp.sv``
-     - An output holding a second word of a packet past its mark ignores
-       another output's report of that packet
-     - ``pipe_spill_branches_late``
+     - An output holding a second word of a forgotten packet ignores the
+       discard of a peer that holds another second word of that packet
+     - ``pipe_spill_branches_late``, ``pipe_spill_forgotten``
    * - P12
      - ``grm_txp.sv``
      - A second word dropped when the port goes down is not reported to the
@@ -1338,16 +1356,23 @@ as for the drawn table. The faults are given in the following table.
      - ``pipe_spill_port_down``
    * - P13
      - ``grm_txp.sv``
-     - A second word of a packet past its mark is not reported
-     - ``pipe_spill_branches_late``
+     - A second word of a forgotten packet that was already counted is
+       counted again when it is discarded
+     - ``pipe_spill_branches_late``, ``pipe_spill_forgotten``
    * - P14
      - ``grm_xsch.sv``
      - The owed-EEP hold does not reach the allocator
      - ``pipe_many_closes``
+   * - P15
+     - ``grm_txp.sv``
+     - A word dropped with its port is not reported to the spill count
+     - ``pipe_spill_dropped_tail``
 
 Rows P01 to P04 were run on the RTL of commit 970b115 and rows P09, P11 and
-P12 on commit bb2e75e, each on seed 1. The other rows have not been run. The
-results are given in the following table.
+P12 on commit bb2e75e, each on seed 1. P11 and P13 were rewritten for the
+transmit port's count of forgotten packets after that run, so the result of
+P11 below is that of its earlier fault. The other rows have not been run.
+The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
