@@ -271,13 +271,14 @@ Checks Not Yet in CI
 ====================
 
 The deliberate test bugs of the matcher pipeline tests run outside CI (see
-the verification plan, section Matcher Pipeline Faults). P12 and the
-earlier P01 and P02 are caught. P03 cannot be caught at the ports within
-the specification's bounds, P04, P09 and P11 survive their tests, and P05 to
-P08, P10, P13 and P14 have not been run, so ``pipe_flush_waiting``,
-``pipe_bare_eep``, ``pipe_many_closes``, ``pipe_spill_branches_late`` and the
-three ``pipe_cut_pending`` tests are not yet shown to fail on a fault of
-their own logic, nor are the strengthened source and cut tests.
+the verification plan, section Matcher Pipeline Faults). P01, P02 and P12
+were caught on earlier RTL, and P03 cannot be caught at the ports within the
+specification's bounds. P04, P09 and P11 survived their tests on earlier RTL,
+and their tests have been changed for them since. No row from P04 to P18 has
+been run on the RTL and tests of this release, so none of the tests that
+these rows name, among them ``pipe_cut_alternate``, ``pipe_flush_waiting``,
+``pipe_bare_eep``, ``pipe_many_closes`` and the three ``pipe_cut_pending``
+tests, is yet shown to fail on a fault of its own logic.
 
 ``make pnr``, ``make gates``, ``make synth`` and the performance figures run
 outside CI. The Verilator lint of the build with the bound checkers is not

@@ -1285,8 +1285,9 @@ hand in the logic that its tests are about, and names the tests that must
 catch it. The rows are run outside ``make mutants`` and CI, because every
 row needs a top-level build of its own, by
 ``scripts/mutant_run.sh -t dv/mutants/pipe_mutants.tsv``, which builds each
-fault once in a copy and runs every test of its row on seed 1. A catch counts
-as for the drawn table. The faults are given in the following table.
+fault once in a copy and runs every test of its row on seed 1. A row is
+caught on the same terms as in section Deliberate Test Faults. The faults are
+given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1316,8 +1317,9 @@ as for the drawn table. The faults are given in the following table.
      - ``grm_xsch.sv``
      - A close or a port going down no longer kills the final grant that
        it meets
-     - ``pipe_inflight_cut``, ``pipe_down_inflight``,
-       ``pipe_abort_inflight``, ``pipe_flush_waiting``, ``pipe_stress``
+     - ``pipe_cut_alternate``, ``pipe_inflight_cut``,
+       ``pipe_down_inflight``, ``pipe_abort_inflight``,
+       ``pipe_flush_waiting``, ``pipe_stress``
    * - P05
      - ``grm_txp.sv``
      - A second word discarded by a close is not reported to the spill
@@ -1364,6 +1366,21 @@ as for the drawn table. The faults are given in the following table.
      - The owed-EEP hold does not reach the allocator
      - ``pipe_many_closes``
    * - P15
+     - ``grm_xsch.sv``
+     - A port going down no longer cancels a grant at the commit, where
+       only a close still does
+     - ``pipe_cut_pending_down``
+   * - P16
+     - ``grm_txp.sv``
+     - The transmit port keeps sending granted words for one cycle after
+       its port is disabled
+     - ``pipe_cut_pending_disable``
+   * - P17
+     - ``grm_xsch.sv``
+     - A sink close no longer cancels a grant at the commit, where only a
+       port going down still does
+     - ``pipe_cut_pending_close``
+   * - P18
      - ``grm_txp.sv``
      - A word dropped with its port is not reported to the spill count
      - ``pipe_spill_dropped_tail``
@@ -1371,8 +1388,9 @@ as for the drawn table. The faults are given in the following table.
 Rows P01 to P04 were run on the RTL of commit 970b115 and rows P09, P11 and
 P12 on commit bb2e75e, each on seed 1. P11 and P13 were rewritten for the
 transmit port's count of forgotten packets after that run, so the result of
-P11 below is that of its earlier fault. The other rows have not been run.
-The results are given in the following table.
+P11 below is that of its earlier fault. The other rows have not been run,
+and no row has been run on the RTL and tests of this release. The earlier
+results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1417,11 +1435,12 @@ specification lets the timer run while branches wait for a word that
 another branch took, so the fault never cuts earlier than the specification
 allows, and no test built on the specification's bounds can catch it. P04 is
 masked for unicast traffic to one port, because the commit tests the port
-again, and it shows when one VC sends short packets alternately to two
-ports while the first of them is cut, which no test does yet. P09 needs
-``pipe_many_closes`` to require exactly five closed packets instead of five
-to seven, and P11 needs the two outputs of ``pipe_spill_branches_late`` to
-be released some cycles apart.
+again. It shows when one VC sends short packets alternately to two ports
+while the first of them is cut, as ``pipe_cut_alternate`` now does, where a
+grant to the second port behind a killed one would be sent out of order.
+``pipe_many_closes`` now requires exactly five closed packets, where P09
+closes seven, and the two outputs of ``pipe_spill_branches_late`` now get
+their credits back as far apart as their timers.
 
 The tests of the source timer and of cuts were strengthened after these
 runs and have not been run against the faults since. ``pipe_source_limit``
