@@ -271,14 +271,13 @@ Checks Not Yet in CI
 ====================
 
 The deliberate test bugs of the matcher pipeline tests run outside CI (see
-the verification plan, section Matcher Pipeline Faults). P01, P02 and P12
-were caught on earlier RTL, and P03 cannot be caught at the ports within the
-specification's bounds. P04, P09 and P11 survived their tests on earlier RTL,
-and their tests have been changed for them since. No row from P04 to P18 has
-been run on the RTL and tests of this release, so none of the tests that
-these rows name, among them ``pipe_cut_alternate``, ``pipe_flush_waiting``,
-``pipe_bare_eep``, ``pipe_many_closes`` and the three ``pipe_cut_pending``
-tests, is yet shown to fail on a fault of its own logic.
+the verification plan, section Matcher Pipeline Faults). P04 survives every
+test of its row, among them ``pipe_cut_alternate``, and P17 survives
+``pipe_cut_pending_close``, so neither test is yet shown to fail on a fault
+of its own logic. P03 cannot be caught at the ports within the
+specification's bounds, P18 has not been run, and the other rows are caught.
+The rows were run from one build with every fault behind its own plusarg,
+not by ``scripts/mutant_run.sh`` with a build for each row.
 
 ``make pnr``, ``make gates``, ``make synth`` and the performance figures run
 outside CI. The Verilator lint of the build with the bound checkers is not

@@ -1385,12 +1385,18 @@ given in the following table.
      - A word dropped with its port is not reported to the spill count
      - ``pipe_spill_dropped_tail``
 
-Rows P01 to P04 were run on the RTL of commit 970b115 and rows P09, P11 and
-P12 on commit bb2e75e, each on seed 1. P11 and P13 were rewritten for the
-transmit port's count of forgotten packets after that run, so the result of
-P11 below is that of its earlier fault. The other rows have not been run,
-and no row has been run on the RTL and tests of this release. The earlier
-results are given in the following table.
+Rows P04 to P17 were run on the RTL and tests of this release, each test
+on seed 1. Because every top-level build takes most of an hour, they were
+run from one build of a copy that holds the faults of all these rows,
+each switched on only by its own plusarg (``+grm_mutant=N`` for row PN)
+and off otherwise, where ``scripts/mutant_run.sh`` builds one copy for each
+row. With no fault switched on, that build passed ``pipe_many_closes``,
+``pipe_cut_alternate``, ``pipe_flush_waiting``, ``pipe_bare_eep``,
+``pipe_repeated_close``, ``pipe_stall_rate`` and the four tests
+``pipe_spill_branches_late``, ``pipe_spill_second_word``,
+``pipe_spill_interleaved`` and ``pipe_spill_port_down``. Rows P01 to
+P03 were run by the script on the RTL of commit 970b115, and P18 has not
+been run. The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1405,8 +1411,8 @@ results are given in the following table.
        port's checker (a word sent without a codec credit)
      - ``pipe_short_contention``
    * - P02
-     - ``pipe_repeated_close``, by the scoreboard (16 bytes + EEP on <6,3>
-       that match no expected packet, cycle 5,431)
+     - ``pipe_repeated_close``, by the scoreboard (16 bytes + EEP on
+       <6,3> that match no expected packet, cycle 5,431)
      - ``pipe_deleted_straight``, ``pipe_short_contention``,
        ``pipe_spill_second_word``
    * - P03
@@ -1414,18 +1420,67 @@ results are given in the following table.
      - ``pipe_source_limit``, ``pipe_source_run``
    * - P04
      - none
-     - ``pipe_inflight_cut``, ``pipe_down_inflight``,
-       ``pipe_abort_inflight``, ``pipe_flush_waiting``, ``pipe_stress``
-   * - P09
-     - none (seven of twelve owners closed, five without the fault)
-     - ``pipe_many_closes``
-   * - P11
+     - ``pipe_cut_alternate``, ``pipe_inflight_cut``,
+       ``pipe_down_inflight``, ``pipe_abort_inflight``,
+       ``pipe_flush_waiting``, ``pipe_stress``
+   * - P05
+     - ``pipe_spill_second_word`` (spill counter of <1,2> reads 0,
+       expected 1, cycle 624) and ``pipe_spill_interleaved`` (spill
+       counter of <1,5> reads 1, expected 3, cycle 882), each by its
+       counter check
      - none
-     - ``pipe_spill_branches_late``
+   * - P06
+     - ``pipe_flush_waiting``, by the assertion ``a_flush_drops`` of the
+       connection allocator's checker (a flushed port kept a waiting
+       request or a reservation)
+     - none
+   * - P07
+     - ``pipe_stall_rate`` and ``pipe_repeated_close``, each by the
+       assertion ``a_credit_not_negative`` of the transmit port's
+       checker
+     - none
+   * - P08
+     - ``pipe_deleted_heads``, ``pipe_credit_stream`` and
+       ``pipe_deleted_straight``, each by the scoreboard's end check
+       (82, 1 and 6 packets still expected at cycles 101,663, 55,787 and
+       100,215)
+     - none
+   * - P09
+     - ``pipe_many_closes``, by its count of closed owners (7 of 12
+       closed, expected 5, cycle 2,695)
+     - none
+   * - P10
+     - ``pipe_bare_eep``, by its EEP count (no EEP on <6,3> for one
+       closed packet, cycle 406)
+     - none
+   * - P11
+     - ``pipe_spill_branches_late``, by its counter check (spill counter
+       of <1,5> reads 3, expected 2, cycle 2,001)
+     - ``pipe_spill_forgotten``
    * - P12
      - ``pipe_spill_port_down``, by its counter check (spill counter of
        <1,5> reads 0, expected 1, cycle 754)
      - none
+   * - P13
+     - ``pipe_spill_branches_late``, by its counter check (spill counter
+       of <1,5> reads 3, expected 2, cycle 2,001)
+     - ``pipe_spill_forgotten``
+   * - P14
+     - ``pipe_many_closes``, by its count of closed owners (12 of 12
+       closed, expected 5, cycle 2,695)
+     - none
+   * - P15
+     - ``pipe_cut_pending_down``, by the assertion ``a_slot_port_up`` of
+       the matcher's checker (output 5 granted while down)
+     - none
+   * - P16
+     - ``pipe_cut_pending_disable``, by the assertion ``a_send_port_up``
+       of the transmit port's checker (a word sent while the port is
+       down)
+     - none
+   * - P17
+     - none
+     - ``pipe_cut_pending_close``, and also ``pipe_cut_alternate``
 
 For a unicast VC, P03 changes nothing: a grant in flight names a word that
 the rest of the run condition already counts as held. It differs only for a
@@ -1435,15 +1490,15 @@ specification lets the timer run while branches wait for a word that
 another branch took, so the fault never cuts earlier than the specification
 allows, and no test built on the specification's bounds can catch it. P04 is
 masked for unicast traffic to one port, because the commit tests the port
-again. It shows when one VC sends short packets alternately to two ports
-while the first of them is cut, as ``pipe_cut_alternate`` now does, where a
-grant to the second port behind a killed one would be sent out of order.
-``pipe_many_closes`` now requires exactly five closed packets, where P09
-closes seven, and the two outputs of ``pipe_spill_branches_late`` now get
-their credits back as far apart as their timers.
+again. It was expected to show when one VC sends short packets alternately
+to two ports while the first of them is cut, as ``pipe_cut_alternate``
+does, but it survives that test as well, and the reason has not been found.
+P17 survives both ``pipe_cut_pending_close`` and ``pipe_cut_alternate``, and
+whether it can be seen at the ports at all is not yet known. Both need a
+sharper test or a fault of their own logic that the tests can reach.
 
-The tests of the source timer and of cuts were strengthened after these
-runs and have not been run against the faults since. ``pipe_source_limit``
+The tests of the source timer were strengthened after the runs of P03 and
+have not been run against it since. ``pipe_source_limit``
 also runs a source limit of one cycle with packets sent back to back, where
 any cut is an error. The source sweep of ``pipe_inflight_cut`` requires a
 cut once the next word arrives more than the limit plus one cycle after the
