@@ -474,10 +474,8 @@ findings are listed in the following table.
      - The matcher of this release lets no pending VC request, so no grant
        is formed on an undecided earlier grant, and a hit cancels every
        grant in flight on its port and every later grant of each VC so hit.
-       ``pipe_cut_pending_down`` and ``pipe_cut_pending_close`` pass, and
-       ``pipe_cut_pending_disable`` fails on a sent counter (see the
-       known-issues list). A matcher with early requests was built and not
-       taken in
+       The three ``pipe_cut_pending`` tests pass. A matcher with early
+       requests was built and not taken in
    * - PR-4
      - Both banks fill together, each with as many free words as credited
        writes outstanding, so reads are held back from both. Once the

@@ -1331,7 +1331,8 @@ A packet is received when its end marker is written into the buffer, so packets
 that the router ends itself with EEP are counted as received and as EEP, and a
 discarded empty packet is not. A packet is sent when its end marker leaves on
 the output VC, an owed EEP included. An end marker on the transmit pins in the
-cycle ``link_up`` falls is void at the codec and is not counted.
+cycle ``link_up`` or ``port_ready`` falls is void at the codec and is not
+counted.
 
 A counter read returns every event up to the first cycle of its access phase,
 with ``PREADY`` low for four cycles. After reset the counters are cleared by a

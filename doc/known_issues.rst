@@ -49,20 +49,6 @@ The gaps that remain are listed in the following table.
        source that stops while such a branch waits more than about twelve
        cycles for credit could then be released later than its timeout plus
        16 cycles. No test produces this.
-   * - Spill count of a discarded second word
-     - Each input VC numbers its packets modulo eight in the order their
-       tails leave the window. A packet eight numbers newer that discards a
-       second word late is taken for the older one, so when an older packet
-       still holds a second word at another output (an output VC waiting
-       for credit while 13 or more later packets of its input VC leave), its
-       own discard is not counted. No test produces this.
-   * - Spill count of a word dropped with its port
-     - A slot committed while its output port was up is dropped at the
-       transmit port if the port falls before the slot leaves. A tail
-       dropped this way belongs to a packet that the input buffer has
-       already released, so the packet is not counted as spilled unless it
-       loses another word. The model does not count link losses in random
-       traffic, so no test checks it.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
@@ -115,13 +101,6 @@ list stays current. A name without a seed covers every seed of the test.
        output word of a deleted tail is paid through the whole matcher
        pipeline before the next head may use the output VC. From four words
        on, packets without such a tail reach one word per cycle.
-   * - ``known-fail:pipe_cut_pending_disable``
-     - All deliveries match the model, but at the end of the test the
-       packets-sent counter of <5,6> reads 412 where the model has 411
-       (cycle 128,614). A tail word on the transmit pins in the cycle that
-       ``port_ready`` falls is void at the codec, and the test may not yet
-       allow the counter to include it, as the link-loss tests do. The cause
-       has not been traced.
    * - ``known-fail:pipe_stress:11``
      - Every delivery and every counter matches the model in all eight
        rounds, but the random source and sink limits of this seed never
@@ -273,10 +252,12 @@ Checks Not Yet in CI
 The deliberate test bugs of the matcher pipeline tests run outside CI (see
 the verification plan, section Matcher Pipeline Faults). P12 and the
 earlier P01 and P02 are caught. P03 cannot be caught at the ports within
-the specification's bounds, P04, P09 and P11 survive their tests, and P05 to
-P08, P10, P13 and P14 have not been run, so ``pipe_flush_waiting``,
-``pipe_bare_eep``, ``pipe_many_closes``, ``pipe_spill_branches_late`` and the
-three ``pipe_cut_pending`` tests are not yet shown to fail on a fault of
+the specification's bounds, P04 and P09 survive their tests, P11 survived in
+its earlier form, and P05 to P08, P10, P13 to P15 and the rewritten P11
+have not been run, so ``pipe_flush_waiting``,
+``pipe_bare_eep``, ``pipe_many_closes``, ``pipe_spill_branches_late``,
+``pipe_spill_forgotten``, ``pipe_spill_dropped_tail`` and the three
+``pipe_cut_pending`` tests are not yet shown to fail on a fault of
 their own logic, nor are the strengthened source and cut tests.
 
 ``make pnr``, ``make gates``, ``make synth`` and the performance figures run
