@@ -49,20 +49,6 @@ The gaps that remain are listed in the following table.
        source that stops while such a branch waits more than about twelve
        cycles for credit could then be released later than its timeout plus
        16 cycles. No test produces this.
-   * - Spill count of a discarded second word
-     - Each input VC numbers its packets modulo eight in the order their
-       tails leave the window. A packet eight numbers newer that discards a
-       second word late is taken for the older one, so when an older packet
-       still holds a second word at another output (an output VC waiting
-       for credit while 13 or more later packets of its input VC leave), its
-       own discard is not counted. No test produces this.
-   * - Spill count of a word dropped with its port
-     - A slot committed while its output port was up is dropped at the
-       transmit port if the port falls before the slot leaves. A tail
-       dropped this way belongs to a packet that the input buffer has
-       already released, so the packet is not counted as spilled unless it
-       loses another word. The model does not count link losses in random
-       traffic, so no test checks it.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
@@ -115,13 +101,6 @@ list stays current. A name without a seed covers every seed of the test.
        output word of a deleted tail is paid through the whole matcher
        pipeline before the next head may use the output VC. From four words
        on, packets without such a tail reach one word per cycle.
-   * - ``known-fail:pipe_cut_pending_disable``
-     - All deliveries match the model, but at the end of the test the
-       packets-sent counter of <5,6> reads 412 where the model has 411
-       (cycle 128,614). A tail word on the transmit pins in the cycle that
-       ``port_ready`` falls is void at the codec, and the test may not yet
-       allow the counter to include it, as the link-loss tests do. The cause
-       has not been traced.
    * - ``known-fail:pipe_stress:11``
      - Every delivery and every counter matches the model in all eight
        rounds, but the random source and sink limits of this seed never
