@@ -639,7 +639,9 @@ including the packet's end marker without sending them. Spilled words are
 freed at least one word every two cycles and their credits are returned to the
 codec. A packet counts once as spilled at its input <port,VC> when it is
 discarded whole at its lookup or when any of its words is discarded for any
-branch.
+branch. An end word that is void at the codec because the port fell while it
+was on the transmit pins was not discarded by the router, so a packet that
+loses only that word is not counted as spilled.
 
 Port disable and flush
 ----------------------
@@ -1329,7 +1331,8 @@ A packet is received when its end marker is written into the buffer, so packets
 that the router ends itself with EEP are counted as received and as EEP, and a
 discarded empty packet is not. A packet is sent when its end marker leaves on
 the output VC, an owed EEP included. An end marker on the transmit pins in the
-cycle ``link_up`` falls is void at the codec and is not counted.
+cycle ``link_up`` or ``port_ready`` falls is void at the codec and is not
+counted.
 
 A counter read returns every event up to the first cycle of its access phase,
 with ``PREADY`` low for four cycles. After reset the counters are cleared by a

@@ -34,8 +34,10 @@ branch that a codec model held when its link fell is reported to the model,
 which counts its packet as spilled, only in tests that ask for it, because
 the model cannot tell in general which packets a link loss cut before any
 of their words arrived. An end
-word on the transmit pins in the cycle in which ``link_up`` falls is void at
-the codec, and the sent counters of its output VC may include it or not.
+word on the transmit pins in the cycle in which ``link_up`` or ``port_ready``
+falls is void at the codec. The codec model reports it to the model, which
+leaves it out of the sent counters and does not count its packet as spilled
+for it.
 
 The model routes a packet when its first word is accepted. Two cases need
 help from the test, because the model does not see when a connection is
@@ -537,6 +539,22 @@ The top-level tests are listed in the following table.
        is delivered, closed by its sink timer or lost with a second link
        loss. The codec model reports the part of the branch it discards, and
        the packet must count once on the SPILL counters, as in the model.
+   * - ``pipe_spill_forgotten``
+     - A multicast deleted on two clogged outputs holds its second words
+       while fourteen later packets of its input VC leave, so its input
+       forgets it. The eighth of them, deleted to a third clogged output,
+       has the same packet number modulo eight and holds its second word
+       there too. The sink timers discard the held words in five orders,
+       one and two in one cycle included, and each packet must count once
+       on the SPILL counters, as in the model.
+   * - ``pipe_spill_dropped_tail``
+     - A unicast packet of 12 words streams to a port whose link falls at
+       24 swept cycles after its first word reached the codec. Tails granted
+       while the port was up are dropped at the transmit port, and end words
+       on the pins as the link falls are void at the codec. The codec model
+       reports the part it discards, and the SPILL counters must match the
+       model, which counts no packet that lost only a void end word. At
+       least one tail must be dropped at the transmit port.
    * - ``pipe_source_limit``
      - Source limits of 2 to 8 cycles, with the words of a packet spaced
        from one cycle up to the limit on the pins. No packet may be cut.
@@ -1112,7 +1130,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_txp.sv``
      - control
      - ``unit_txp``
-     - Killed by a check of the testbench: 584 words charged and 582 sent on VC 4 at cycle 7,424
+     - Killed by a check of the testbench: 623 words charged and 622 sent on VC 4 at cycle 7,375
    * - M02
      - ``grm_ibuf_space.sv``
      - control
@@ -1122,7 +1140,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_free.sv``
      - control
      - ``unit_ibuf``
-     - Killed by a check of the testbench: an unexpected integrity error at cycle 14,517
+     - Killed by a check of the testbench: an unexpected integrity error at cycle 14,467
    * - M04
      - ``grm_ibuf_free.sv``
      - control
@@ -1137,12 +1155,12 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_txp.sv``
      - control
      - ``unit_txp``
-     - Killed by a check of the testbench: a statistics event for a word on VC 4 at cycle 8
+     - Killed by a check of the testbench: a statistics event for a word on VC 2 at cycle 5
    * - M08
      - ``grm_txp.sv``
      - control
      - ``unit_txp``
-     - Killed by a check of the testbench: a word charged and not sent on VC 4 at cycle 8
+     - Killed by a check of the testbench: a word charged and not sent on VC 2 at cycle 5
    * - M10
      - ``grm_secded_enc.sv``
      - data
@@ -1227,7 +1245,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: 108 spilled packets counted on VC 1 where 113 are due
+     - Killed by a check of the testbench: 155 spilled packets counted on VC 0 where 156 are due
    * - M34
      - ``grm_cfg_inband.sv``
      - data
@@ -1257,7 +1275,7 @@ run on the RTL of this release by ``make mutants``, each on seed 1.
      - ``grm_ibuf_lists.sv``
      - data
      - ``unit_ibuf``
-     - Killed by a check of the testbench: a link error not reported once at cycle 16,246
+     - Killed by a check of the testbench: a link error not reported once at cycle 16,243
 
 Matcher Pipeline Faults
 -----------------------
@@ -1269,8 +1287,9 @@ hand in the logic that its tests are about, and names the tests that must
 catch it. The rows are run outside ``make mutants`` and CI, because every
 row needs a top-level build of its own, by
 ``scripts/mutant_run.sh -t dv/mutants/pipe_mutants.tsv``, which builds each
-fault once in a copy and runs every test of its row on seed 1. A catch counts
-as for the drawn table. The faults are given in the following table.
+fault once in a copy and runs every test of its row on seed 1. A row is
+caught on the same terms as in section Deliberate Test Faults. The faults are
+given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1300,8 +1319,9 @@ as for the drawn table. The faults are given in the following table.
      - ``grm_xsch.sv``
      - A close or a port going down no longer kills the final grant that
        it meets
-     - ``pipe_inflight_cut``, ``pipe_down_inflight``,
-       ``pipe_abort_inflight``, ``pipe_flush_waiting``, ``pipe_stress``
+     - ``pipe_cut_alternate``, ``pipe_inflight_cut``,
+       ``pipe_down_inflight``, ``pipe_abort_inflight``,
+       ``pipe_flush_waiting``, ``pipe_stress``
    * - P05
      - ``grm_txp.sv``
      - A second word discarded by a close is not reported to the spill
@@ -1330,9 +1350,9 @@ as for the drawn table. The faults are given in the following table.
      - ``pipe_bare_eep``
    * - P11
      - ``grm_txp.sv``
-     - An output holding a second word of a packet past its mark ignores
-       another output's report of that packet
-     - ``pipe_spill_branches_late``
+     - An output holding a second word of a forgotten packet ignores the
+       discard of a peer that holds another second word of that packet
+     - ``pipe_spill_branches_late``, ``pipe_spill_forgotten``
    * - P12
      - ``grm_txp.sv``
      - A second word dropped when the port goes down is not reported to the
@@ -1340,16 +1360,45 @@ as for the drawn table. The faults are given in the following table.
      - ``pipe_spill_port_down``
    * - P13
      - ``grm_txp.sv``
-     - A second word of a packet past its mark is not reported
-     - ``pipe_spill_branches_late``
+     - A second word of a forgotten packet that was already counted is
+       counted again when it is discarded
+     - ``pipe_spill_branches_late``, ``pipe_spill_forgotten``
    * - P14
      - ``grm_xsch.sv``
      - The owed-EEP hold does not reach the allocator
      - ``pipe_many_closes``
+   * - P15
+     - ``grm_xsch.sv``
+     - A port going down no longer cancels a grant at the commit, where
+       only a close still does
+     - ``pipe_cut_pending_down``
+   * - P16
+     - ``grm_txp.sv``
+     - The transmit port keeps sending granted words for one cycle after
+       its port is disabled
+     - ``pipe_cut_pending_disable``
+   * - P17
+     - ``grm_xsch.sv``
+     - A sink close no longer cancels a grant at the commit, where only a
+       port going down still does
+     - ``pipe_cut_pending_close``
+   * - P18
+     - ``grm_txp.sv``
+     - A word dropped with its port is not reported to the spill count
+     - ``pipe_spill_dropped_tail``
 
-Rows P01 to P04 were run on the RTL of commit 970b115 and rows P09, P11 and
-P12 on commit bb2e75e, each on seed 1. The other rows have not been run. The
-results are given in the following table.
+Rows P04 to P17 were run on the RTL and tests of this release, each test
+on seed 1. Because every top-level build takes most of an hour, they were
+run from one build of a copy that holds the faults of all these rows,
+each switched on only by its own plusarg (``+grm_mutant=N`` for row PN)
+and off otherwise, where ``scripts/mutant_run.sh`` builds one copy for each
+row. With no fault switched on, that build passed ``pipe_many_closes``,
+``pipe_cut_alternate``, ``pipe_flush_waiting``, ``pipe_bare_eep``,
+``pipe_repeated_close``, ``pipe_stall_rate`` and the four tests
+``pipe_spill_branches_late``, ``pipe_spill_second_word``,
+``pipe_spill_interleaved`` and ``pipe_spill_port_down``. Rows P01 to
+P03 were run by the script on the RTL of commit 970b115, and P18 has not
+been run. The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1364,8 +1413,8 @@ results are given in the following table.
        port's checker (a word sent without a codec credit)
      - ``pipe_short_contention``
    * - P02
-     - ``pipe_repeated_close``, by the scoreboard (16 bytes + EEP on <6,3>
-       that match no expected packet, cycle 5,431)
+     - ``pipe_repeated_close``, by the scoreboard (16 bytes + EEP on
+       <6,3> that match no expected packet, cycle 5,431)
      - ``pipe_deleted_straight``, ``pipe_short_contention``,
        ``pipe_spill_second_word``
    * - P03
@@ -1373,18 +1422,67 @@ results are given in the following table.
      - ``pipe_source_limit``, ``pipe_source_run``
    * - P04
      - none
-     - ``pipe_inflight_cut``, ``pipe_down_inflight``,
-       ``pipe_abort_inflight``, ``pipe_flush_waiting``, ``pipe_stress``
-   * - P09
-     - none (seven of twelve owners closed, five without the fault)
-     - ``pipe_many_closes``
-   * - P11
+     - ``pipe_cut_alternate``, ``pipe_inflight_cut``,
+       ``pipe_down_inflight``, ``pipe_abort_inflight``,
+       ``pipe_flush_waiting``, ``pipe_stress``
+   * - P05
+     - ``pipe_spill_second_word`` (spill counter of <1,2> reads 0,
+       expected 1, cycle 624) and ``pipe_spill_interleaved`` (spill
+       counter of <1,5> reads 1, expected 3, cycle 882), each by its
+       counter check
      - none
-     - ``pipe_spill_branches_late``
+   * - P06
+     - ``pipe_flush_waiting``, by the assertion ``a_flush_drops`` of the
+       connection allocator's checker (a flushed port kept a waiting
+       request or a reservation)
+     - none
+   * - P07
+     - ``pipe_stall_rate`` and ``pipe_repeated_close``, each by the
+       assertion ``a_credit_not_negative`` of the transmit port's
+       checker
+     - none
+   * - P08
+     - ``pipe_deleted_heads``, ``pipe_credit_stream`` and
+       ``pipe_deleted_straight``, each by the scoreboard's end check
+       (82, 1 and 6 packets still expected at cycles 101,663, 55,787 and
+       100,215)
+     - none
+   * - P09
+     - ``pipe_many_closes``, by its count of closed owners (7 of 12
+       closed, expected 5, cycle 2,695)
+     - none
+   * - P10
+     - ``pipe_bare_eep``, by its EEP count (no EEP on <6,3> for one
+       closed packet, cycle 406)
+     - none
+   * - P11
+     - ``pipe_spill_branches_late``, by its counter check (spill counter
+       of <1,5> reads 3, expected 2, cycle 2,001)
+     - ``pipe_spill_forgotten``
    * - P12
      - ``pipe_spill_port_down``, by its counter check (spill counter of
        <1,5> reads 0, expected 1, cycle 754)
      - none
+   * - P13
+     - ``pipe_spill_branches_late``, by its counter check (spill counter
+       of <1,5> reads 3, expected 2, cycle 2,001)
+     - ``pipe_spill_forgotten``
+   * - P14
+     - ``pipe_many_closes``, by its count of closed owners (12 of 12
+       closed, expected 5, cycle 2,695)
+     - none
+   * - P15
+     - ``pipe_cut_pending_down``, by the assertion ``a_slot_port_up`` of
+       the matcher's checker (output 5 granted while down)
+     - none
+   * - P16
+     - ``pipe_cut_pending_disable``, by the assertion ``a_send_port_up``
+       of the transmit port's checker (a word sent while the port is
+       down)
+     - none
+   * - P17
+     - none
+     - ``pipe_cut_pending_close``, and also ``pipe_cut_alternate``
 
 For a unicast VC, P03 changes nothing: a grant in flight names a word that
 the rest of the run condition already counts as held. It differs only for a
@@ -1394,14 +1492,15 @@ specification lets the timer run while branches wait for a word that
 another branch took, so the fault never cuts earlier than the specification
 allows, and no test built on the specification's bounds can catch it. P04 is
 masked for unicast traffic to one port, because the commit tests the port
-again, and it shows when one VC sends short packets alternately to two
-ports while the first of them is cut, which no test does yet. P09 needs
-``pipe_many_closes`` to require exactly five closed packets instead of five
-to seven, and P11 needs the two outputs of ``pipe_spill_branches_late`` to
-be released some cycles apart.
+again. It was expected to show when one VC sends short packets alternately
+to two ports while the first of them is cut, as ``pipe_cut_alternate``
+does, but it survives that test as well, and the reason has not been found.
+P17 survives both ``pipe_cut_pending_close`` and ``pipe_cut_alternate``, and
+whether it can be seen at the ports at all is not yet known. Both need a
+sharper test or a fault of their own logic that the tests can reach.
 
-The tests of the source timer and of cuts were strengthened after these
-runs and have not been run against the faults since. ``pipe_source_limit``
+The tests of the source timer were strengthened after the runs of P03 and
+have not been run against it since. ``pipe_source_limit``
 also runs a source limit of one cycle with packets sent back to back, where
 any cut is an error. The source sweep of ``pipe_inflight_cut`` requires a
 cut once the next word arrives more than the limit plus one cycle after the

@@ -611,7 +611,6 @@ endtask
 // owed until the output VC takes no new owner. Once credits return, every
 // closed packet must end with its own EEP and the others arrive whole.
 localparam int PIPE_EEP_HOLD = 5;
-localparam int PIPE_EEP_MOST = 7;
 
 task automatic pipe_closes(input int packets, input string what);
   localparam int HELD  = 6;
@@ -619,7 +618,7 @@ task automatic pipe_closes(input int packets, input string what);
   localparam int LIMIT = 40;
   int sources[8] = '{1, 2, 3, 4, 5, 7, 8, 9};
   int spilled_before[8];
-  int eeps, cuts, spilled, fewest, most;
+  int eeps, cuts, spilled, expected;
   longint start, released;
 
   cfg_route(PIPE_LA_WHOLE, 1 << HELD, MODE_SINGLE, 0);
@@ -663,15 +662,15 @@ task automatic pipe_closes(input int packets, input string what);
       spilled = total;
     end
   end
-  // An output VC that owes five EEPs takes no new owner, so five owners are
-  // closed without credit, up to seven with owners taken on in flight, and
-  // the packets after them wait whole for the credits
-  fewest = packets < PIPE_EEP_HOLD ? packets : PIPE_EEP_HOLD;
-  most   = packets < PIPE_EEP_MOST ? packets : PIPE_EEP_MOST;
-  if (spilled < fewest || spilled > most)
+  // An output VC that owes five EEPs takes no new owner. Every packet is
+  // sent after the close of the one before it, so no owner is taken on in
+  // flight, exactly five owners are closed without credit, and the packets
+  // after them wait whole for the credits.
+  expected = packets < PIPE_EEP_HOLD ? packets : PIPE_EEP_HOLD;
+  if (spilled != expected)
     sb.error($sformatf({"%s: %0d of %0d owners closed after %0d cycles without credit, ",
-                        "limit %0d, expected %0d to %0d"}, what, spilled, packets,
-                       tb_cycle - start, LIMIT, fewest, most));
+                        "limit %0d, expected %0d"}, what, spilled, packets,
+                       tb_cycle - start, LIMIT, expected));
   if (tmo_eeps[HELD][VC] != eeps)
     sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> before any credit", what,
                        tmo_eeps[HELD][VC] - eeps, HELD, VC));
@@ -828,14 +827,19 @@ endtask
 // words on each branch, and both second words wait for credits that the
 // codecs hold back. Later packets of the same input VC leave meanwhile, so
 // the discards can come after the packet's mark is forgotten at the input.
-// The sink timers discard the second words in the same cycle, in
-// consecutive cycles or far apart, or one branch gets its credit. The
-// packet must count once in every case.
+// The sink timers close both branches, and a second word is discarded only
+// when the EEP of its close takes a credit. The codecs therefore return
+// credits to the two outputs as far apart as the timers' limits, so that
+// the discards come in the same cycle, in consecutive cycles or far apart,
+// or one branch gets its credit. The packet must count once in every case.
 localparam int PIPE_LA_FORKED = 147;
 
 task automatic pipe_branches_late(input int limits[2], input int later, input bit release_one,
                                   input string what);
   int held[2] = '{6, 7};
+  int out_vc[2];
+  int eeps[2];
+  int gap;
   int cuts;
 
   foreach (held[i]) tmo_set(held[i], 0, limits[i]);
@@ -852,9 +856,28 @@ task automatic pipe_branches_late(input int limits[2], input int later, input bi
   end
   repeat (limits[0] > limits[1] ? limits[0] + 200 : limits[1] + 200) @(posedge clk);
 
-  foreach (held[i]) tmo_unclog(held[i]);
+  // credits back to the two outputs gap cycles apart
+  foreach (held[i]) begin
+    out_vc[i] = model_out_vc(PIPE_SPILL_SRC, PIPE_SPILL_VC, held[i]);
+    eeps[i] = tmo_eeps[held[i]][out_vc[i]];
+  end
+  gap = release_one ? 0 : limits[1] - limits[0];
+  tmo_unclog(held[0]);
+  repeat (gap) @(posedge clk);
+  tmo_unclog(held[1]);
   expect_quiet(what);
   tmo_check_cuts(what, cuts, release_one ? 1 : 2);
+  if (!release_one) begin
+    foreach (held[i])
+      if (tmo_eeps[held[i]][out_vc[i]] != eeps[i] + 1)
+        sb.error($sformatf("%s: %0d EEPs on <%0d,%0d> after the release, expected 1", what,
+                           tmo_eeps[held[i]][out_vc[i]] - eeps[i], held[i], out_vc[i]));
+    if (gap != 0 && tmo_eep_cycle[held[0]][out_vc[0]] == tmo_eep_cycle[held[1]][out_vc[1]])
+      sb.error($sformatf("%s: both EEPs sent in cycle %0d, expected %0d cycles apart", what,
+                         tmo_eep_cycle[held[0]][out_vc[0]], gap));
+    $display("PIPE SPILL %s: EEPs sent in cycles %0d and %0d", what,
+             tmo_eep_cycle[held[0]][out_vc[0]], tmo_eep_cycle[held[1]][out_vc[1]]);
+  end
   $display("PIPE SPILL %s: model counts %0d spilled packets on <%0d,%0d>", what,
            model_spill_count(PIPE_SPILL_SRC, PIPE_SPILL_VC), PIPE_SPILL_SRC, PIPE_SPILL_VC);
   tmo_check_spills(what);
@@ -939,6 +962,148 @@ task automatic test_pipe_spill_port_down();
                  "pipe_spill_port_down, multicast, other branch timed out, mark forgotten");
   pipe_port_down(PIPE_LA_FORKED, 2, 2, "pipe_spill_port_down, multicast, both links lost");
   pipe_port_down(PIPE_LA_FORKED, 8, 2, "pipe_spill_port_down, multicast, both links lost, mark forgotten");
+endtask
+
+// ============================================================================
+// pipe_spill_forgotten
+// ============================================================================
+// A multicast of 20 bytes from <1,5>, deleted on ports 6 and 7, holds the
+// second word of its tail at a clogged output while fourteen later packets
+// of the input VC leave, so its input forgets it. The eighth of them is a
+// deleted packet of 20 bytes to port 8, whose packet number is the same
+// modulo eight and whose second word is held there too. Sink timers discard
+// the held words after both packets are forgotten, in the order set by the
+// limits. Each packet must count once.
+localparam int PIPE_FORGOTTEN_LATER = 14;
+localparam int PIPE_FORGOTTEN_ALIAS = 7;
+localparam int PIPE_FORGOTTEN_CHECK = 450;
+
+task automatic pipe_forgotten(input int limits[3], input string what);
+  int held[3] = '{6, 7, 8};
+  int cuts;
+
+  foreach (held[i]) tmo_set(held[i], 0, limits[i]);
+  cfg_commit();
+  foreach (held[i]) if (limits[i] != 0) tmo_clog(held[i], 2);
+  cuts = model_cut_count();
+
+  send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(PIPE_LA_FORKED, 20));
+  for (int i = 0; i < PIPE_FORGOTTEN_LATER; i++) begin
+    if (i == PIPE_FORGOTTEN_ALIAS) send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(8, 20));
+    else send(PIPE_SPILL_SRC, PIPE_SPILL_VC, new_packet(4, 24 + 8 * (i % 3)));
+  end
+  // before the first timer expires, both held words are of packets that
+  // their input has forgotten, under one packet number
+  repeat (PIPE_FORGOTTEN_CHECK) @(posedge clk);
+  begin
+    int vc7, vc8;
+    vc7 = model_out_vc(PIPE_SPILL_SRC, PIPE_SPILL_VC, 7);
+    vc8 = model_out_vc(PIPE_SPILL_SRC, PIPE_SPILL_VC, 8);
+    if (!(dut.g_egress[7].u_txp.second_valid[vc7] && dut.g_egress[8].u_txp.second_valid[vc8] &&
+          dut.g_egress[7].u_txp.second_age[vc7] == PKT_GONE &&
+          dut.g_egress[8].u_txp.second_age[vc8] == PKT_GONE &&
+          dut.g_egress[7].u_txp.second_seq[vc7] == dut.g_egress[8].u_txp.second_seq[vc8]))
+      sb.error($sformatf("%s: the second words on <7,%0d> and <8,%0d> are not both held for forgotten packets of one number",
+                         what, vc7, vc8));
+  end
+  repeat ((limits[1] > limits[2] ? limits[1] : limits[2]) + 300 - PIPE_FORGOTTEN_CHECK)
+    @(posedge clk);
+
+  foreach (held[i]) if (limits[i] != 0) tmo_unclog(held[i]);
+  expect_quiet(what);
+  tmo_check_cuts(what, cuts, limits[0] != 0 ? 3 : 2);
+  $display("PIPE SPILL %s: model counts %0d spilled packets on <%0d,%0d>", what,
+           model_spill_count(PIPE_SPILL_SRC, PIPE_SPILL_VC), PIPE_SPILL_SRC, PIPE_SPILL_VC);
+  tmo_check_spills(what);
+
+  foreach (held[i]) begin
+    tmo_set(held[i], 0, 0);
+    if (limits[i] != 0) codec_restart(held[i], 32);
+  end
+  cfg_commit();
+endtask
+
+task automatic test_pipe_spill_forgotten();
+  cfg_route(PIPE_LA_FORKED, (1 << 6) | (1 << 7), MODE_MCAST, (1 << 6) | (1 << 7));
+  cfg_commit();
+  pipe_forgotten('{0, 800, 550}, "pipe_spill_forgotten, later packet discards first");
+  pipe_forgotten('{0, 550, 800}, "pipe_spill_forgotten, multicast discards first");
+  pipe_forgotten('{500, 800, 650}, "pipe_spill_forgotten, later packet between two branches");
+  pipe_forgotten('{650, 650, 500}, "pipe_spill_forgotten, both branches in one cycle");
+  pipe_forgotten('{650, 651, 800}, "pipe_spill_forgotten, both branches in consecutive cycles");
+endtask
+
+// ============================================================================
+// pipe_spill_dropped_tail
+// ============================================================================
+// A whole packet of 12 words from <1,3> streams to port 5, and the link of
+// port 5 falls at a swept cycle after the packet's first word reached the
+// codec, so that the codec always holds part of it. In
+// some attempts the tail was granted while the port was up and is dropped
+// at the transmit port, after its input has released the packet. The codec
+// drops the words it received, and the packet counts once as spilled. An
+// end word on the pins in the cycle the link falls is void at the codec,
+// and a packet that lost only that word is not spilled.
+localparam int PIPE_LA_DROP    = 149;
+localparam int PIPE_DROP_SRC   = 1;
+localparam int PIPE_DROP_VC    = 3;
+localparam int PIPE_DROP_SINK  = 5;
+localparam int PIPE_DROP_TRIES = 24;
+
+int pipe_tails_dropped = 0;
+
+always @(posedge clk)
+  if (dut.g_egress[PIPE_DROP_SINK].u_txp.drop_word && dut.g_egress[PIPE_DROP_SINK].u_txp.grant.tail)
+    pipe_tails_dropped++;
+
+task automatic test_pipe_spill_dropped_tail();
+  grm_port_ctl ctl, src;
+  int dropped, void_ends;
+
+  ctl = port_ctl(PIPE_DROP_SINK);
+  src = port_ctl(PIPE_DROP_SRC);
+  cfg_route(PIPE_LA_DROP, 1 << PIPE_DROP_SINK, MODE_SINGLE, 0);
+  cfg_commit();
+  src.pace = 1'b0;
+  dropped = 0;
+  void_ends = 0;
+
+  for (int attempt = 0; attempt < PIPE_DROP_TRIES; attempt++) begin
+    grm_packet stream;
+    int tails, voids, out_vc;
+    longint words;
+    string what;
+
+    what = $sformatf("pipe_spill_dropped_tail, link down %0d cycles after the first word out",
+                     attempt);
+    out_vc = model_out_vc(PIPE_DROP_SRC, PIPE_DROP_VC, PIPE_DROP_SINK);
+    tails = pipe_tails_dropped;
+    voids = model_packet_count(PACKETS_VOID, PIPE_DROP_SINK, out_vc);
+    words = ctl.words_on_vc[out_vc];
+    stream = new_packet(PIPE_LA_DROP, 12 * 8 - 3);
+    send(PIPE_DROP_SRC, PIPE_DROP_VC, stream);
+    for (int c = 0; c < 2000 && ctl.words_on_vc[out_vc] == words; c++) @(posedge clk);
+    repeat (attempt) @(posedge clk);
+
+    model_set_uncertain(PIPE_DROP_SINK, 1);
+    ctl.report_lost = 1'b1;
+    ctl.link_req = 1'b0;
+    repeat (30) @(posedge clk);
+    ctl.link_req = 1'b1;
+    wait_port_up(PIPE_DROP_SINK);
+    ctl.report_lost = 1'b0;
+    model_set_uncertain(PIPE_DROP_SINK, 0);
+
+    expect_quiet(what);
+    tmo_check_spills(what);
+    dropped += pipe_tails_dropped - tails;
+    void_ends += model_packet_count(PACKETS_VOID, PIPE_DROP_SINK, out_vc) - voids;
+  end
+
+  $display("PIPE SPILL pipe_spill_dropped_tail: %0d tails dropped at the transmit port, %0d end words void in %0d attempts",
+           dropped, void_ends, PIPE_DROP_TRIES);
+  if (dropped == 0) sb.error("pipe_spill_dropped_tail: no tail was dropped at the transmit port");
+  src.pace = 1'b1;
 endtask
 
 // ============================================================================
@@ -1102,6 +1267,8 @@ task automatic run_pipe_test(input string name, output bit handled);
     "pipe_source_limit":      test_pipe_source_limit();
     "pipe_spill_branches_late": test_pipe_spill_branches_late();
     "pipe_spill_port_down":   test_pipe_spill_port_down();
+    "pipe_spill_forgotten":   test_pipe_spill_forgotten();
+    "pipe_spill_dropped_tail": test_pipe_spill_dropped_tail();
     default:                  handled = 1'b0;
   endcase
 endtask
