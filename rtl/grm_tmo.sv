@@ -143,20 +143,42 @@ module grm_tmo
     // ========================================================================
     // Outputs
     // ========================================================================
+    // The matcher and the allocator each take the closes and aborts from
+    // flops of their own, loaded from the same next state. They are kept so
+    // that synthesis does not merge them back into one driver.
+    close_branch_t close_d;
+    src_abort_t    abort_d;
+
+    always_comb begin
+      close_d        = '0;
+      abort_d        = '0;
+      close_d.valid  = sink_want[p] != '0;
+      close_d.out_vc = sink_fire_vc[p];
+      abort_d.valid  = ibuf_tmo_flush[p] || src_want[p] != '0;
+      abort_d.vc     = ibuf_tmo_flush[p] ? flush_vc_q : src_fire_vc[p];
+    end
+
+    (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tmo_xsch_close[p] <= '0;
         tmo_xsch_abort[p] <= '0;
       end else begin
-        tmo_xsch_close[p].valid  <= sink_want[p] != '0;
-        tmo_xsch_close[p].out_vc <= sink_fire_vc[p];
-        tmo_xsch_abort[p].valid  <= ibuf_tmo_flush[p] || src_want[p] != '0;
-        tmo_xsch_abort[p].vc     <= ibuf_tmo_flush[p] ? flush_vc_q : src_fire_vc[p];
+        tmo_xsch_close[p] <= close_d;
+        tmo_xsch_abort[p] <= abort_d;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tmo_conn_close[p] <= '0;
+        tmo_conn_abort[p] <= '0;
+      end else begin
+        tmo_conn_close[p] <= close_d;
+        tmo_conn_abort[p] <= abort_d;
       end
     end
   end
-
-  assign tmo_conn_close = tmo_xsch_close;
-  assign tmo_conn_abort = tmo_xsch_abort;
 
 endmodule
