@@ -30,7 +30,8 @@ module grm_cfg
     output timeout_entry_t [    NUM_PORTS-1:0]              cfg_timeout,
     output port_ctrl_t     [    NUM_PORTS-1:0]              cfg_port_ctrl,
     output bcast_entry_t   [ NUM_BC_CHANS-1:0]              cfg_bcast,
-    output logic           [ COMMIT_CNT_W-1:0]              cfg_commit_cnt,
+    output logic           [ COMMIT_CNT_W-1:0]              cfg_hdr_commit_cnt,
+    output logic           [ COMMIT_CNT_W-1:0]              cfg_conn_commit_cnt,
     output logic           [ MCAST_WAIT_W-1:0]              cfg_mcast_wait,
     output logic           [              4:0]              cfg_time_chan,
 
@@ -496,11 +497,26 @@ module grm_cfg
   assign lane_mask  = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
   assign ctrl_wdata = (ctrl_rdata & ~lane_mask) | (reg_wdata & lane_mask);
 
+  // Commit count and its copies
+  // The lookup and the allocator each read the count from flops of their
+  // own, loaded from the same next state under the same enable. They are
+  // kept so that synthesis does not merge them back into one driver.
+  logic [COMMIT_CNT_W-1:0] commit_cnt_next;
+  logic [COMMIT_CNT_W-1:0] hdr_commit_cnt_q;
+  logic [COMMIT_CNT_W-1:0] conn_commit_cnt_q;
+
+  assign commit_cnt_next = commit_cnt + 1'b1;
+
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_cnt <= '0;
+      commit_cnt        <= '0;
+      hdr_commit_cnt_q  <= '0;
+      conn_commit_cnt_q <= '0;
     end else if (commit) begin
-      commit_cnt <= commit_cnt + 1'b1;
+      commit_cnt        <= commit_cnt_next;
+      hdr_commit_cnt_q  <= commit_cnt_next;
+      conn_commit_cnt_q <= commit_cnt_next;
     end
   end
 
@@ -671,7 +687,8 @@ module grm_cfg
 
   assign cfg_stat_inband_event = inband_refused;
 
-  assign cfg_commit_cnt = commit_cnt;
+  assign cfg_hdr_commit_cnt  = hdr_commit_cnt_q;
+  assign cfg_conn_commit_cnt = conn_commit_cnt_q;
   assign cfg_mcast_wait = mcast_wait;
   assign cfg_time_chan = time_chan;
 

@@ -72,7 +72,8 @@ module grm_top
   timeout_entry_t [NUM_PORTS-1:0]              cfg_timeout;
   port_ctrl_t     [NUM_PORTS-1:0]              cfg_port_ctrl;
   bcast_entry_t   [NUM_BC_CHANS-1:0]           cfg_bcast;
-  logic [COMMIT_CNT_W-1:0]                     cfg_commit_cnt;
+  logic [COMMIT_CNT_W-1:0]                     cfg_hdr_commit_cnt;
+  logic [COMMIT_CNT_W-1:0]                     cfg_conn_commit_cnt;
   logic [MCAST_WAIT_W-1:0]                     cfg_mcast_wait;
   logic [4:0]                                  cfg_time_chan;
   logic                                        cfg_bcst_time_enable;
@@ -132,7 +133,8 @@ module grm_top
     .cfg_timeout         (cfg_timeout),
     .cfg_port_ctrl       (cfg_port_ctrl),
     .cfg_bcast           (cfg_bcast),
-    .cfg_commit_cnt      (cfg_commit_cnt),
+    .cfg_hdr_commit_cnt  (cfg_hdr_commit_cnt),
+    .cfg_conn_commit_cnt (cfg_conn_commit_cnt),
     .cfg_mcast_wait      (cfg_mcast_wait),
     .cfg_time_chan       (cfg_time_chan),
     .cfg_bcst_time_enable(cfg_bcst_time_enable),
@@ -332,7 +334,7 @@ module grm_top
     .cfg_hdr_vn_table      (cfg_vn_table),
     .cfg_hdr_vn_inv        (cfg_vn_inv),
     .cfg_hdr_route         (cfg_route),
-    .cfg_hdr_commit_cnt    (cfg_commit_cnt),
+    .cfg_hdr_commit_cnt    (cfg_hdr_commit_cnt),
     .hdr_conn_result       (hdr_conn_result)
   );
 
@@ -340,7 +342,7 @@ module grm_top
     .clk                 (clk),
     .rst_n               (rst_sync_n),
     .hdr_conn_result     (hdr_conn_result),
-    .cfg_conn_commit_cnt (cfg_commit_cnt),
+    .cfg_conn_commit_cnt (cfg_conn_commit_cnt),
     .cfg_conn_mcast_wait (cfg_mcast_wait),
     .cfg_conn_vn_inv     (cfg_vn_inv),
     .port_up             (conn_port_up),

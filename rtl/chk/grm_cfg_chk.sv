@@ -39,6 +39,9 @@ module grm_cfg_chk
     input port_ctrl_live_t [   NUM_PORTS-1:0] live_port_ctrl,
     input bcast_live_t     [NUM_BC_CHANS-1:0] live_bcast,
     input logic                               commit,
+    input logic            [COMMIT_CNT_W-1:0] commit_cnt,
+    input logic            [COMMIT_CNT_W-1:0] cfg_hdr_commit_cnt,
+    input logic            [COMMIT_CNT_W-1:0] cfg_conn_commit_cnt,
     input logic                               scrub_fix_valid,
     input logic                               scrub_fix_clear,
 
@@ -276,6 +279,15 @@ module grm_cfg_chk
   a_scrub_repairs :
   assert property (@(posedge clk) disable iff (!rst_n) bad_cycles_q < SCRUB_BOUND)
   else $error("live table entry with bad parity left unrepaired");
+
+  // ==========================================================================
+  // Copies of the commit count
+  // ==========================================================================
+  a_commit_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_hdr_commit_cnt == commit_cnt && cfg_conn_commit_cnt == commit_cnt)
+  else $error("commit count copies %0d and %0d differ from the count %0d",
+              cfg_hdr_commit_cnt, cfg_conn_commit_cnt, commit_cnt);
 
   // ==========================================================================
   // In-band engine

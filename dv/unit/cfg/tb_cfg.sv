@@ -33,7 +33,8 @@ module tb_cfg;
   timeout_entry_t [    NUM_PORTS-1:0]              cfg_timeout;
   port_ctrl_t     [    NUM_PORTS-1:0]              cfg_port_ctrl;
   bcast_entry_t   [ NUM_BC_CHANS-1:0]              cfg_bcast;
-  logic           [ COMMIT_CNT_W-1:0]              cfg_commit_cnt;
+  logic           [ COMMIT_CNT_W-1:0]              cfg_hdr_commit_cnt;
+  logic           [ COMMIT_CNT_W-1:0]              cfg_conn_commit_cnt;
   logic           [ MCAST_WAIT_W-1:0]              cfg_mcast_wait;
   logic           [              4:0]              cfg_time_chan;
   logic                                            cfg_bcst_time_enable;
@@ -83,7 +84,8 @@ module tb_cfg;
       .cfg_timeout           (cfg_timeout),
       .cfg_port_ctrl         (cfg_port_ctrl),
       .cfg_bcast             (cfg_bcast),
-      .cfg_commit_cnt        (cfg_commit_cnt),
+      .cfg_hdr_commit_cnt    (cfg_hdr_commit_cnt),
+      .cfg_conn_commit_cnt   (cfg_conn_commit_cnt),
       .cfg_mcast_wait        (cfg_mcast_wait),
       .cfg_time_chan         (cfg_time_chan),
       .cfg_bcst_time_enable  (cfg_bcst_time_enable),
@@ -603,8 +605,13 @@ module tb_cfg;
         $fatal(1, "%s: live ROUTE[%0d] %h, expected %h", where, a, cfg_route[a], exp_route);
       end
     end
-    if (cfg_commit_cnt !== m_commit_cnt[15:0]) begin
-      $fatal(1, "%s: commit count %0d, expected %0d", where, cfg_commit_cnt, m_commit_cnt);
+    if (cfg_hdr_commit_cnt !== m_commit_cnt[15:0]) begin
+      $fatal(1, "%s: commit count to lookup %0d, expected %0d", where, cfg_hdr_commit_cnt,
+             m_commit_cnt);
+    end
+    if (cfg_conn_commit_cnt !== m_commit_cnt[15:0]) begin
+      $fatal(1, "%s: commit count to allocator %0d, expected %0d", where, cfg_conn_commit_cnt,
+             m_commit_cnt);
     end
     if (cfg_mcast_wait !== m_mcast_wait[15:0]) begin
       $fatal(1, "%s: MCAST_WAIT output %h, expected %h", where, cfg_mcast_wait, m_mcast_wait);
