@@ -19,6 +19,7 @@ module grm_ibuf
     input  logic      [SHARE_W-1:0] cfg_ibuf_share_limit,
     output logic      [NUM_VCS-1:0] ibuf_rxp_credit,
     output logic                    ibuf_rxp_flush,
+    output logic                    ibuf_conn_flush,
     output logic                    ibuf_tmo_flush,
 
     // Lookup and connection
@@ -79,32 +80,48 @@ module grm_ibuf
   // cycles, which leaves time for the spill requests of those aborts to
   // arrive while the flush still drops them. An abort closes each branch of
   // a packet cut by the flush with an owed EEP.
+  //
+  // The receive port, the allocator and the outputs each take the flush
+  // from a copy of flush_q, loaded from the same next state under the same
+  // enable. The flops are kept so that synthesis does not merge the copies
+  // back into flush_q.
+  localparam int unsigned COPY_RXP   = 0;
+  localparam int unsigned COPY_CONN  = 1;
+  localparam int unsigned COPY_TXP   = 2;
+  localparam int unsigned NUM_COPIES = 3;
+
   logic                   integrity_err;
   logic                   flush_q;
+  logic [ NUM_COPIES-1:0] flush_copy_q;
   logic [FLUSH_CNT_W-1:0] flush_count_q;
   logic                   flush_start;
   logic                   integrity_pulse_q;
 
   assign flush_start = integrity_err && !flush_q;
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q           <= 1'b0;
+      flush_copy_q      <= '0;
       flush_count_q     <= '0;
       integrity_pulse_q <= 1'b0;
     end else begin
       integrity_pulse_q <= flush_start;
       if (flush_start) begin
         flush_q       <= 1'b1;
+        flush_copy_q  <= '1;
         flush_count_q <= FLUSH_CNT_W'(FLUSH_CYCLES - 1);
       end else if (flush_q) begin
         flush_q       <= (flush_count_q != '0);
+        flush_copy_q  <= {NUM_COPIES{flush_count_q != '0}};
         flush_count_q <= flush_count_q - FLUSH_CNT_W'(1);
       end
     end
   end
 
-  assign ibuf_rxp_flush         = flush_q;
+  assign ibuf_rxp_flush         = flush_copy_q[COPY_RXP];
+  assign ibuf_conn_flush        = flush_copy_q[COPY_CONN];
   assign ibuf_tmo_flush         = flush_q && (flush_count_q >= FLUSH_CNT_W'(FLUSH_QUIET));
   assign ibuf_cfg_integrity_err = integrity_pulse_q;
 
@@ -588,7 +605,7 @@ module grm_ibuf
   // of its second words see that report here in the cycle it is counted and
   // stay quiet.
   always_comb begin
-    ibuf_txp_seq.flush    = flush_q;
+    ibuf_txp_seq.flush    = flush_copy_q[COPY_TXP];
     ibuf_txp_seq.rd_seq   = read_seq_q;
     ibuf_txp_seq.open_seq = open_seq_q;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin

@@ -189,6 +189,7 @@ module grm_top
   rx_write_t    [NUM_PORTS-1:0]                rxp_ibuf_write;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_rxp_credit;
   logic         [NUM_PORTS-1:0]                ibuf_rxp_flush;
+  logic         [NUM_PORTS-1:0]                ibuf_conn_flush;
   logic         [NUM_PORTS-1:0]                ibuf_tmo_flush;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_hdr_req_valid;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0][7:0] ibuf_hdr_req_addr_byte;
@@ -267,6 +268,7 @@ module grm_top
       .cfg_ibuf_share_limit  (cfg_port_ctrl[p].share_limit),
       .ibuf_rxp_credit       (ibuf_rxp_credit[p]),
       .ibuf_rxp_flush        (ibuf_rxp_flush[p]),
+      .ibuf_conn_flush       (ibuf_conn_flush[p]),
       .ibuf_tmo_flush        (ibuf_tmo_flush[p]),
       .ibuf_hdr_req_valid    (ibuf_hdr_req_valid[p]),
       .ibuf_hdr_req_addr_byte(ibuf_hdr_req_addr_byte[p]),
@@ -351,7 +353,7 @@ module grm_top
     .conn_ibuf_connected (conn_ibuf_connected),
     .conn_ibuf_spill     (conn_ibuf_spill),
     .ibuf_conn_spilling  (ibuf_conn_spilling),
-    .ibuf_conn_flush     (ibuf_rxp_flush),
+    .ibuf_conn_flush     (ibuf_conn_flush),
     .conn_xsch_conn      (conn_xsch_conn),
     .conn_xsch_next      (conn_xsch_next),
     .xsch_conn_release_s7(xsch_conn_release_s7),

@@ -4,7 +4,8 @@
 
 bind grm_ibuf grm_ibuf_chk #(
     .SPILL_WAIT_W(SPILL_WAIT_W),
-    .QUEUE_DEPTH (QUEUE_DEPTH)
+    .QUEUE_DEPTH (QUEUE_DEPTH),
+    .NUM_COPIES  (NUM_COPIES)
 ) u_ibuf_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -12,6 +13,7 @@ bind grm_ibuf grm_ibuf_chk #(
     .spill_vc      (u_lists.spill_vc),
     .spilling      (ibuf_conn_spilling),
     .flush         (flush_q),
+    .flush_copy    (flush_copy_q),
     .incoming_valid(incoming_valid),
     .fifo_count    (fifo_count_q),
     .fifo_push     (fifo_push),

@@ -7,14 +7,16 @@ module grm_ibuf_chk
 #(
     parameter int unsigned FIFO_DEPTH   = 4,
     parameter int unsigned SPILL_WAIT_W = 3,
-    parameter int unsigned QUEUE_DEPTH  = WIN_DEPTH + 1
+    parameter int unsigned QUEUE_DEPTH  = WIN_DEPTH + 1,
+    parameter int unsigned NUM_COPIES   = 3
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               spill_issue,
-    input logic [   VC_W-1:0] spill_vc,
-    input logic [NUM_VCS-1:0] spilling,
-    input logic               flush,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  spill_issue,
+    input logic [      VC_W-1:0] spill_vc,
+    input logic [   NUM_VCS-1:0] spilling,
+    input logic                  flush,
+    input logic [NUM_COPIES-1:0] flush_copy,
 
     // Write FIFO and banks
     input logic                        incoming_valid,
@@ -61,6 +63,13 @@ module grm_ibuf_chk
   // The assertions sample the reset on the clock to disable themselves, and
   // the lint reports that against the asynchronous reset of the design.
   /* verilator lint_off SYNCASYNCNET */
+
+  // ==========================================================================
+  // Copies of the flush
+  // ==========================================================================
+  a_flush_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_copy == {NUM_COPIES{flush}})
+  else $error("flush copies %b differ from the flush %b", flush_copy, flush);
 
   // Credit decision inputs of the cycle before
   logic [NUM_VCS-1:0] past_quota_q;

@@ -69,6 +69,7 @@ module tb_ibuf;
   logic         [  SHARE_W-1:0]                   share_limit;
   logic         [  NUM_VCS-1:0]                   credit;
   logic                                           flush;
+  logic                                           conn_flush;
   logic                                           tmo_flush;
   logic         [  NUM_VCS-1:0]                   req_valid;
   logic         [  NUM_VCS-1:0][             7:0] req_addr_byte;
@@ -104,6 +105,7 @@ module tb_ibuf;
       .cfg_ibuf_share_limit  (share_limit),
       .ibuf_rxp_credit       (credit),
       .ibuf_rxp_flush        (flush),
+      .ibuf_conn_flush       (conn_flush),
       .ibuf_tmo_flush        (tmo_flush),
       .ibuf_hdr_req_valid    (req_valid),
       .ibuf_hdr_req_addr_byte(req_addr_byte),
@@ -616,6 +618,11 @@ module tb_ibuf;
         ack_timer[v]      = 0;
         lookup_wait[v]    = 0;
       end
+    end
+    // The allocator and the outputs see the flush in the same cycles
+    if (conn_flush !== flush || seq_state.flush !== flush) begin
+      fail($sformatf("flush %b to the allocator and %b to the outputs, %b to rxp", conn_flush,
+                     seq_state.flush, flush));
     end
     // The timers abort from the first cycle of the flush, and stop at least
     // three cycles before its end so that the spill requests fall inside it
