@@ -3,7 +3,8 @@
 // ============================================================================
 
 // Synthesis keeps every instance as a module of its own, because flops with
-// the same input inside one module are merged into one.
+// the same input inside one module are merged into one. The flop is also
+// kept, so that a flattened run does not merge the copies either.
 module grm_copy_reg (
     input  logic clk,
     input  logic rst_n,
@@ -11,6 +12,7 @@ module grm_copy_reg (
     output logic copy_q
 );
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_q <= 1'b0;

@@ -56,6 +56,8 @@ module grm_rxp
   assign port_ready_next = cfg_rxp_port_enable && !ibuf_rxp_flush;
   assign port_up_next    = port_ready_next && codec_rxp_link_up && (port_up_q || open_next == '0);
 
+  // Kept apart from its copies below, which have the same input
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_ready_q <= 1'b0;
