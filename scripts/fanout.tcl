@@ -8,19 +8,21 @@ foreach line [split [read [open rtl/grm.f]] "\n"] {
 set out $::env(FANOUT_BLIF)
 
 # The RAMs are black boxes as in elab.tcl. The copies of a replicated bit
-# keep their own modules, as they do in synthesis. Merging runs once more on
-# single gates and flops, as in synthesis, so that a copy that is not kept
-# apart is merged here as well.
+# keep their own modules, as they do in synthesis. The optimization runs
+# once more on single gates and flops, as in synthesis, so that a copy that
+# is not kept apart is merged here as well.
+#
+# The run takes about 20 minutes and several GB of memory, most of it in
+# techmap.
 yosys read_slang {*}$files --top grm_top --best-effort-hierarchy
 yosys blackbox grm_ram_1p* grm_ram_2p*
 yosys hierarchy -check -top grm_top
 yosys setattr -mod -set keep_hierarchy 1 {grm_copy_reg$*}
 yosys proc
 yosys flatten
-yosys opt
+yosys opt -full
 yosys wreduce
 yosys opt_clean
 yosys techmap
-yosys opt_merge
-yosys opt_clean
+yosys opt -fast
 yosys write_blif -icells -conn -attr -cname $out
