@@ -498,27 +498,42 @@ module grm_cfg
   assign ctrl_wdata = (ctrl_rdata & ~lane_mask) | (reg_wdata & lane_mask);
 
   // Commit count and its copies
-  // The lookup and the allocator each read the count from flops of their
-  // own, loaded from the same next state under the same enable. They are
-  // kept so that synthesis does not merge them back into one driver.
+  // The lookup and the allocator each read the count from a copy of their
+  // own, loaded with commit_cnt. The copies sit in modules of their own so
+  // that synthesis does not merge them back into one driver.
   logic [COMMIT_CNT_W-1:0] commit_cnt_next;
   logic [COMMIT_CNT_W-1:0] hdr_commit_cnt_q;
   logic [COMMIT_CNT_W-1:0] conn_commit_cnt_q;
 
   assign commit_cnt_next = commit_cnt + 1'b1;
 
-  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_cnt        <= '0;
-      hdr_commit_cnt_q  <= '0;
-      conn_commit_cnt_q <= '0;
+      commit_cnt <= '0;
     end else if (commit) begin
-      commit_cnt        <= commit_cnt_next;
-      hdr_commit_cnt_q  <= commit_cnt_next;
-      conn_commit_cnt_q <= commit_cnt_next;
+      commit_cnt <= commit_cnt_next;
     end
   end
+
+  grm_copy_reg #(
+      .WIDTH(COMMIT_CNT_W)
+  ) u_hdr_commit_cnt (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .copy_enable(commit),
+      .copy_d     (commit_cnt_next),
+      .copy_q     (hdr_commit_cnt_q)
+  );
+
+  grm_copy_reg #(
+      .WIDTH(COMMIT_CNT_W)
+  ) u_conn_commit_cnt (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .copy_enable(commit),
+      .copy_d     (commit_cnt_next),
+      .copy_q     (conn_commit_cnt_q)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -82,9 +82,8 @@ module grm_ibuf
   // a packet cut by the flush with an owed EEP.
   //
   // The receive port, the allocator and the outputs each take the flush
-  // from a copy of flush_q, loaded from the same next state under the same
-  // enable. The flops are kept so that synthesis does not merge the copies
-  // back into flush_q.
+  // from a copy of flush_q. The copies sit in modules of their own so that
+  // synthesis does not merge them back into flush_q.
   localparam int unsigned COPY_RXP   = 0;
   localparam int unsigned COPY_CONN  = 1;
   localparam int unsigned COPY_TXP   = 2;
@@ -92,6 +91,8 @@ module grm_ibuf
 
   logic                   integrity_err;
   logic                   flush_q;
+  logic                   flush_enable;
+  logic                   flush_next;
   logic [ NUM_COPIES-1:0] flush_copy_q;
   logic [FLUSH_CNT_W-1:0] flush_count_q;
   logic                   flush_start;
@@ -99,25 +100,36 @@ module grm_ibuf
 
   assign flush_start = integrity_err && !flush_q;
 
-  (* keep *)
+  // Next state of the flush and its copies
+  assign flush_enable = flush_start || flush_q;
+  assign flush_next   = flush_start || (flush_count_q != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q           <= 1'b0;
-      flush_copy_q      <= '0;
       flush_count_q     <= '0;
       integrity_pulse_q <= 1'b0;
     end else begin
       integrity_pulse_q <= flush_start;
+      if (flush_enable) begin
+        flush_q <= flush_next;
+      end
       if (flush_start) begin
-        flush_q       <= 1'b1;
-        flush_copy_q  <= '1;
         flush_count_q <= FLUSH_CNT_W'(FLUSH_CYCLES - 1);
       end else if (flush_q) begin
-        flush_q       <= (flush_count_q != '0);
-        flush_copy_q  <= {NUM_COPIES{flush_count_q != '0}};
         flush_count_q <= flush_count_q - FLUSH_CNT_W'(1);
       end
     end
+  end
+
+  for (genvar c = 0; c < NUM_COPIES; c++) begin : g_flush_copy
+    grm_copy_reg u_flush (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .copy_enable(flush_enable),
+        .copy_d     (flush_next),
+        .copy_q     (flush_copy_q[c])
+    );
   end
 
   assign ibuf_rxp_flush         = flush_copy_q[COPY_RXP];

@@ -56,8 +56,6 @@ module grm_rxp
   assign port_ready_next = cfg_rxp_port_enable && !ibuf_rxp_flush;
   assign port_up_next    = port_ready_next && codec_rxp_link_up && (port_up_q || open_next == '0);
 
-  // Kept apart from its copies below, which have the same input
-  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_ready_q <= 1'b0;
@@ -86,10 +84,11 @@ module grm_rxp
 
   for (genvar c = 0; c < NUM_COPIES; c++) begin : g_copy
     grm_copy_reg u_port_up (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .copy_d(port_up_next),
-        .copy_q(port_up_copy[c])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .copy_enable(1'b1),
+        .copy_d     (port_up_next),
+        .copy_q     (port_up_copy[c])
     );
   end
 

@@ -143,9 +143,9 @@ module grm_tmo
     // ========================================================================
     // Outputs
     // ========================================================================
-    // The matcher and the allocator each take the closes and aborts from
-    // flops of their own, loaded from the same next state. They are kept so
-    // that synthesis does not merge them back into one driver.
+    // The allocator takes the closes and aborts from a copy of the matcher's
+    // flops. The copy sits in a module of its own so that synthesis does not
+    // merge it back into one driver.
     close_branch_t close_d;
     src_abort_t    abort_d;
 
@@ -158,7 +158,6 @@ module grm_tmo
       abort_d.vc     = ibuf_tmo_flush[p] ? flush_vc_q : src_fire_vc[p];
     end
 
-    (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tmo_xsch_close[p] <= '0;
@@ -169,16 +168,15 @@ module grm_tmo
       end
     end
 
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tmo_conn_close[p] <= '0;
-        tmo_conn_abort[p] <= '0;
-      end else begin
-        tmo_conn_close[p] <= close_d;
-        tmo_conn_abort[p] <= abort_d;
-      end
-    end
+    grm_copy_reg #(
+        .WIDTH($bits(close_branch_t) + $bits(src_abort_t))
+    ) u_conn_copy (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .copy_enable(1'b1),
+        .copy_d     ({close_d, abort_d}),
+        .copy_q     ({tmo_conn_close[p], tmo_conn_abort[p]})
+    );
   end
 
 endmodule
