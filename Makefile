@@ -67,7 +67,7 @@ fanout:
 	mkdir -p $(BUILD)/fanout
 	FANOUT_BLIF=$(BUILD)/fanout/grm_top.blif $(BACKGROUND) yosys -q -l $(BUILD)/fanout/yosys.log \
 	  -c scripts/fanout.tcl
-	scripts/fanout.py --min $(FANOUT_MIN) $(BUILD)/fanout/grm_top.blif > $(BUILD)/fanout/fanout.txt
+	scripts/fanout.py $(BUILD)/fanout/grm_top.blif $(FANOUT_MIN) > $(BUILD)/fanout/fanout.txt
 	head -40 $(BUILD)/fanout/fanout.txt
 
 # ============================================================================
