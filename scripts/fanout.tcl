@@ -12,8 +12,7 @@ set out $::env(FANOUT_BLIF)
 # once more on single gates and flops, as in synthesis, so that a copy that
 # is not kept apart is merged here as well.
 #
-# The run takes about 20 minutes and several GB of memory, most of it in
-# techmap.
+# The flattened gate netlist needs more than 7 GB of memory from techmap on.
 yosys read_slang {*}$files --top grm_top --best-effort-hierarchy
 yosys blackbox grm_ram_1p* grm_ram_2p*
 yosys hierarchy -check -top grm_top
