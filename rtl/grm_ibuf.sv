@@ -19,6 +19,7 @@ module grm_ibuf
     input  logic      [SHARE_W-1:0] cfg_ibuf_share_limit,
     output logic      [NUM_VCS-1:0] ibuf_rxp_credit,
     output logic                    ibuf_rxp_flush,
+    output logic                    ibuf_conn_flush,
     output logic                    ibuf_tmo_flush,
 
     // Lookup and connection
@@ -79,13 +80,29 @@ module grm_ibuf
   // cycles, which leaves time for the spill requests of those aborts to
   // arrive while the flush still drops them. An abort closes each branch of
   // a packet cut by the flush with an owed EEP.
+  //
+  // The receive port, the allocator and the outputs each take the flush
+  // from a copy of flush_q. The copies sit in modules of their own so that
+  // synthesis does not merge them back into flush_q.
+  localparam int unsigned COPY_RXP   = 0;
+  localparam int unsigned COPY_CONN  = 1;
+  localparam int unsigned COPY_TXP   = 2;
+  localparam int unsigned NUM_COPIES = 3;
+
   logic                   integrity_err;
   logic                   flush_q;
+  logic                   flush_enable;
+  logic                   flush_next;
+  logic [ NUM_COPIES-1:0] flush_copy_q;
   logic [FLUSH_CNT_W-1:0] flush_count_q;
   logic                   flush_start;
   logic                   integrity_pulse_q;
 
   assign flush_start = integrity_err && !flush_q;
+
+  // Next state of the flush and its copies
+  assign flush_enable = flush_start || flush_q;
+  assign flush_next   = flush_start || (flush_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,17 +111,29 @@ module grm_ibuf
       integrity_pulse_q <= 1'b0;
     end else begin
       integrity_pulse_q <= flush_start;
+      if (flush_enable) begin
+        flush_q <= flush_next;
+      end
       if (flush_start) begin
-        flush_q       <= 1'b1;
         flush_count_q <= FLUSH_CNT_W'(FLUSH_CYCLES - 1);
       end else if (flush_q) begin
-        flush_q       <= (flush_count_q != '0);
         flush_count_q <= flush_count_q - FLUSH_CNT_W'(1);
       end
     end
   end
 
-  assign ibuf_rxp_flush         = flush_q;
+  for (genvar c = 0; c < NUM_COPIES; c++) begin : g_flush_copy
+    grm_copy_reg u_flush (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .copy_enable(flush_enable),
+        .copy_d     (flush_next),
+        .copy_q     (flush_copy_q[c])
+    );
+  end
+
+  assign ibuf_rxp_flush         = flush_copy_q[COPY_RXP];
+  assign ibuf_conn_flush        = flush_copy_q[COPY_CONN];
   assign ibuf_tmo_flush         = flush_q && (flush_count_q >= FLUSH_CNT_W'(FLUSH_QUIET));
   assign ibuf_cfg_integrity_err = integrity_pulse_q;
 
@@ -585,7 +614,7 @@ module grm_ibuf
 
   // Packet numbers and marks for the outputs that hold second words
   always_comb begin
-    ibuf_txp_seq.flush    = flush_q;
+    ibuf_txp_seq.flush    = flush_copy_q[COPY_TXP];
     ibuf_txp_seq.rd_seq   = read_seq_q;
     ibuf_txp_seq.open_seq = open_seq_q;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin

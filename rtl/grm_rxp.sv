@@ -84,10 +84,11 @@ module grm_rxp
 
   for (genvar c = 0; c < NUM_COPIES; c++) begin : g_copy
     grm_copy_reg u_port_up (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .copy_d(port_up_next),
-        .copy_q(port_up_copy[c])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .copy_enable(1'b1),
+        .copy_d     (port_up_next),
+        .copy_q     (port_up_copy[c])
     );
   end
 

@@ -72,7 +72,8 @@ module grm_top
   timeout_entry_t [NUM_PORTS-1:0]              cfg_timeout;
   port_ctrl_t     [NUM_PORTS-1:0]              cfg_port_ctrl;
   bcast_entry_t   [NUM_BC_CHANS-1:0]           cfg_bcast;
-  logic [COMMIT_CNT_W-1:0]                     cfg_commit_cnt;
+  logic [COMMIT_CNT_W-1:0]                     cfg_hdr_commit_cnt;
+  logic [COMMIT_CNT_W-1:0]                     cfg_conn_commit_cnt;
   logic [MCAST_WAIT_W-1:0]                     cfg_mcast_wait;
   logic [4:0]                                  cfg_time_chan;
   logic                                        cfg_bcst_time_enable;
@@ -132,7 +133,8 @@ module grm_top
     .cfg_timeout         (cfg_timeout),
     .cfg_port_ctrl       (cfg_port_ctrl),
     .cfg_bcast           (cfg_bcast),
-    .cfg_commit_cnt      (cfg_commit_cnt),
+    .cfg_hdr_commit_cnt  (cfg_hdr_commit_cnt),
+    .cfg_conn_commit_cnt (cfg_conn_commit_cnt),
     .cfg_mcast_wait      (cfg_mcast_wait),
     .cfg_time_chan       (cfg_time_chan),
     .cfg_bcst_time_enable(cfg_bcst_time_enable),
@@ -187,6 +189,7 @@ module grm_top
   rx_write_t    [NUM_PORTS-1:0]                rxp_ibuf_write;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_rxp_credit;
   logic         [NUM_PORTS-1:0]                ibuf_rxp_flush;
+  logic         [NUM_PORTS-1:0]                ibuf_conn_flush;
   logic         [NUM_PORTS-1:0]                ibuf_tmo_flush;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0]   ibuf_hdr_req_valid;
   logic         [NUM_PORTS-1:0][NUM_VCS-1:0][7:0] ibuf_hdr_req_addr_byte;
@@ -276,6 +279,7 @@ module grm_top
       .cfg_ibuf_share_limit  (cfg_port_ctrl[p].share_limit),
       .ibuf_rxp_credit       (ibuf_rxp_credit[p]),
       .ibuf_rxp_flush        (ibuf_rxp_flush[p]),
+      .ibuf_conn_flush       (ibuf_conn_flush[p]),
       .ibuf_tmo_flush        (ibuf_tmo_flush[p]),
       .ibuf_hdr_req_valid    (ibuf_hdr_req_valid[p]),
       .ibuf_hdr_req_addr_byte(ibuf_hdr_req_addr_byte[p]),
@@ -343,7 +347,7 @@ module grm_top
     .cfg_hdr_vn_table      (cfg_vn_table),
     .cfg_hdr_vn_inv        (cfg_vn_inv),
     .cfg_hdr_route         (cfg_route),
-    .cfg_hdr_commit_cnt    (cfg_commit_cnt),
+    .cfg_hdr_commit_cnt    (cfg_hdr_commit_cnt),
     .hdr_conn_result       (hdr_conn_result)
   );
 
@@ -351,7 +355,7 @@ module grm_top
     .clk                 (clk),
     .rst_n               (rst_sync_n),
     .hdr_conn_result     (hdr_conn_result),
-    .cfg_conn_commit_cnt (cfg_commit_cnt),
+    .cfg_conn_commit_cnt (cfg_conn_commit_cnt),
     .cfg_conn_mcast_wait (cfg_mcast_wait),
     .cfg_conn_vn_inv     (cfg_vn_inv),
     .port_up             (conn_port_up),
@@ -360,7 +364,7 @@ module grm_top
     .conn_ibuf_connected (conn_ibuf_connected),
     .conn_ibuf_spill     (conn_ibuf_spill),
     .ibuf_conn_spilling  (ibuf_conn_spilling),
-    .ibuf_conn_flush     (ibuf_rxp_flush),
+    .ibuf_conn_flush     (ibuf_conn_flush),
     .conn_xsch_conn      (conn_xsch_conn),
     .conn_xsch_next      (conn_xsch_next),
     .xsch_conn_release_s7(xsch_conn_release_s7),
