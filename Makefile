@@ -37,7 +37,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           --output-split 20000 --output-split-cfuncs 1000 --output-groups 0 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
-.PHONY: all lint test elab fanout unit top coverage latency rate throughput isolation min_packet release mutants formal clean
+.PHONY: all lint test elab unit top coverage latency rate throughput isolation min_packet release mutants formal clean
 
 all: lint test elab
 
@@ -57,18 +57,6 @@ lint:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
-
-# ============================================================================
-# Loads of every flop output in the flattened block
-# ============================================================================
-FANOUT_MIN ?= 200
-
-fanout:
-	mkdir -p $(BUILD)/fanout
-	FANOUT_BLIF=$(BUILD)/fanout/grm_top.blif $(BACKGROUND) yosys -q -l $(BUILD)/fanout/yosys.log \
-	  -c scripts/fanout.tcl
-	scripts/fanout.py $(BUILD)/fanout/grm_top.blif $(FANOUT_MIN) > $(BUILD)/fanout/fanout.txt
-	head -40 $(BUILD)/fanout/fanout.txt
 
 # ============================================================================
 # Formal proofs at three ports and two VCs, four tasks at a time

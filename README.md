@@ -224,7 +224,6 @@ waived, 6 of 6 proofs, and coverage of 848 of 851 lines (99.6 %) and 846 of
 | `make lint` | Verilator `-Wall` and slang on the shipped build, slang also with the bound checkers |
 | `make test` | unit testbenches and top-level tests on fixed seeds, random tests on three seeds, with assertions and coverage on, each run writing its own coverage data |
 | `make elab` | Yosys elaboration: undriven and multiply driven nets module by module, no latch, no combinational loop in the flattened design |
-| `make fanout` | lists every flop output of the flattened block with at least `FANOUT_MIN` gate loads (200 by default), by unit, in `$(BUILD)/fanout/fanout.txt` (outside CI, needs more than 7 GB of memory) |
 | `make mutants` | applies the deliberate test faults of `dv/mutants/mutants.tsv` to copies of the source, `MUTANT_JOBS` copies at a time, and names the check that caught each |
 | `make latency`, `make release` | measure the unloaded latency and the release of stalled wormholes |
 | `make rate`, `make throughput`, `make isolation`, `make min_packet` | measure the performance figures (outside CI, each fails when its target is missed, `PERF_ARGS` can pass a shorter window) |
