@@ -64,10 +64,14 @@ package grm_sched_pkg;
   // owed is the branch set still owed with every grant in flight counted,
   // so a grant of outs is the word's last when it covers owed. chg and sec
   // mark the branches on which the word takes a credit and owes a second
-  // output word.
+  // output word. An early request is made while the VC may still win the
+  // previous match's second iteration, and its grant reads addr_next when
+  // that iteration granted the VC.
   typedef struct packed {
     logic [NUM_PORTS-1:0]           req;
+    logic                           early;
     logic [BUF_ADDR_W-1:0]          addr;
+    logic [BUF_ADDR_W-1:0]          addr_next;
     logic                           head;
     logic                           tail;
     logic                           tail_past0;
@@ -90,9 +94,11 @@ package grm_sched_pkg;
     logic                 last;
   } in_grant_t;
 
-  // Final grant of one input port, registered for the commit
+  // Final grant of one input port, registered for the commit. early marks
+  // the grant of an early request.
   typedef struct packed {
     in_grant_t                      grant;
+    logic                           early;
     logic                           head;
     logic                           tail;
     logic                           tail_past0;

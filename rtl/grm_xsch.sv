@@ -187,6 +187,18 @@ module grm_xsch
     end
   end
 
+  // Outputs taken by iteration 1 of the last match, which its second
+  // iteration, running now, cannot grant
+  logic [NUM_PORTS-1:0] out_taken;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      logic [NUM_PORTS-1:0] column;
+      for (int i = 0; i < NUM_PORTS; i++) column[i] = first_q[i].outs[j];
+      out_taken[j] = pay_first_q[j].valid || column != '0;
+    end
+  end
+
   logic [NUM_PORTS-1:0] req      [NUM_PORTS][NUM_VCS];
   logic [NUM_PORTS-1:0] owed     [NUM_PORTS][NUM_VCS];
   logic [NUM_PORTS-1:0] pop_valid;
@@ -213,6 +225,7 @@ module grm_xsch
         .ovc_owed   (ovc_owed),
         .bank_veto  (ibuf_xsch_bank_veto[i]),
         .out_block  (pay_block),
+        .out_taken  (out_taken),
         .rec        (rec_d[i]),
         .pop_valid  (pop_valid[i]),
         .pop_vc     (pop_vc[i]),
@@ -328,16 +341,10 @@ module grm_xsch
   // ==========================================================================
   // Inputs and outputs that iteration 1 left free match among the requests
   // left over, which were formed with the same view of the grants in flight
-  logic [NUM_PORTS-1:0] out_taken;
   logic [NUM_PORTS-1:0] req2     [NUM_PORTS][NUM_VCS];
   logic [NUM_PORTS-1:0] owed2    [NUM_PORTS][NUM_VCS];
 
   always_comb begin
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      logic [NUM_PORTS-1:0] column;
-      for (int i = 0; i < NUM_PORTS; i++) column[i] = first_q[i].outs[j];
-      out_taken[j] = pay_first_q[j].valid || column != '0;
-    end
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         req2[i][v]  = first_q[i].valid ? '0 : rec_q[i][v].req & ~out_taken;
@@ -379,6 +386,24 @@ module grm_xsch
       .last    (last2)
   );
 
+  // An early record reads its second address when the grant registered a
+  // cycle ago, which its request could not yet see, took the VC's next word.
+  // Such a grant can only come from iteration 2, because an early request
+  // is made only by a VC whose input won nothing in iteration 1.
+  req_rec_t rec_sel[NUM_PORTS][NUM_VCS];
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic advanced;
+        advanced      = final_q[i].grant.valid && !final_q[i].grant.killed &&
+                        final_q[i].grant.vc == VC_W'(v);
+        rec_sel[i][v] = rec_q[i][v];
+        if (rec_q[i][v].early && advanced) rec_sel[i][v].addr = rec_q[i][v].addr_next;
+      end
+    end
+  end
+
   // The record of an iteration 2 grant is selected by its one-hot accept
   req_rec_t rec2[NUM_PORTS];
 
@@ -386,7 +411,7 @@ module grm_xsch
     for (genvar b = 0; b < $bits(req_rec_t); b++) begin : g_bit
       logic [NUM_VCS-1:0] column;
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-        assign column[v] = rec_q[i][v][b];
+        assign column[v] = rec_sel[i][v][b];
       end
       assign rec2[i][b] = (acc2[i] & column) != '0;
     end
@@ -404,7 +429,7 @@ module grm_xsch
       if (first_q[i].valid) begin
         grant        = first_q[i];
         grant.killed = first_q[i].killed || kill_vc[i][first_q[i].vc];
-        rec          = rec_q[i][first_q[i].vc];
+        rec          = rec_sel[i][first_q[i].vc];
       end else begin
         grant          = '0;
         grant.valid    = match2[i].valid;
@@ -416,6 +441,7 @@ module grm_xsch
       end
 
       final_d[i].grant      = grant;
+      final_d[i].early      = rec.early && grant.valid;
       final_d[i].head       = rec.head;
       final_d[i].tail       = rec.tail;
       final_d[i].tail_past0 = rec.tail_past0;

@@ -31,6 +31,7 @@ module grm_xsch_req
     input logic [  NUM_VCS-1:0] ovc_owed [NUM_PORTS],
     input logic [NUM_BANKS-1:0] bank_veto,
     input logic [NUM_PORTS-1:0] out_block,
+    input logic [NUM_PORTS-1:0] out_taken,
 
     output req_rec_t                 rec       [  NUM_VCS],
     output logic                     pop_valid,
@@ -42,21 +43,22 @@ module grm_xsch_req
   // ==========================================================================
   // Grants in flight
   // ==========================================================================
-  // Each grant names its VC's actual next word, so the words and branches
-  // that the grants in flight take are counted from the VC's committed
-  // state. A VC whose request was left for the previous match's second
-  // iteration may still win there and makes no request now. A grant of
-  // iteration 1 is always for the record its VC made in the last match.
+  // The words and branches that the grants in flight take are counted from
+  // the VC's committed state. A grant of iteration 1 is always for the
+  // record its VC made in the last match. A VC is pending when its request
+  // of the last match can still win that match's second iteration, which
+  // runs in this cycle: its input won nothing in iteration 1 and one of its
+  // requested outputs is still free.
   logic [NUM_VCS-1:0] first_hit;
   logic [NUM_VCS-1:0] final_hit;
-  logic [NUM_VCS-1:0] left;
+  logic [NUM_VCS-1:0] pending;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       first_hit[v] = first.valid && !first.killed && first.vc == VC_W'(v);
       final_hit[v] = final_grant.grant.valid && !final_grant.grant.killed &&
                      final_grant.grant.vc == VC_W'(v);
-      left[v]      = prev_rec[v].req != '0 && !(first.valid && first.vc == VC_W'(v));
+      pending[v]   = !first.valid && (prev_rec[v].req & ~out_taken) != '0;
     end
   end
 
@@ -67,9 +69,12 @@ module grm_xsch_req
   logic  [NUM_PORTS-1:0] word_chg [NUM_VCS];
   logic  [NUM_PORTS-1:0] word_sec [NUM_VCS];
   logic  [NUM_PORTS-1:0] ready    [NUM_VCS];
+  logic  [NUM_PORTS-1:0] ready_early[NUM_VCS];
   logic  [NUM_PORTS-1:0] hungry   [NUM_VCS];
-  logic  [  NUM_VCS-1:0] pending;
+  logic  [  NUM_VCS-1:0] active;
+  logic  [  NUM_VCS-1:0] steady;
   win_entry_t            word     [NUM_VCS];
+  win_entry_t            word_next[NUM_VCS];
   conn_t                 conn     [NUM_VCS];
 
   always_comb begin
@@ -104,11 +109,19 @@ module grm_xsch_req
         opened = first_pkt ? 1'b0 : opened || prev_rec[v].head;
       end
 
-      conn[v]    = switched ? next[v] : cur[v];
-      word[v]    = win[v][index];
-      pending[v] = conn[v].valid && word[v].valid && !twice &&
-                   (opened || word[v].desc.head);
-      owed[v]    = pending[v] ? conn[v].branches & port_up & ~taken : '0;
+      conn[v]      = switched ? next[v] : cur[v];
+      word[v]      = win[v][index];
+      word_next[v] = win[v][2'(index+2'd1)];
+      active[v]    = conn[v].valid && word[v].valid && !twice &&
+                     (opened || word[v].desc.head);
+      owed[v]      = active[v] ? conn[v].branches & port_up & ~taken : '0;
+
+      // A pending VC of one branch whose next two words are body words
+      // asks for whichever of them the second iteration leaves next
+      steady[v] = !conn[v].mcast && !switched && opened && taken == '0 &&
+                  !word[v].desc.head && !word[v].desc.tail &&
+                  word_next[v].valid && !word_next[v].desc.head && !word_next[v].desc.tail &&
+                  !bank_veto[word_next[v].desc.addr[0]];
 
       for (int j = 0; j < NUM_PORTS; j++) begin
         logic [VC_W-1:0] out_vc;
@@ -129,6 +142,7 @@ module grm_xsch_req
         word_sec[v][j] = word_second(word[v].desc.head, word[v].desc.tail,
                                      word[v].desc.tail_past0, conn[v].del_mask[j]);
         ready[v][j]    = !held && (!word_chg[v][j] || avail);
+        ready_early[v][j] = !held && (flight == 2'd0 ? ovc_ge2[j][out_vc] : ovc_ge3[j][out_vc]);
         hungry[v][j]   = (word_chg[v][j] || held) && none;
       end
     end
@@ -147,7 +161,7 @@ module grm_xsch_req
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       closed_word[v] = ((cur[v].valid && !done[v]) && (!first_hit[v] && !final_hit[v])) &&
-                       ((!left[v] && win[v][0].valid) && (!win[v][0].desc.tail && served[v] != '0)) &&
+                       ((!pending[v] && win[v][0].valid) && (!win[v][0].desc.tail && served[v] != '0)) &&
                        ((cur[v].branches & port_up) != '0 &&
                         (cur[v].branches & port_up & ~served[v]) == '0);
     end
@@ -163,9 +177,13 @@ module grm_xsch_req
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       logic allowed;
-      allowed           = !left[v] && !pop_valid && !bank_veto[word[v].desc.addr[0]];
-      rec[v].req        = allowed ? owed[v] & ready[v] & ~out_block : '0;
+      allowed           = !pop_valid && !bank_veto[word[v].desc.addr[0]];
+      rec[v].req        = !allowed    ? '0 :
+                          !pending[v] ? owed[v] & ready[v] & ~out_block :
+                          steady[v]   ? owed[v] & ready_early[v] & ~out_block : '0;
+      rec[v].early      = pending[v];
       rec[v].addr       = word[v].desc.addr;
+      rec[v].addr_next  = word_next[v].desc.addr;
       rec[v].head       = word[v].desc.head;
       rec[v].tail       = word[v].desc.tail;
       rec[v].tail_past0 = word[v].desc.tail_past0;

@@ -13,6 +13,7 @@ module grm_xsch_chk
     input in_grant_t                                                   first_d    [NUM_PORTS],
     input in_grant_t                                                   first_q    [NUM_PORTS],
     input fin_grant_t                                                  final_d    [NUM_PORTS],
+    input req_rec_t                                                    rec_d      [NUM_PORTS] [NUM_VCS],
     input logic          [NUM_PORTS-1:0]                               pop_valid,
     input win_entry_t    [NUM_PORTS-1:0][  NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win,
     input logic          [NUM_PORTS-1:0][NUM_BANKS-1:0]                ibuf_xsch_bank_veto,
@@ -118,11 +119,44 @@ module grm_xsch_chk
         pop_valid[i] |-> first_d[i].valid && first_d[i].pop_only && first_d[i].outs == '0)
     else $error("grm_xsch: port %0d pop of a closed word carries outputs", i);
 
+    // Commit cancellation: a grant cancelled by a cut in its commit cycle
+    // takes every later grant of its input VC in flight with it
+    a_cancel_later_final :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        final_q[i].grant.valid && !final_q[i].grant.killed && !live[i] &&
+        final_d[i].grant.valid && final_d[i].grant.vc == final_q[i].grant.vc |->
+        final_d[i].grant.killed)
+    else $error("grm_xsch: port %0d VC %0d keeps a grant behind one cancelled at commit", i,
+                final_q[i].grant.vc);
+
+    a_cancel_later_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        final_q[i].grant.valid && !final_q[i].grant.killed && !live[i] &&
+        first_d[i].valid && first_d[i].vc == final_q[i].grant.vc |->
+        first_d[i].killed)
+    else $error("grm_xsch: port %0d VC %0d forms a grant behind one cancelled at commit", i,
+                final_q[i].grant.vc);
+
     a_done_tail :
     assert property (@(posedge clk) disable iff (!rst_n)
         xsch_conn_done_s7[i].valid |-> $past(xsch_ibuf_commit_s7[i].valid) &&
                                        $past(xsch_ibuf_commit_s7[i].vc) == xsch_conn_done_s7[i].vc)
     else $error("grm_xsch: port %0d done without the commit of its tail", i);
+  end
+
+  // ==========================================================================
+  // Early requests
+  // ==========================================================================
+  // Only a VC of one branch whose next two words are body words asks while
+  // its previous request may still win
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_early
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      a_early_body :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rec_d[i][v].early && rec_d[i][v].req != '0 |->
+          $onehot(rec_d[i][v].req) && !rec_d[i][v].head && !rec_d[i][v].tail)
+      else $error("grm_xsch: port %0d VC %0d asks early for a head, a tail or a multicast", i, v);
+    end
   end
 
   // ==========================================================================
@@ -151,14 +185,47 @@ module grm_xsch_chk
   // after a tail has gone, an owed EEP paid, a pop of a word whose last owed
   // branch was closed, and grants of the second iteration per port and VC
   logic [NUM_PORTS-1:0] from_second_q;
+  logic [NUM_PORTS-1:0] early_behind;
+  logic [NUM_PORTS-1:0] early_behind_q;
+
+  // An iteration 2 grant whose VC asks early in the same cycle
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      early_behind[i] = !first_q[i].valid && final_d[i].grant.valid &&
+                        rec_d[i][final_d[i].grant.vc].early &&
+                        rec_d[i][final_d[i].grant.vc].req != '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      from_second_q <= '0;
+      from_second_q  <= '0;
+      early_behind_q <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        from_second_q[i] <= !first_q[i].valid && final_d[i].grant.valid;
+        from_second_q[i]  <= !first_q[i].valid && final_d[i].grant.valid;
+        early_behind_q[i] <= early_behind[i];
       end
+    end
+  end
+
+  // A cut meets the iteration 2 grant of a VC with an early request behind
+  // it, as the grant is formed or at its commit, an early grant is
+  // cancelled at its commit, and an early grant takes the word after the
+  // iteration 2 grant of its VC
+  logic [NUM_PORTS-1:0] cover_early_cut;
+  logic [NUM_PORTS-1:0] cover_early_cancel;
+  logic [NUM_PORTS-1:0] cover_early_next;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      cover_early_cut[i]      = (early_behind[i] && final_d[i].grant.killed) ||
+                                (early_behind_q[i] && final_q[i].grant.valid &&
+                                 !final_q[i].grant.killed && !live[i]);
+      cover_early_cancel[i]   = final_q[i].grant.valid && final_q[i].early && !live[i];
+      cover_early_next[i]     = final_d[i].grant.valid && final_d[i].early &&
+                                final_q[i].grant.valid && !final_q[i].grant.killed &&
+                                final_q[i].grant.vc == final_d[i].grant.vc;
     end
   end
 
@@ -205,6 +272,12 @@ module grm_xsch_chk
   cover property (@(posedge clk) disable iff (!rst_n) cover_eep_paid != '0);
   c_closed_word_pop :
   cover property (@(posedge clk) disable iff (!rst_n) pop_valid != '0);
+  c_cut_meets_pending_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_early_cut != '0);
+  c_early_grant_cancelled :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_early_cancel != '0);
+  c_early_grant_next_word :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_early_next != '0);
 
   // The cover points of a generate loop are merged into one by the simulator,
   // so every port and every VC index of the full build has a point of its own

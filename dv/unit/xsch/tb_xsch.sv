@@ -178,6 +178,14 @@ module tb_xsch;
   int          commit_check  [NUM_PORTS];
   int          grant_vc      [NUM_PORTS];
 
+  // Grants of early requests committed in the last cycle, seen as slots in
+  // this one, the last word slot of each output port, and port losses
+  // scheduled for the commit of an early grant
+  bit          early_slot    [NUM_PORTS];
+  int          last_slot_word[NUM_PORTS];
+  longint      last_slot_at  [NUM_PORTS];
+  bit          down_next     [NUM_PORTS];
+
   // Timers, codecs and stimulus episodes
   int          sink_count    [NUM_PORTS][NUM_VCS];
   bit          sink_pending  [NUM_PORTS][NUM_VCS];
@@ -232,6 +240,8 @@ module tb_xsch;
   int          src_limit;
   bit          fixed_map;
   bit          disturb;
+  int          strike_pct;
+  bit          late_fill;
 
   // ==========================================================================
   // Counts
@@ -258,6 +268,11 @@ module tb_xsch;
   int          count_close_free;
   int          count_straight;
   int          count_del_tail     [3];
+  int          count_early;
+  int          count_early_next;
+  int          count_early_cancel;
+  int          count_strikes      [4];
+  int          count_late_words;
   int          slots_used         [NUM_PORTS];
 
   // First and last events per port since the marks were cleared
@@ -483,10 +498,38 @@ module tb_xsch;
     if (grant.del && grant.tail) begin
       count_del_tail[grant.head ? 0 : (grant.tail_past0 ? 1 : 2)]++;
     end
+    if (early_slot[in_port]) check_early(port, packet, index, id);
+    last_slot_word[port] = id;
+    last_slot_at[port]   = cycle;
+
     if (words[id].delivered != '0) count_partial++;
     words[id].delivered[port] = 1'b1;
     sent[packet][port]++;
     count_words++;
+  endtask
+
+  // An early grant takes a body word of a unicast packet. Either it follows
+  // the grant of the word before it in the slot before, or the word after
+  // it was a body word in the window when the request was made, three
+  // cycles before the slot.
+  task automatic check_early(input int port, input int packet, input int index, input int id);
+    bit leads;
+    bit follows;
+    count_early++;
+    if (packets[packet].mcast || $countones(packets[packet].branches) != 1 ||
+        words[id].head || words[id].tail) begin
+      fail($sformatf("early grant on port %0d of word %0d of (%0d,%0d): head %0d tail %0d mcast %0d",
+                     port, index, packets[packet].port, packets[packet].vc, words[id].head,
+                     words[id].tail, packets[packet].mcast));
+    end
+    follows = last_slot_at[port] == cycle - 1 && last_slot_word[port] == id - 1 && index >= 2;
+    leads  = index + 1 < packets[packet].length && !words[id+1].tail &&
+             words[id+1].window_cycle >= 0 && words[id+1].window_cycle <= cycle - 3;
+    if (follows) count_early_next++;
+    if (!follows && !leads) begin
+      fail($sformatf("early grant on port %0d of word %0d of (%0d,%0d) with no body word beside it",
+                     port, index, packets[packet].port, packets[packet].vc));
+    end
   endtask
 
   task automatic check_grants();
@@ -1032,6 +1075,62 @@ module tb_xsch;
     end
   endtask
 
+  // A close, an abort or a port loss aimed at the second-iteration grant of
+  // a VC that asks early in the same cycle. It reaches the grant at its
+  // commit, or with a port loss one cycle later, the early grant behind it.
+  task automatic strike();
+    for (int port = 0; port < port_count; port++) begin
+      if (down_next[port]) begin
+        down_next[port] = 1'b0;
+        if (down_left[port] == 0) down_left[port] = $urandom_range(12, 2);
+        port_up_d[port] = 1'b0;
+        close_d[port]   = '0;
+        credit_d[port]  = '0;
+        return_d[port]  = '0;
+        count_strikes[3]++;
+      end
+    end
+    for (int in_port = 0; in_port < port_count; in_port++) begin
+      fin_grant_t grant;
+      int         vc;
+      int         out;
+      int         kind;
+      grant = u_dut.final_d[in_port];
+      vc    = int'(grant.grant.vc);
+      if (u_dut.first_q[in_port].valid || !grant.grant.valid || grant.grant.killed ||
+          !u_dut.rec_d[in_port][vc].early || u_dut.rec_d[in_port][vc].req == '0 ||
+          !chance(strike_pct)) begin
+        continue;
+      end
+      out = -1;
+      for (int j = 0; j < port_count; j++) if (grant.grant.outs[j]) out = j;
+      if (out < out_lo || out > out_hi || !port_up_d[out]) continue;
+      kind = $urandom_range(3);
+      unique case (kind)
+        0: begin
+          if (close_d[out].valid) continue;
+          close_d[out] = '{valid: 1'b1, out_vc: grant.out_vc[out]};
+        end
+        1: begin
+          if (abort_d[in_port].valid) continue;
+          abort_d[in_port] = '{valid: 1'b1, vc: VC_W'(vc)};
+        end
+        2: begin
+          down_left[out] = $urandom_range(12, 2);
+          port_up_d[out] = 1'b0;
+          close_d[out]   = '0;
+          credit_d[out]  = '0;
+          return_d[out]  = '0;
+        end
+        default: begin
+          down_next[out] = 1'b1;
+          continue;
+        end
+      endcase
+      count_strikes[kind]++;
+    end
+  endtask
+
   task automatic choose_stimulus();
     for (int port = 0; port < port_count; port++) begin
       if (down_left[port] > 0) begin
@@ -1071,6 +1170,7 @@ module tb_xsch;
   task automatic build_inputs();
     for (int port = 0; port < port_count; port++) begin
       for (int vc = 0; vc < vc_count; vc++) begin
+        int shown;
         conn_d[port][vc] = '0;
         next_d[port][vc] = '0;
         if (current[port][vc] >= 0) begin
@@ -1091,11 +1191,19 @@ module tb_xsch;
           next_d[port][vc].out_vc   = packet.out_vc;
           next_d[port][vc].del_mask = packet.del & packet.branches;
         end
+        shown = 0;
         for (int k = 0; k < WIN_DEPTH; k++) begin
           win_d[port][vc][k] = '0;
-          if (k < buffer_q[port][vc].size()) begin
+          if (k < buffer_q[port][vc].size() && k == shown) begin
             int id;
             id = buffer_q[port][vc][k];
+            // A descriptor read from the link RAM joins the window a cycle
+            // after the entries before it
+            if (late_fill && k > 0 && words[id].window_cycle < 0 && chance(50)) begin
+              count_late_words++;
+              continue;
+            end
+            shown++;
             win_d[port][vc][k].valid           = 1'b1;
             win_d[port][vc][k].desc.addr       = BUF_ADDR_W'(words[id].addr);
             win_d[port][vc][k].desc.head       = words[id].head;
@@ -1105,7 +1213,7 @@ module tb_xsch;
             if (words[id].window_cycle < 0) words[id].window_cycle = cycle + 1;
           end
         end
-        more_d[port][vc] = buffer_q[port][vc].size() > WIN_DEPTH;
+        more_d[port][vc] = buffer_q[port][vc].size() > shown;
       end
     end
   endtask
@@ -1172,12 +1280,20 @@ module tb_xsch;
     veto_prev = ibuf_xsch_bank_veto;
     choose_stimulus();
     run_timers();
+    strike();
     arrive();
     allocate();
     build_inputs();
     if (cycle - last_progress > STALL_CYCLES) begin
       dump_state();
       fail("no progress");
+    end
+    for (int port = 0; port < port_count; port++) begin
+      early_slot[port] = u_dut.final_q[port].early && u_dut.live[port] &&
+                         !u_dut.final_q[port].grant.pop_only;
+      if (u_dut.final_q[port].grant.valid && u_dut.final_q[port].early && !u_dut.live[port]) begin
+        count_early_cancel++;
+      end
     end
     quiet_count = idle() && !any_activity() ? quiet_count + 1 : 0;
     if (quiet_count >= QUIET_CYCLES && (xsch_tmo_src_run != '0 || xsch_tmo_sink_run != '0)) begin
@@ -1275,6 +1391,8 @@ module tb_xsch;
     src_limit    = 0;
     fixed_map    = 1'b0;
     disturb      = 1'b0;
+    strike_pct   = 0;
+    late_fill    = 1'b0;
     for (int port = 0; port < port_count; port++) begin
       for (int vc = 0; vc < vc_count; vc++) hold[port][vc] = 1'b0;
     end
@@ -1301,8 +1419,10 @@ module tb_xsch;
     sink_limit = 0;
     src_limit  = 0;
     credit_pct = 100;
+    strike_pct = 0;
     for (int port = 0; port < port_count; port++) begin
       down_left[port] = 0;
+      down_next[port] = 1'b0;
       for (int vc = 0; vc < vc_count; vc++) begin
         hold[port][vc]        = 1'b0;
         starve_left[port][vc] = 0;
@@ -1526,9 +1646,18 @@ module tb_xsch;
     count_close_free = 0;
     count_straight = 0;
     count_del_tail = '{default: 0};
+    count_early = 0;
+    count_early_next = 0;
+    count_early_cancel = 0;
+    count_strikes = '{default: 0};
+    count_late_words = 0;
     for (int port = 0; port < port_count; port++) begin
       slots_used[port]   = 0;
       commit_check[port] = -1;
+      early_slot[port]     = 1'b0;
+      last_slot_word[port] = -1;
+      last_slot_at[port]   = -100;
+      down_next[port]      = 1'b0;
       down_left[port]    = 0;
       port_was_up[port]  = 1'b1;
       free_addr[port].delete();
@@ -1651,7 +1780,32 @@ module tb_xsch;
       alloc_pct    = 60;
       sink_limit   = $urandom_range(20, 6);
       src_limit    = $urandom_range(20, 8);
+      strike_pct   = 10;
+      late_fill    = round == 1;
       run_traffic(8);
+    end
+
+    // Early requests of pending VCs: unicast streams contending for four
+    // outputs, descriptors joining the window late, and cuts aimed at the
+    // second-iteration grants that have an early request behind them
+    set_defaults("pending");
+    len_min      = 3;
+    len_max      = 24;
+    out_lo       = 1;
+    out_hi       = 4;
+    cap_min      = 3;
+    cap_max      = 8;
+    credit_pct   = 80;
+    return_pct   = 5;
+    late_fill    = 1'b1;
+    strike_pct   = 25;
+    run_traffic(10);
+    if (count_early == 0 || count_early_next == 0 || count_early_cancel == 0 ||
+        count_late_words == 0 || count_strikes[0] == 0 || count_strikes[1] == 0 ||
+        count_strikes[2] == 0 || count_strikes[3] == 0) begin
+      fail($sformatf("pending: a case was never exercised: %0d %0d %0d %0d %0d %0d %0d %0d",
+                     count_early, count_early_next, count_early_cancel, count_late_words,
+                     count_strikes[0], count_strikes[1], count_strikes[2], count_strikes[3]));
     end
     if (count_closes == 0 || count_aborts == 0 || count_drops == 0 || count_eeps == 0 ||
         count_cancelled == 0 || count_vetoed == 0 || count_returns == 0) begin
@@ -1677,6 +1831,10 @@ module tb_xsch;
              count_late_done, count_spilled, count_second_drop);
     $display("tb_xsch: %0d reads under a veto, %0d credits returned, seed %0d", count_vetoed,
              count_returns, seed);
+    $display("tb_xsch: %0d early grants, %0d of them after their VC's second-iteration grant, %0d cancelled",
+             count_early, count_early_next, count_early_cancel);
+    $display("tb_xsch: strikes: %0d closes, %0d aborts, %0d port losses, %0d port losses a cycle later; %0d late descriptors",
+             count_strikes[0], count_strikes[1], count_strikes[2], count_strikes[3], count_late_words);
     $display("tb_xsch: one VC rates %0.3f, %0.3f, %0.3f; throughput %0.2f %%", rate_long,
              rate_same, rate_alternate, used);
     if (count_stray_cancel > 0) begin
