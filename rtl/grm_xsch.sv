@@ -56,6 +56,17 @@ module grm_xsch
   pay_t                       pay_final_q[NUM_PORTS];
   pay_t                       pay_final_d[NUM_PORTS];
 
+  // The same grants by VC: the grant stands, and it is the word's last
+  // delivery. The requests read these instead of decoding the VC.
+  logic       [  NUM_VCS-1:0] first_hit_q [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] first_hit_d [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] first_word_q[NUM_PORTS];
+  logic       [  NUM_VCS-1:0] first_word_d[NUM_PORTS];
+  logic       [  NUM_VCS-1:0] final_hit_q [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] final_hit_d [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] final_word_q[NUM_PORTS];
+  logic       [  NUM_VCS-1:0] final_word_d[NUM_PORTS];
+
   // Commit results
   out_grant_t                 grant_d   [NUM_PORTS];
   release_t                   release_d [NUM_PORTS];
@@ -218,6 +229,10 @@ module grm_xsch
         .first      (first_q[i]),
         .final_grant(final_q[i]),
         .prev_rec   (rec_q[i]),
+        .first_hit  (first_hit_q[i]),
+        .first_word (first_word_q[i]),
+        .final_hit  (final_hit_q[i]),
+        .final_word (final_word_q[i]),
         .port_up    (port_up),
         .ovc_ge1    (ovc_ge1),
         .ovc_ge2    (ovc_ge2),
@@ -273,11 +288,13 @@ module grm_xsch
 
   in_match_t            match1   [NUM_PORTS];
   logic [  NUM_VCS-1:0] acc1     [NUM_PORTS];
+  logic [  NUM_VCS-1:0] last1_vc [NUM_PORTS];
+  logic [  NUM_VCS-1:0] cut1_vc  [NUM_PORTS];
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] won1     [NUM_PORTS];
-  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] last1;
   logic [NUM_PORTS-1:0] cut1;
+  // verilator lint_on UNUSEDSIGNAL
 
   grm_xsch_iter u_iter1 (
       .req     (req),
@@ -289,6 +306,8 @@ module grm_xsch
       .in_match(match1),
       .cut     (cut1),
       .vc_acc  (acc1),
+      .vc_last (last1_vc),
+      .vc_cut  (cut1_vc),
       .out_won (won1),
       .last    (last1)
   );
@@ -313,26 +332,34 @@ module grm_xsch
     end
   end
 
+  // A pop takes an input with no request, so its fields and the match's
+  // are merged by OR. Whether the grant stands and is the word's last
+  // travels by VC in first_hit_q and first_word_q, and killed stays clear.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      first_d[i] = '0;
-      if (pop_valid[i]) begin
-        first_d[i].valid    = 1'b1;
-        first_d[i].pop_only = 1'b1;
-        first_d[i].vc       = pop_vc[i];
-        first_d[i].last     = 1'b1;
-        first_d[i].killed   = kill_vc[i][pop_vc[i]];
-      end else if (match1[i].valid) begin
-        first_d[i].valid  = 1'b1;
-        first_d[i].vc     = match1[i].vc;
-        first_d[i].outs   = match1[i].outs;
-        first_d[i].last   = last1[i];
-        first_d[i].killed = cut1[i];
-      end
+      first_d[i]          = '0;
+      first_d[i].valid    = pop_valid[i] || match1[i].valid;
+      first_d[i].pop_only = pop_valid[i];
+      first_d[i].vc       = match1[i].vc | (pop_valid[i] ? pop_vc[i] : '0);
+      first_d[i].outs     = match1[i].outs;
+      first_d[i].last     = pop_valid[i];
     end
     for (int j = 0; j < NUM_PORTS; j++) begin
       pay_first_d[j]        = pay_new[j];
       pay_first_d[j].killed = port_hit[j];
+    end
+  end
+
+  // A pop takes the slot of an input with no request, so it and the accept
+  // never meet
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic popped;
+        popped             = pop_valid[i] && pop_vc[i] == VC_W'(v) && !kill_vc[i][v];
+        first_hit_d[i][v]  = popped || (acc1[i][v] && !cut1_vc[i][v]);
+        first_word_d[i][v] = popped || ((acc1[i][v] && last1_vc[i][v]) && !cut1_vc[i][v]);
+      end
     end
   end
 
@@ -355,6 +382,8 @@ module grm_xsch
 
   in_match_t            match2   [NUM_PORTS];
   logic [  NUM_VCS-1:0] acc2     [NUM_PORTS];
+  logic [  NUM_VCS-1:0] last2_vc [NUM_PORTS];
+  logic [  NUM_VCS-1:0] cut2_vc  [NUM_PORTS];
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] won2     [NUM_PORTS];
   // verilator lint_on UNUSEDSIGNAL
@@ -382,6 +411,8 @@ module grm_xsch
       .in_match(match2),
       .cut     (cut2),
       .vc_acc  (acc2),
+      .vc_last (last2_vc),
+      .vc_cut  (cut2_vc),
       .out_won (won2),
       .last    (last2)
   );
@@ -395,11 +426,8 @@ module grm_xsch
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        logic advanced;
-        advanced      = final_q[i].grant.valid && !final_q[i].grant.killed &&
-                        final_q[i].grant.vc == VC_W'(v);
         rec_sel[i][v] = rec_q[i][v];
-        if (rec_q[i][v].early && advanced) rec_sel[i][v].addr = rec_q[i][v].addr_next;
+        if (rec_q[i][v].early && final_hit_q[i][v]) rec_sel[i][v].addr = rec_q[i][v].addr_next;
       end
     end
   end
@@ -428,7 +456,8 @@ module grm_xsch
 
       if (first_q[i].valid) begin
         grant        = first_q[i];
-        grant.killed = first_q[i].killed || kill_vc[i][first_q[i].vc];
+        grant.killed = first_hit_q[i] == '0 || kill_vc[i][first_q[i].vc];
+        grant.last   = first_word_q[i] != '0;
         rec          = rec_sel[i][first_q[i].vc];
       end else begin
         grant          = '0;
@@ -458,6 +487,15 @@ module grm_xsch
     for (int j = 0; j < NUM_PORTS; j++) begin
       pay_final_d[j]        = pay_first_q[j];
       pay_final_d[j].killed = pay_first_q[j].killed || port_hit[j];
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (first_q[i].valid) begin
+        final_hit_d[i]  = first_hit_q[i] & ~kill_vc[i];
+        final_word_d[i] = first_word_q[i] & ~kill_vc[i];
+      end else begin
+        final_hit_d[i]  = acc2[i] & ~cut2_vc[i];
+        final_word_d[i] = acc2[i] & ~cut2_vc[i] & last2_vc[i];
+      end
     end
   end
 
@@ -614,6 +652,10 @@ module grm_xsch
         out_prio_q[i]           <= '0;
         first_q[i]              <= '0;
         final_q[i]              <= '0;
+        first_hit_q[i]          <= '0;
+        first_word_q[i]         <= '0;
+        final_hit_q[i]          <= '0;
+        final_word_q[i]         <= '0;
         pay_first_q[i]          <= '0;
         pay_final_q[i]          <= '0;
         xsch_xbar_grant_s7[i]   <= '0;
@@ -633,6 +675,10 @@ module grm_xsch
       rec_q       <= rec_d;
       first_q     <= first_d;
       final_q     <= final_d;
+      first_hit_q  <= first_hit_d;
+      first_word_q <= first_word_d;
+      final_hit_q  <= final_hit_d;
+      final_word_q <= final_word_d;
       pay_first_q <= pay_first_d;
       pay_final_q <= pay_final_d;
       for (int i = 0; i < NUM_PORTS; i++) begin

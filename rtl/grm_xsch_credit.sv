@@ -52,23 +52,20 @@ module grm_xsch_credit
   logic     [NUM_VCS-1:0] second_owed_q;
   logic     [NUM_VCS-1:0] second_owed_d;
   logic     [NUM_VCS-1:0] eep_full_q;
+  logic     [NUM_VCS-1:0] owed_q;
 
   // ==========================================================================
   // Flags for the requests
   // ==========================================================================
-  // The thresholds are taken from the next counts, so the requests compare
-  // nothing wider than the count of their own grants in flight
+  // The thresholds and the owed flag are taken from the next counts, so the
+  // requests compare nothing wider than the count of their own grants in
+  // flight
   assign ovc_ge1        = ge1_q;
   assign ovc_ge2        = ge2_q;
   assign ovc_ge3        = ge3_q;
+  assign ovc_owed       = owed_q;
   assign eep_full       = eep_full_q;
   assign second_starved = second_owed_q & ~ge1_q;
-
-  always_comb begin
-    for (int w = 0; w < NUM_VCS; w++) begin
-      ovc_owed[w] = second_owed_q[w] || eep_count_q[w] != '0;
-    end
-  end
 
   // ==========================================================================
   // Owed word paid ahead of the inputs
@@ -167,6 +164,7 @@ module grm_xsch_credit
       eep_count_q   <= '0;
       eep_full_q    <= '0;
       second_owed_q <= '0;
+      owed_q        <= '0;
     end else begin
       credit_q      <= credit_d;
       eep_count_q   <= eep_count_d;
@@ -176,6 +174,7 @@ module grm_xsch_credit
         ge2_q[w]      <= ge_next[w][1];
         ge3_q[w]      <= ge_next[w][2];
         eep_full_q[w] <= eep_count_d[w] >= EEP_FULL;
+        owed_q[w]     <= second_owed_d[w] || eep_count_d[w] != '0;
       end
     end
   end

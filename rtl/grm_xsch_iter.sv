@@ -15,6 +15,8 @@ module grm_xsch_iter
     output in_match_t                 in_match [NUM_PORTS],
     output logic      [NUM_PORTS-1:0] cut,
     output logic      [  NUM_VCS-1:0] vc_acc   [NUM_PORTS],
+    output logic      [  NUM_VCS-1:0] vc_last  [NUM_PORTS],
+    output logic      [  NUM_VCS-1:0] vc_cut   [NUM_PORTS],
     output logic      [NUM_PORTS-1:0] out_won  [NUM_PORTS],
     output logic      [NUM_PORTS-1:0] last
 );
@@ -25,8 +27,10 @@ module grm_xsch_iter
   logic [NUM_PORTS-1:0] in_gnt [NUM_PORTS];
   logic [NUM_PORTS-1:0] got    [NUM_PORTS][NUM_VCS];
   logic [  NUM_VCS-1:0] vc_got [NUM_PORTS];
-  logic [  NUM_VCS-1:0] vc_last[NUM_PORTS];
-  logic [  NUM_VCS-1:0] vc_cut [NUM_PORTS];
+  logic [  NUM_VCS-1:0] vc_beaten[NUM_PORTS];
+  logic [  NUM_VCS-1:0] vc_short [NUM_PORTS];
+  logic [NUM_PORTS-1:0] req_cut  [NUM_PORTS][NUM_VCS];
+  logic [NUM_PORTS-1:0] req_before[NUM_PORTS][NUM_VCS];
 
   // ==========================================================================
   // Round-robin order
@@ -59,7 +63,33 @@ module grm_xsch_iter
   // ==========================================================================
   // Requests
   // ==========================================================================
-  // An input asks every output that any of its VCs has a word for
+  // An input asks every output that any of its VCs has a word for. The
+  // requests of the VCs ahead of each VC are gathered per output while the
+  // outputs grant, so that acceptance needs one OR over the grants.
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_ahead
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      always_comb begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          logic [NUM_VCS-1:0] ahead;
+          for (int u = 0; u < NUM_VCS; u++) ahead[u] = req[i][u][j] && vc_before[i][v][u];
+          req_before[i][v][j] = |ahead;
+        end
+      end
+    end
+  end
+
+  // A VC that asks for fewer branches than it owes cannot finish its word,
+  // and a request on a cut output is cut if granted. Both are known before
+  // the grants.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        vc_short[i][v] = (owed[i][v] & ~req[i][v]) != '0;
+        req_cut[i][v]  = req[i][v] & cut_out;
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -89,10 +119,11 @@ module grm_xsch_iter
         in_gnt[i][j] = out_gnt[j][i];
       end
       for (int v = 0; v < NUM_VCS; v++) begin
-        got[i][v]     = req[i][v] & in_gnt[i];
-        vc_got[i][v]  = got[i][v] != '0;
-        vc_last[i][v] = (owed[i][v] & ~got[i][v]) == '0;
-        vc_cut[i][v]  = cut_vc[i][v] || (got[i][v] & cut_out) != '0;
+        got[i][v]       = req[i][v] & in_gnt[i];
+        vc_got[i][v]    = got[i][v] != '0;
+        vc_beaten[i][v] = (req_before[i][v] & in_gnt[i]) != '0;
+        vc_last[i][v] = !vc_short[i][v] && (req[i][v] & ~in_gnt[i]) == '0;
+        vc_cut[i][v]  = cut_vc[i][v] || (req_cut[i][v] & in_gnt[i]) != '0;
       end
     end
   end
@@ -108,7 +139,7 @@ module grm_xsch_iter
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_VCS-1:0] column;
       for (int v = 0; v < NUM_VCS; v++) begin
-        vc_acc[i][v] = vc_got[i][v] && (vc_got[i] & vc_before[i][v]) == '0;
+        vc_acc[i][v] = vc_got[i][v] && !vc_beaten[i][v];
       end
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int v = 0; v < NUM_VCS; v++) column[v] = got[i][v][j];

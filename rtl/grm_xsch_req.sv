@@ -23,6 +23,13 @@ module grm_xsch_req
     input req_rec_t                  prev_rec [NUM_VCS],
     // verilator lint_on UNUSEDSIGNAL
 
+    // Grants in flight by VC, registered with them: the grant stands, and
+    // it is the word's last delivery
+    input logic [NUM_VCS-1:0] first_hit,
+    input logic [NUM_VCS-1:0] first_word,
+    input logic [NUM_VCS-1:0] final_hit,
+    input logic [NUM_VCS-1:0] final_word,
+
     // Output and buffer state
     input logic [NUM_PORTS-1:0] port_up,
     input logic [  NUM_VCS-1:0] ovc_ge1  [NUM_PORTS],
@@ -49,16 +56,58 @@ module grm_xsch_req
   // of the last match can still win that match's second iteration, which
   // runs in this cycle: its input won nothing in iteration 1 and one of its
   // requested outputs is still free.
-  logic [NUM_VCS-1:0] first_hit;
-  logic [NUM_VCS-1:0] final_hit;
   logic [NUM_VCS-1:0] pending;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      first_hit[v] = first.valid && !first.killed && first.vc == VC_W'(v);
-      final_hit[v] = final_grant.grant.valid && !final_grant.grant.killed &&
-                     final_grant.grant.vc == VC_W'(v);
-      pending[v]   = !first.valid && (prev_rec[v].req & ~out_taken) != '0;
+      pending[v] = !first.valid && (prev_rec[v].req & ~out_taken) != '0;
+    end
+  end
+
+  // ==========================================================================
+  // Credit flags of both connections
+  // ==========================================================================
+  // The output VCs of the current and the next connection are looked up
+  // from registers, so the grants in flight only choose between them
+  typedef struct packed {
+    logic [NUM_PORTS-1:0] ge1;
+    logic [NUM_PORTS-1:0] ge2;
+    logic [NUM_PORTS-1:0] ge3;
+    logic [NUM_PORTS-1:0] owed;
+  } ovc_flags_t;
+
+  ovc_flags_t cur_flags [NUM_VCS];
+  ovc_flags_t next_flags[NUM_VCS];
+
+  // Per window position: the bank of the word is free to read, and the word
+  // and the one after it are body words that the bank rule lets through
+  logic [WIN_DEPTH-2:0] bank_free[NUM_VCS];
+  logic [WIN_DEPTH-2:0] body_pair[NUM_VCS];
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int k = 0; k < WIN_DEPTH - 1; k++) begin
+        bank_free[v][k] = !bank_veto[win[v][k].desc.addr[0]];
+        body_pair[v][k] = (win[v][k].valid && !win[v][k].desc.head && !win[v][k].desc.tail) &&
+                          (win[v][k+1].valid && !win[v][k+1].desc.head &&
+                           !win[v][k+1].desc.tail) &&
+                          !bank_veto[win[v][k+1].desc.addr[0]];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        cur_flags[v].ge1[j]   = ovc_ge1[j][cur[v].out_vc[j]];
+        cur_flags[v].ge2[j]   = ovc_ge2[j][cur[v].out_vc[j]];
+        cur_flags[v].ge3[j]   = ovc_ge3[j][cur[v].out_vc[j]];
+        cur_flags[v].owed[j]  = ovc_owed[j][cur[v].out_vc[j]];
+        next_flags[v].ge1[j]  = ovc_ge1[j][next[v].out_vc[j]];
+        next_flags[v].ge2[j]  = ovc_ge2[j][next[v].out_vc[j]];
+        next_flags[v].ge3[j]  = ovc_ge3[j][next[v].out_vc[j]];
+        next_flags[v].owed[j] = ovc_owed[j][next[v].out_vc[j]];
+      end
     end
   end
 
@@ -73,14 +122,13 @@ module grm_xsch_req
   logic  [NUM_PORTS-1:0] hungry   [NUM_VCS];
   logic  [  NUM_VCS-1:0] active;
   logic  [  NUM_VCS-1:0] steady;
+  logic  [  NUM_VCS-1:0] word_free;
   win_entry_t            word     [NUM_VCS];
   win_entry_t            word_next[NUM_VCS];
   conn_t                 conn     [NUM_VCS];
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      logic                 final_word;
-      logic                 first_word;
       logic                 final_pkt;
       logic                 first_pkt;
       logic                 switched;
@@ -89,27 +137,28 @@ module grm_xsch_req
       logic [NUM_PORTS-1:0] taken;
       logic                 opened;
 
-      final_word = final_hit[v] && final_grant.grant.last;
-      first_word = first_hit[v] && first.last;
-      final_pkt  = final_word && final_grant.tail;
-      first_pkt  = first_word && prev_rec[v].tail;
+      ovc_flags_t           flags;
+
+      final_pkt  = final_word[v] && final_grant.tail;
+      first_pkt  = first_word[v] && prev_rec[v].tail;
       switched   = done[v] || final_pkt || first_pkt;
       twice      = (done[v] && (final_pkt || first_pkt)) || (final_pkt && first_pkt);
-      index      = 2'(final_word) + 2'(first_word);
+      index      = 2'(final_word[v]) + 2'(first_word[v]);
 
       // Branches served, with the grants in flight
       taken  = served[v];
       opened = open[v];
       if (final_hit[v]) begin
-        taken  = final_word ? '0 : taken | final_grant.grant.outs;
+        taken  = final_word[v] ? '0 : taken | final_grant.grant.outs;
         opened = final_pkt ? 1'b0 : opened || final_grant.head;
       end
       if (first_hit[v]) begin
-        taken  = first_word ? '0 : taken | first.outs;
+        taken  = first_word[v] ? '0 : taken | first.outs;
         opened = first_pkt ? 1'b0 : opened || prev_rec[v].head;
       end
 
       conn[v]      = switched ? next[v] : cur[v];
+      flags        = switched ? next_flags[v] : cur_flags[v];
       word[v]      = win[v][index];
       word_next[v] = win[v][2'(index+2'd1)];
       active[v]    = conn[v].valid && word[v].valid && !twice &&
@@ -117,32 +166,31 @@ module grm_xsch_req
       owed[v]      = active[v] ? conn[v].branches & port_up & ~taken : '0;
 
       // A pending VC of one branch whose next two words are body words
-      // asks for whichever of them the second iteration leaves next
-      steady[v] = !conn[v].mcast && !switched && opened && taken == '0 &&
-                  !word[v].desc.head && !word[v].desc.tail &&
-                  word_next[v].valid && !word_next[v].desc.head && !word_next[v].desc.tail &&
-                  !bank_veto[word_next[v].desc.addr[0]];
+      // asks for whichever of them the second iteration leaves next. Such a
+      // VC has no grant of iteration 1 in flight, and a unicast word leaves
+      // no branch served. The open packet is taken from the register, which
+      // only leaves out a VC whose head is in flight.
+      steady[v]    = !cur[v].mcast && !switched && open[v] && body_pair[v][index];
+      word_free[v] = bank_free[v][index];
 
       for (int j = 0; j < NUM_PORTS; j++) begin
-        logic [VC_W-1:0] out_vc;
         logic [     1:0] flight;
         logic            avail;
         logic            none;
         logic            held;
-        out_vc         = conn[v].out_vc[j];
         flight         = 2'(final_hit[v] && final_grant.chg[j]) +
                          2'(first_hit[v] && first.outs[j] && prev_rec[v].chg[j]);
-        avail          = flight == 2'd0 ? ovc_ge1[j][out_vc] :
-                         flight == 2'd1 ? ovc_ge2[j][out_vc] : ovc_ge3[j][out_vc];
-        none           = !ovc_ge1[j][out_vc];
-        held           = ovc_owed[j][out_vc] || (final_hit[v] && final_grant.sec[j]) ||
+        avail          = flight == 2'd0 ? flags.ge1[j] :
+                         flight == 2'd1 ? flags.ge2[j] : flags.ge3[j];
+        none           = !flags.ge1[j];
+        held           = flags.owed[j] || (final_hit[v] && final_grant.sec[j]) ||
                          (first_hit[v] && first.outs[j] && prev_rec[v].sec[j]);
         word_chg[v][j] = word_charge(word[v].desc.head, word[v].desc.tail,
                                      word[v].desc.tail_past0, conn[v].del_mask[j]) != '0;
         word_sec[v][j] = word_second(word[v].desc.head, word[v].desc.tail,
                                      word[v].desc.tail_past0, conn[v].del_mask[j]);
         ready[v][j]    = !held && (!word_chg[v][j] || avail);
-        ready_early[v][j] = !held && (flight == 2'd0 ? ovc_ge2[j][out_vc] : ovc_ge3[j][out_vc]);
+        ready_early[v][j] = !held && (flight == 2'd0 ? flags.ge2[j] : flags.ge3[j]);
         hungry[v][j]   = (word_chg[v][j] || held) && none;
       end
     end
@@ -152,16 +200,17 @@ module grm_xsch_req
   // Pop of a word whose last owed branch was closed
   // ==========================================================================
   // Such a word has reached every branch left but has no grant to free it,
-  // so it takes the port's slot for a pop of its own. A tail, and a word
-  // with no branch left up, are left to the spill that the allocator starts
-  // once every branch has ended.
+  // so it takes the port's slot for a pop of its own. A VC that asked in the
+  // last match may still win its second iteration and is left alone. A
+  // tail, and a word with no branch left up, are left to the spill that the
+  // allocator starts once every branch has ended.
   logic [NUM_VCS-1:0] closed_word;
   logic [NUM_VCS-1:0] closed_pick;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       closed_word[v] = ((cur[v].valid && !done[v]) && (!first_hit[v] && !final_hit[v])) &&
-                       ((!pending[v] && win[v][0].valid) && (!win[v][0].desc.tail && served[v] != '0)) &&
+                       ((prev_rec[v].req == '0 && win[v][0].valid) && (!win[v][0].desc.tail && served[v] != '0)) &&
                        ((cur[v].branches & port_up) != '0 &&
                         (cur[v].branches & port_up & ~served[v]) == '0);
     end
@@ -176,11 +225,14 @@ module grm_xsch_req
   // ==========================================================================
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      logic allowed;
-      allowed           = !pop_valid && !bank_veto[word[v].desc.addr[0]];
-      rec[v].req        = !allowed    ? '0 :
-                          !pending[v] ? owed[v] & ready[v] & ~out_block :
-                          steady[v]   ? owed[v] & ready_early[v] & ~out_block : '0;
+      logic                 plain;
+      logic                 early;
+      logic [NUM_PORTS-1:0] open_out;
+      plain             = word_free[v] && !pending[v];
+      early             = (word_free[v] && pending[v]) && steady[v];
+      open_out          = owed[v] & ~out_block & {NUM_PORTS{!pop_valid}};
+      rec[v].req        = open_out & (({NUM_PORTS{plain}} & ready[v]) |
+                                      ({NUM_PORTS{early}} & ready_early[v]));
       rec[v].early      = pending[v];
       rec[v].addr       = word[v].desc.addr;
       rec[v].addr_next  = word_next[v].desc.addr;

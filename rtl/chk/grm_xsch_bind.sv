@@ -11,6 +11,7 @@ bind grm_xsch grm_xsch_chk u_xsch_chk (
     .first_q               (first_q),
     .final_d               (final_d),
     .rec_d                 (rec_d),
+    .first_hit_d           (first_hit_d),
     .pop_valid             (pop_valid),
     .ibuf_xsch_win         (ibuf_xsch_win),
     .ibuf_xsch_bank_veto   (ibuf_xsch_bank_veto),

@@ -14,6 +14,7 @@ module grm_xsch_chk
     input in_grant_t                                                   first_q    [NUM_PORTS],
     input fin_grant_t                                                  final_d    [NUM_PORTS],
     input req_rec_t                                                    rec_d      [NUM_PORTS] [NUM_VCS],
+    input logic          [  NUM_VCS-1:0]                               first_hit_d[NUM_PORTS],
     input logic          [NUM_PORTS-1:0]                               pop_valid,
     input win_entry_t    [NUM_PORTS-1:0][  NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win,
     input logic          [NUM_PORTS-1:0][NUM_BANKS-1:0]                ibuf_xsch_bank_veto,
@@ -133,7 +134,7 @@ module grm_xsch_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         final_q[i].grant.valid && !final_q[i].grant.killed && !live[i] &&
         first_d[i].valid && first_d[i].vc == final_q[i].grant.vc |->
-        first_d[i].killed)
+        !first_hit_d[i][final_q[i].grant.vc])
     else $error("grm_xsch: port %0d VC %0d forms a grant behind one cancelled at commit", i,
                 final_q[i].grant.vc);
 
