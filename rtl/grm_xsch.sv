@@ -240,7 +240,6 @@ module grm_xsch
         .ovc_owed   (ovc_owed),
         .bank_veto  (ibuf_xsch_bank_veto[i]),
         .out_block  (pay_block),
-        .out_taken  (out_taken),
         .rec        (rec_d[i]),
         .pop_valid  (pop_valid[i]),
         .pop_vc     (pop_vc[i]),

@@ -38,7 +38,6 @@ module grm_xsch_req
     input logic [  NUM_VCS-1:0] ovc_owed [NUM_PORTS],
     input logic [NUM_BANKS-1:0] bank_veto,
     input logic [NUM_PORTS-1:0] out_block,
-    input logic [NUM_PORTS-1:0] out_taken,
 
     output req_rec_t                 rec       [  NUM_VCS],
     output logic                     pop_valid,
@@ -53,14 +52,15 @@ module grm_xsch_req
   // The words and branches that the grants in flight take are counted from
   // the VC's committed state. A grant of iteration 1 is always for the
   // record its VC made in the last match. A VC is pending when its request
-  // of the last match can still win that match's second iteration, which
-  // runs in this cycle: its input won nothing in iteration 1 and one of its
-  // requested outputs is still free.
+  // of the last match may still win that match's second iteration, which
+  // runs in this cycle: it asked, and its input won nothing in iteration 1.
+  // Whether iteration 1 took the outputs it asked for is left out, to keep
+  // the gathering of those outputs off the requests.
   logic [NUM_VCS-1:0] pending;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      pending[v] = !first.valid && (prev_rec[v].req & ~out_taken) != '0;
+      pending[v] = !first.valid && prev_rec[v].req != '0;
     end
   end
 
