@@ -28,12 +28,20 @@ package grm_tb_pkg;
   localparam int COUNT_OUTSTANDING = 7;
   localparam int COUNT_CLOSED      = 8;
   localparam int COUNT_CREDIT      = 9;
+  localparam int COUNT_EQUAL       = 10;
 
   // Line rate of 156.25 M 32-bit slots per second against 96 MHz, kept as
   // 15625 units per cycle with 9600 units to the slot
   localparam int unsigned PACE_PER_CYCLE = 15625;
   localparam int unsigned PACE_PER_SLOT  = 9600;
   localparam int unsigned PACE_CAP       = 4 * PACE_PER_SLOT;
+
+  // A word ending in its first four bytes takes one 32-bit line slot
+  function automatic int unsigned word_slots(word_t word);
+    for (int unsigned k = 0; k < BYTES_W; k++)
+      if (word.flag[k]) return (k + 1 > 4) ? 2 : 1;
+    return 2;
+  endfunction
 
   // ==========================================================================
   // Reference model
@@ -56,6 +64,7 @@ package grm_tb_pkg;
                                                         int flag);
   import "DPI-C" function void model_input_close(int port, int vc);
   import "DPI-C" function void model_input_port_down(int port);
+  import "DPI-C" function void model_set_order(int port, int vc, int key);
   import "DPI-C" function int model_check_output(int port, int vc, input byte unsigned bytes[],
                                                  int len, int end_marker);
   import "DPI-C" function string model_message();
@@ -217,6 +226,7 @@ package grm_tb_pkg;
     return port_ctl_h[p];
   endfunction
 
+  `include "grm_source.sv"
   `include "grm_scoreboard.sv"
 
 endpackage
