@@ -185,6 +185,7 @@ module tb_xsch;
   int          last_slot_word[NUM_PORTS];
   longint      last_slot_at  [NUM_PORTS];
   bit          down_next     [NUM_PORTS];
+  int          strike_vc     [NUM_PORTS];
 
   // Timers, codecs and stimulus episodes
   int          sink_count    [NUM_PORTS][NUM_VCS];
@@ -271,7 +272,9 @@ module tb_xsch;
   int          count_early;
   int          count_early_next;
   int          count_early_cancel;
-  int          count_strikes      [4];
+  int          count_strikes      [7];
+  int          count_strike_meets;
+  int          count_late_pairs;
   int          count_late_words;
   int          slots_used         [NUM_PORTS];
 
@@ -1131,6 +1134,64 @@ module tb_xsch;
     end
   endtask
 
+  // The same cuts a cycle earlier, in the cycle in which a VC's request
+  // that its input left to iteration 2 may win there and the VC forms its
+  // early request. The request is for a body word of one branch, and the
+  // cut lands on that branch, its VC or its port. A strike meets its target
+  // when iteration 2 grants that VC in the cycle of the cut.
+  task automatic strike_pending();
+    for (int in_port = 0; in_port < port_count; in_port++) begin
+      int vc;
+      if (strike_vc[in_port] < 0) continue;
+      vc = strike_vc[in_port];
+      strike_vc[in_port] = -1;
+      if (u_dut.final_d[in_port].grant.valid && int'(u_dut.final_d[in_port].grant.vc) == vc &&
+          u_dut.rec_d[in_port][vc].early) begin
+        count_strike_meets++;
+      end
+    end
+    for (int in_port = 0; in_port < port_count; in_port++) begin
+      req_rec_t             rec;
+      logic [NUM_PORTS-1:0] taken;
+      int                   vc;
+      int                   out;
+      int                   kind;
+      if (u_dut.first_d[in_port].valid || !chance(strike_pct)) continue;
+      vc = -1;
+      for (int v = 0; v < vc_count; v++) begin
+        rec = u_dut.rec_d[in_port][v];
+        if ($onehot(rec.req) && !rec.head && !rec.tail) vc = v;
+      end
+      if (vc < 0) continue;
+      rec   = u_dut.rec_d[in_port][vc];
+      taken = '0;
+      for (int i = 0; i < port_count; i++) taken |= u_dut.first_d[i].outs;
+      out = -1;
+      for (int j = 0; j < port_count; j++) if (rec.req[j]) out = j;
+      if (taken[out] || out < out_lo || out > out_hi || !port_up_d[out]) continue;
+      kind = $urandom_range(2);
+      unique case (kind)
+        0: begin
+          if (close_d[out].valid) continue;
+          close_d[out] = '{valid: 1'b1, out_vc: rec.out_vc[out]};
+        end
+        1: begin
+          if (abort_d[in_port].valid) continue;
+          abort_d[in_port] = '{valid: 1'b1, vc: VC_W'(vc)};
+        end
+        default: begin
+          down_left[out] = $urandom_range(12, 2);
+          port_up_d[out] = 1'b0;
+          close_d[out]   = '0;
+          credit_d[out]  = '0;
+          return_d[out]  = '0;
+        end
+      endcase
+      strike_vc[in_port] = vc;
+      count_strikes[4+kind]++;
+    end
+  endtask
+
   task automatic choose_stimulus();
     for (int port = 0; port < port_count; port++) begin
       if (down_left[port] > 0) begin
@@ -1201,6 +1262,11 @@ module tb_xsch;
             // after the entries before it
             if (late_fill && k > 0 && words[id].window_cycle < 0 && chance(50)) begin
               count_late_words++;
+              // A body word of one branch waits for the word after it
+              if (!packets[words[id].packet].mcast && !words[id-1].head && !words[id-1].tail &&
+                  !words[id].tail && words[id-1].packet == words[id].packet) begin
+                count_late_pairs++;
+              end
               continue;
             end
             shown++;
@@ -1281,6 +1347,7 @@ module tb_xsch;
     choose_stimulus();
     run_timers();
     strike();
+    strike_pending();
     arrive();
     allocate();
     build_inputs();
@@ -1650,6 +1717,8 @@ module tb_xsch;
     count_early_next = 0;
     count_early_cancel = 0;
     count_strikes = '{default: 0};
+    count_strike_meets = 0;
+    count_late_pairs = 0;
     count_late_words = 0;
     for (int port = 0; port < port_count; port++) begin
       slots_used[port]   = 0;
@@ -1658,6 +1727,7 @@ module tb_xsch;
       last_slot_word[port] = -1;
       last_slot_at[port]   = -100;
       down_next[port]      = 1'b0;
+      strike_vc[port]      = -1;
       down_left[port]    = 0;
       port_was_up[port]  = 1'b1;
       free_addr[port].delete();
@@ -1802,10 +1872,12 @@ module tb_xsch;
     run_traffic(10);
     if (count_early == 0 || count_early_next == 0 || count_early_cancel == 0 ||
         count_late_words == 0 || count_strikes[0] == 0 || count_strikes[1] == 0 ||
-        count_strikes[2] == 0 || count_strikes[3] == 0) begin
-      fail($sformatf("pending: a case was never exercised: %0d %0d %0d %0d %0d %0d %0d %0d",
+        count_strikes[2] == 0 || count_strikes[3] == 0 || count_strikes[4] == 0 ||
+        count_strikes[5] == 0 || count_strikes[6] == 0 || count_strike_meets == 0 ||
+        count_late_pairs == 0) begin
+      fail($sformatf("pending: a case was never exercised: %0d %0d %0d %0d %0d, strikes %p, %0d met",
                      count_early, count_early_next, count_early_cancel, count_late_words,
-                     count_strikes[0], count_strikes[1], count_strikes[2], count_strikes[3]));
+                     count_late_pairs, count_strikes, count_strike_meets));
     end
     if (count_closes == 0 || count_aborts == 0 || count_drops == 0 || count_eeps == 0 ||
         count_cancelled == 0 || count_vetoed == 0 || count_returns == 0) begin
@@ -1835,6 +1907,9 @@ module tb_xsch;
              count_early, count_early_next, count_early_cancel);
     $display("tb_xsch: strikes: %0d closes, %0d aborts, %0d port losses, %0d port losses a cycle later; %0d late descriptors",
              count_strikes[0], count_strikes[1], count_strikes[2], count_strikes[3], count_late_words);
+    $display("tb_xsch: %0d body words held back behind a body word", count_late_pairs);
+    $display("tb_xsch: strikes in iteration 2: %0d closes, %0d aborts, %0d port losses, %0d met a grant",
+             count_strikes[4], count_strikes[5], count_strikes[6], count_strike_meets);
     $display("tb_xsch: one VC rates %0.3f, %0.3f, %0.3f; throughput %0.2f %%", rate_long,
              rate_same, rate_alternate, used);
     if (count_stray_cancel > 0) begin
