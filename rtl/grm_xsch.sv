@@ -160,6 +160,9 @@ module grm_xsch
   // Closes owe EEPs: a sink close on its output VC, an abort on every branch
   // of the input VC's packet that is still up. Both terms of each output VC
   // are reduced as trees, because they gather over every input port and VC.
+  // In the cycle of its VC's done the connection still names the packet that
+  // has just ended, whose branches are all released, so an abort then owes
+  // nothing. A flush aborts its VCs in turn and can land there.
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_close
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
       logic [          NUM_PORTS-1:0] aborts;
@@ -171,8 +174,8 @@ module grm_xsch
           conn_t aborted;
           // verilator lint_on UNUSEDSIGNAL
           aborted   = conn[i][tmo_xsch_abort[i].vc];
-          aborts[i] = tmo_xsch_abort[i].valid && aborted.valid && aborted.branches[j] &&
-                      aborted.out_vc[j] == VC_W'(w);
+          aborts[i] = (tmo_xsch_abort[i].valid && !done_vc[i][tmo_xsch_abort[i].vc]) &&
+                      aborted.valid && aborted.branches[j] && aborted.out_vc[j] == VC_W'(w);
           for (int v = 0; v < NUM_VCS; v++) begin
             owners[i*NUM_VCS+v] = conn[i][v].valid && conn[i][v].branches[j] &&
                                   conn[i][v].out_vc[j] == VC_W'(w);

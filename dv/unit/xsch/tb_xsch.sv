@@ -156,6 +156,7 @@ module tb_xsch;
   int          upcoming      [NUM_PORTS][NUM_VCS];
   longint      last_cut      [NUM_PORTS][NUM_VCS];
   longint      last_port_cut [NUM_PORTS];
+  longint      done_at       [NUM_PORTS][NUM_VCS];
   longint      spill_done    [NUM_PORTS][NUM_VCS];
   int          free_addr     [NUM_PORTS][$];
 
@@ -275,6 +276,7 @@ module tb_xsch;
   int          count_strikes      [7];
   int          count_strike_meets;
   int          count_late_pairs;
+  int          count_done_aborts;
   int          count_late_words;
   int          slots_used         [NUM_PORTS];
 
@@ -751,6 +753,7 @@ module tb_xsch;
                        port, vc));
       end
       if (live_q[port][vc][0] != packet) fail("done of a packet that is not the oldest");
+      done_at[port][vc] = cycle;
       void'(live_q[port][vc].pop_front());
       packets[packet].finished = 1'b1;
       current[port][vc]  = upcoming[port][vc];
@@ -852,6 +855,13 @@ module tb_xsch;
       packet = current[port][vc];
       count_aborts++;
       last_cut[port][vc] = cycle;
+      // The allocator takes the next packet up a cycle after the done, so
+      // an abort in the cycle of the done finds the ended packet and cuts
+      // nothing
+      if (done_at[port][vc] == cycle) begin
+        count_done_aborts++;
+        continue;
+      end
       if (packet < 0) continue;
       packets[packet].aborted = 1'b1;
       for (int j = 0; j < port_count; j++) begin
@@ -1719,6 +1729,7 @@ module tb_xsch;
     count_strikes = '{default: 0};
     count_strike_meets = 0;
     count_late_pairs = 0;
+    count_done_aborts = 0;
     count_late_words = 0;
     for (int port = 0; port < port_count; port++) begin
       slots_used[port]   = 0;
@@ -1737,6 +1748,7 @@ module tb_xsch;
         current[port][vc]       = -1;
         upcoming[port][vc]      = -1;
         last_cut[port][vc]      = -100;
+        done_at[port][vc]       = -100;
         last_port_cut[port]     = -100;
         spill_done[port][vc]    = -100;
         owner[port][vc]         = -1;
@@ -1869,7 +1881,7 @@ module tb_xsch;
     return_pct   = 5;
     late_fill    = 1'b1;
     strike_pct   = 25;
-    run_traffic(10);
+    run_traffic(16);
     if (count_early == 0 || count_early_next == 0 || count_early_cancel == 0 ||
         count_late_words == 0 || count_strikes[0] == 0 || count_strikes[1] == 0 ||
         count_strikes[2] == 0 || count_strikes[3] == 0 || count_strikes[4] == 0 ||
@@ -1907,7 +1919,8 @@ module tb_xsch;
              count_early, count_early_next, count_early_cancel);
     $display("tb_xsch: strikes: %0d closes, %0d aborts, %0d port losses, %0d port losses a cycle later; %0d late descriptors",
              count_strikes[0], count_strikes[1], count_strikes[2], count_strikes[3], count_late_words);
-    $display("tb_xsch: %0d body words held back behind a body word", count_late_pairs);
+    $display("tb_xsch: %0d body words held back behind a body word, %0d aborts in the cycle of a done",
+             count_late_pairs, count_done_aborts);
     $display("tb_xsch: strikes in iteration 2: %0d closes, %0d aborts, %0d port losses, %0d met a grant",
              count_strikes[4], count_strikes[5], count_strikes[6], count_strike_meets);
     $display("tb_xsch: one VC rates %0.3f, %0.3f, %0.3f; throughput %0.2f %%", rate_long,
