@@ -47,6 +47,7 @@ module grm_xsch
   // Requests of the last match, its first iteration and its final grants
   req_rec_t                   rec_q     [NUM_PORTS] [NUM_VCS];
   req_rec_t                   rec_d     [NUM_PORTS] [NUM_VCS];
+  req_rec_t                   rec_new   [NUM_PORTS] [NUM_VCS];
   in_grant_t                  first_q   [NUM_PORTS];
   in_grant_t                  first_d   [NUM_PORTS];
   fin_grant_t                 final_q   [NUM_PORTS];
@@ -145,8 +146,6 @@ module grm_xsch
         .close_vc      (close_vc[j]),
         .sink_close_vc (sink_close[j]),
         .owner_named   (named[j]),
-        .first_pay     (pay_first_q[j]),
-        .final_pay     (pay_final_q[j]),
         .ovc_ge1       (ovc_ge1[j]),
         .ovc_ge2       (ovc_ge2[j]),
         .ovc_ge3       (ovc_ge3[j]),
@@ -243,7 +242,7 @@ module grm_xsch
         .ovc_owed   (ovc_owed),
         .bank_veto  (ibuf_xsch_bank_veto[i]),
         .out_block  (pay_block),
-        .rec        (rec_d[i]),
+        .rec        (rec_new[i]),
         .pop_valid  (pop_valid[i]),
         .pop_vc     (pop_vc[i]),
         .starved    (starved[i]),
@@ -251,11 +250,16 @@ module grm_xsch
     );
   end
 
+  // A pop takes its input's slot. It is applied to the requests as they
+  // are registered, and iteration 1 holds the popping input back instead of
+  // every request of its port, which keeps the pop off the request path.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        req[i][v]  = rec_d[i][v].req;
-        owed[i][v] = rec_d[i][v].owed;
+        rec_d[i][v]     = rec_new[i][v];
+        rec_d[i][v].req = pop_valid[i] ? '0 : rec_new[i][v].req;
+        req[i][v]       = rec_new[i][v].req;
+        owed[i][v]      = rec_new[i][v].owed;
       end
     end
   end
@@ -300,6 +304,7 @@ module grm_xsch
 
   grm_xsch_iter u_iter1 (
       .req     (req),
+      .hold    (pop_valid),
       .vc_prio (vc_prio),
       .out_prio(out_prio),
       .owed    (owed),
@@ -405,6 +410,7 @@ module grm_xsch
 
   grm_xsch_iter u_iter2 (
       .req     (req2),
+      .hold    ('0),
       .vc_prio (vc_prio),
       .out_prio(out_prio),
       .owed    (owed2),

@@ -27,12 +27,6 @@ module grm_xsch_credit
     input logic [NUM_VCS-1:0] sink_close_vc,
     input logic [NUM_VCS-1:0] owner_named,
 
-    // Payments in flight, killed or not
-    // verilator lint_off UNUSEDSIGNAL
-    input pay_t first_pay,
-    input pay_t final_pay,
-    // verilator lint_on UNUSEDSIGNAL
-
     output logic [NUM_VCS-1:0] ovc_ge1,
     output logic [NUM_VCS-1:0] ovc_ge2,
     output logic [NUM_VCS-1:0] ovc_ge3,
@@ -53,6 +47,8 @@ module grm_xsch_credit
   logic     [NUM_VCS-1:0] second_owed_d;
   logic     [NUM_VCS-1:0] eep_full_q;
   logic     [NUM_VCS-1:0] owed_q;
+  logic     [NUM_VCS-1:0] first_pick_q;
+  logic     [NUM_VCS-1:0] final_pick_q;
 
   // ==========================================================================
   // Flags for the requests
@@ -72,18 +68,29 @@ module grm_xsch_credit
   // ==========================================================================
   // A second word owed belongs to an older packet than any EEP owed on its
   // output VC, so it goes first. One payment per output VC is in flight at
-  // a time, and it waits for a credit.
+  // a time, and it waits for a credit. The payments in flight are kept as
+  // one-hot copies of their picks, which saves the decode of their VCs on
+  // the way to the requests.
   logic [NUM_VCS-1:0] pay_ready;
   logic [NUM_VCS-1:0] pay_pick;
 
   always_comb begin
     for (int w = 0; w < NUM_VCS; w++) begin
       logic flight;
-      flight       = (first_pay.valid && first_pay.out_vc == VC_W'(w)) ||
-                     (final_pay.valid && final_pay.out_vc == VC_W'(w));
+      flight       = first_pick_q[w] || final_pick_q[w];
       pay_ready[w] = ovc_owed[w] && ge1_q[w] && !flight && port_up;
     end
     pay_pick = pay_ready & (~pay_ready + NUM_VCS'(1));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pick_q <= '0;
+      final_pick_q <= '0;
+    end else begin
+      first_pick_q <= pay_pick;
+      final_pick_q <= first_pick_q;
+    end
   end
 
   assign pay.valid  = pay_ready != '0;

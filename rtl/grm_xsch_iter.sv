@@ -7,6 +7,7 @@ module grm_xsch_iter
   import grm_sched_pkg::*;
 (
     input  logic      [NUM_PORTS-1:0] req      [NUM_PORTS][NUM_VCS],
+    input  logic      [NUM_PORTS-1:0] hold,
     input  logic      [  NUM_VCS-1:0] vc_prio  [NUM_PORTS],
     input  logic      [NUM_PORTS-1:0] out_prio [NUM_PORTS],
     input  logic      [NUM_PORTS-1:0] owed     [NUM_PORTS][NUM_VCS],
@@ -63,8 +64,8 @@ module grm_xsch_iter
   // ==========================================================================
   // Requests
   // ==========================================================================
-  // An input asks every output that any of its VCs has a word for. The
-  // requests of the VCs ahead of each VC are gathered per output while the
+  // An input asks every output that any of its VCs has a word for, unless
+  // it is held for a slot of its own. The requests of the VCs ahead of each VC are gathered per output while the
   // outputs grant, so that acceptance needs one OR over the grants.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_ahead
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
@@ -95,7 +96,7 @@ module grm_xsch_iter
       for (int j = 0; j < NUM_PORTS; j++) begin
         logic [NUM_VCS-1:0] column;
         for (int v = 0; v < NUM_VCS; v++) column[v] = req[i][v][j];
-        in_req[i][j] = |column;
+        in_req[i][j] = |column && !hold[i];
       end
     end
     for (int j = 0; j < NUM_PORTS; j++) begin

@@ -223,6 +223,8 @@ module grm_xsch_req
   // ==========================================================================
   // Requests
   // ==========================================================================
+  // The requests leave without the port's pop, which the matcher applies
+  // after them
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       logic                 plain;
@@ -230,7 +232,7 @@ module grm_xsch_req
       logic [NUM_PORTS-1:0] open_out;
       plain             = word_free[v] && !pending[v];
       early             = (word_free[v] && pending[v]) && steady[v];
-      open_out          = owed[v] & ~out_block & {NUM_PORTS{!pop_valid}};
+      open_out          = owed[v] & ~out_block;
       rec[v].req        = open_out & (({NUM_PORTS{plain}} & ready[v]) |
                                       ({NUM_PORTS{early}} & ready_early[v]));
       rec[v].early      = pending[v];
