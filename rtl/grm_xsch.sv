@@ -47,6 +47,7 @@ module grm_xsch
   // Requests of the last match, its first iteration and its final grants
   req_rec_t                   rec_q     [NUM_PORTS] [NUM_VCS];
   req_rec_t                   rec_d     [NUM_PORTS] [NUM_VCS];
+  req_rec_t                   rec_new   [NUM_PORTS] [NUM_VCS];
   in_grant_t                  first_q   [NUM_PORTS];
   in_grant_t                  first_d   [NUM_PORTS];
   fin_grant_t                 final_q   [NUM_PORTS];
@@ -55,6 +56,17 @@ module grm_xsch
   pay_t                       pay_first_d[NUM_PORTS];
   pay_t                       pay_final_q[NUM_PORTS];
   pay_t                       pay_final_d[NUM_PORTS];
+
+  // The same grants by VC: the grant stands, and it is the word's last
+  // delivery. The requests read these instead of decoding the VC.
+  logic       [  NUM_VCS-1:0] first_hit_q [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] first_hit_d [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] first_word_q[NUM_PORTS];
+  logic       [  NUM_VCS-1:0] first_word_d[NUM_PORTS];
+  logic       [  NUM_VCS-1:0] final_hit_q [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] final_hit_d [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] final_word_q[NUM_PORTS];
+  logic       [  NUM_VCS-1:0] final_word_d[NUM_PORTS];
 
   // Commit results
   out_grant_t                 grant_d   [NUM_PORTS];
@@ -134,8 +146,6 @@ module grm_xsch
         .close_vc      (close_vc[j]),
         .sink_close_vc (sink_close[j]),
         .owner_named   (named[j]),
-        .first_pay     (pay_first_q[j]),
-        .final_pay     (pay_final_q[j]),
         .ovc_ge1       (ovc_ge1[j]),
         .ovc_ge2       (ovc_ge2[j]),
         .ovc_ge3       (ovc_ge3[j]),
@@ -149,6 +159,9 @@ module grm_xsch
   // Closes owe EEPs: a sink close on its output VC, an abort on every branch
   // of the input VC's packet that is still up. Both terms of each output VC
   // are reduced as trees, because they gather over every input port and VC.
+  // In the cycle of its VC's done the connection still names the packet that
+  // has just ended, whose branches are all released, so an abort then owes
+  // nothing. A flush aborts its VCs in turn and can land there.
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_close
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
       logic [          NUM_PORTS-1:0] aborts;
@@ -160,8 +173,8 @@ module grm_xsch
           conn_t aborted;
           // verilator lint_on UNUSEDSIGNAL
           aborted   = conn[i][tmo_xsch_abort[i].vc];
-          aborts[i] = tmo_xsch_abort[i].valid && aborted.valid && aborted.branches[j] &&
-                      aborted.out_vc[j] == VC_W'(w);
+          aborts[i] = (tmo_xsch_abort[i].valid && !done_vc[i][tmo_xsch_abort[i].vc]) &&
+                      aborted.valid && aborted.branches[j] && aborted.out_vc[j] == VC_W'(w);
           for (int v = 0; v < NUM_VCS; v++) begin
             owners[i*NUM_VCS+v] = conn[i][v].valid && conn[i][v].branches[j] &&
                                   conn[i][v].out_vc[j] == VC_W'(w);
@@ -187,6 +200,18 @@ module grm_xsch
     end
   end
 
+  // Outputs taken by iteration 1 of the last match, which its second
+  // iteration, running now, cannot grant
+  logic [NUM_PORTS-1:0] out_taken;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      logic [NUM_PORTS-1:0] column;
+      for (int i = 0; i < NUM_PORTS; i++) column[i] = first_q[i].outs[j];
+      out_taken[j] = pay_first_q[j].valid || column != '0;
+    end
+  end
+
   logic [NUM_PORTS-1:0] req      [NUM_PORTS][NUM_VCS];
   logic [NUM_PORTS-1:0] owed     [NUM_PORTS][NUM_VCS];
   logic [NUM_PORTS-1:0] pop_valid;
@@ -206,6 +231,10 @@ module grm_xsch
         .first      (first_q[i]),
         .final_grant(final_q[i]),
         .prev_rec   (rec_q[i]),
+        .first_hit  (first_hit_q[i]),
+        .first_word (first_word_q[i]),
+        .final_hit  (final_hit_q[i]),
+        .final_word (final_word_q[i]),
         .port_up    (port_up),
         .ovc_ge1    (ovc_ge1),
         .ovc_ge2    (ovc_ge2),
@@ -213,7 +242,7 @@ module grm_xsch
         .ovc_owed   (ovc_owed),
         .bank_veto  (ibuf_xsch_bank_veto[i]),
         .out_block  (pay_block),
-        .rec        (rec_d[i]),
+        .rec        (rec_new[i]),
         .pop_valid  (pop_valid[i]),
         .pop_vc     (pop_vc[i]),
         .starved    (starved[i]),
@@ -221,11 +250,16 @@ module grm_xsch
     );
   end
 
+  // A pop takes its input's slot. It is applied to the requests as they
+  // are registered, and iteration 1 holds the popping input back instead of
+  // every request of its port, which keeps the pop off the request path.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        req[i][v]  = rec_d[i][v].req;
-        owed[i][v] = rec_d[i][v].owed;
+        rec_d[i][v]     = rec_new[i][v];
+        rec_d[i][v].req = pop_valid[i] ? '0 : rec_new[i][v].req;
+        req[i][v]       = rec_new[i][v].req;
+        owed[i][v]      = rec_new[i][v].owed;
       end
     end
   end
@@ -260,14 +294,17 @@ module grm_xsch
 
   in_match_t            match1   [NUM_PORTS];
   logic [  NUM_VCS-1:0] acc1     [NUM_PORTS];
+  logic [  NUM_VCS-1:0] last1_vc [NUM_PORTS];
+  logic [  NUM_VCS-1:0] cut1_vc  [NUM_PORTS];
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] won1     [NUM_PORTS];
-  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] last1;
   logic [NUM_PORTS-1:0] cut1;
+  // verilator lint_on UNUSEDSIGNAL
 
   grm_xsch_iter u_iter1 (
       .req     (req),
+      .hold    (pop_valid),
       .vc_prio (vc_prio),
       .out_prio(out_prio),
       .owed    (owed),
@@ -276,6 +313,8 @@ module grm_xsch
       .in_match(match1),
       .cut     (cut1),
       .vc_acc  (acc1),
+      .vc_last (last1_vc),
+      .vc_cut  (cut1_vc),
       .out_won (won1),
       .last    (last1)
   );
@@ -300,26 +339,34 @@ module grm_xsch
     end
   end
 
+  // A pop takes an input with no request, so its fields and the match's
+  // are merged by OR. Whether the grant stands and is the word's last
+  // travels by VC in first_hit_q and first_word_q, and killed stays clear.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      first_d[i] = '0;
-      if (pop_valid[i]) begin
-        first_d[i].valid    = 1'b1;
-        first_d[i].pop_only = 1'b1;
-        first_d[i].vc       = pop_vc[i];
-        first_d[i].last     = 1'b1;
-        first_d[i].killed   = kill_vc[i][pop_vc[i]];
-      end else if (match1[i].valid) begin
-        first_d[i].valid  = 1'b1;
-        first_d[i].vc     = match1[i].vc;
-        first_d[i].outs   = match1[i].outs;
-        first_d[i].last   = last1[i];
-        first_d[i].killed = cut1[i];
-      end
+      first_d[i]          = '0;
+      first_d[i].valid    = pop_valid[i] || match1[i].valid;
+      first_d[i].pop_only = pop_valid[i];
+      first_d[i].vc       = match1[i].vc | (pop_valid[i] ? pop_vc[i] : '0);
+      first_d[i].outs     = match1[i].outs;
+      first_d[i].last     = pop_valid[i];
     end
     for (int j = 0; j < NUM_PORTS; j++) begin
       pay_first_d[j]        = pay_new[j];
       pay_first_d[j].killed = port_hit[j];
+    end
+  end
+
+  // A pop takes the slot of an input with no request, so it and the accept
+  // never meet
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic popped;
+        popped             = pop_valid[i] && pop_vc[i] == VC_W'(v) && !kill_vc[i][v];
+        first_hit_d[i][v]  = popped || (acc1[i][v] && !cut1_vc[i][v]);
+        first_word_d[i][v] = popped || ((acc1[i][v] && last1_vc[i][v]) && !cut1_vc[i][v]);
+      end
     end
   end
 
@@ -328,16 +375,10 @@ module grm_xsch
   // ==========================================================================
   // Inputs and outputs that iteration 1 left free match among the requests
   // left over, which were formed with the same view of the grants in flight
-  logic [NUM_PORTS-1:0] out_taken;
   logic [NUM_PORTS-1:0] req2     [NUM_PORTS][NUM_VCS];
   logic [NUM_PORTS-1:0] owed2    [NUM_PORTS][NUM_VCS];
 
   always_comb begin
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      logic [NUM_PORTS-1:0] column;
-      for (int i = 0; i < NUM_PORTS; i++) column[i] = first_q[i].outs[j];
-      out_taken[j] = pay_first_q[j].valid || column != '0;
-    end
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         req2[i][v]  = first_q[i].valid ? '0 : rec_q[i][v].req & ~out_taken;
@@ -348,6 +389,8 @@ module grm_xsch
 
   in_match_t            match2   [NUM_PORTS];
   logic [  NUM_VCS-1:0] acc2     [NUM_PORTS];
+  logic [  NUM_VCS-1:0] last2_vc [NUM_PORTS];
+  logic [  NUM_VCS-1:0] cut2_vc  [NUM_PORTS];
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] won2     [NUM_PORTS];
   // verilator lint_on UNUSEDSIGNAL
@@ -367,6 +410,7 @@ module grm_xsch
 
   grm_xsch_iter u_iter2 (
       .req     (req2),
+      .hold    ('0),
       .vc_prio (vc_prio),
       .out_prio(out_prio),
       .owed    (owed2),
@@ -375,9 +419,26 @@ module grm_xsch
       .in_match(match2),
       .cut     (cut2),
       .vc_acc  (acc2),
+      .vc_last (last2_vc),
+      .vc_cut  (cut2_vc),
       .out_won (won2),
       .last    (last2)
   );
+
+  // An early record reads its second address when the grant registered a
+  // cycle ago, which its request could not yet see, took the VC's next word.
+  // Such a grant can only come from iteration 2, because an early request
+  // is made only by a VC whose input won nothing in iteration 1.
+  req_rec_t rec_sel[NUM_PORTS][NUM_VCS];
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        rec_sel[i][v] = rec_q[i][v];
+        if (rec_q[i][v].early && final_hit_q[i][v]) rec_sel[i][v].addr = rec_q[i][v].addr_next;
+      end
+    end
+  end
 
   // The record of an iteration 2 grant is selected by its one-hot accept
   req_rec_t rec2[NUM_PORTS];
@@ -386,7 +447,7 @@ module grm_xsch
     for (genvar b = 0; b < $bits(req_rec_t); b++) begin : g_bit
       logic [NUM_VCS-1:0] column;
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-        assign column[v] = rec_q[i][v][b];
+        assign column[v] = rec_sel[i][v][b];
       end
       assign rec2[i][b] = (acc2[i] & column) != '0;
     end
@@ -403,8 +464,9 @@ module grm_xsch
 
       if (first_q[i].valid) begin
         grant        = first_q[i];
-        grant.killed = first_q[i].killed || kill_vc[i][first_q[i].vc];
-        rec          = rec_q[i][first_q[i].vc];
+        grant.killed = first_hit_q[i] == '0 || kill_vc[i][first_q[i].vc];
+        grant.last   = first_word_q[i] != '0;
+        rec          = rec_sel[i][first_q[i].vc];
       end else begin
         grant          = '0;
         grant.valid    = match2[i].valid;
@@ -416,6 +478,7 @@ module grm_xsch
       end
 
       final_d[i].grant      = grant;
+      final_d[i].early      = rec.early && grant.valid;
       final_d[i].head       = rec.head;
       final_d[i].tail       = rec.tail;
       final_d[i].tail_past0 = rec.tail_past0;
@@ -432,6 +495,15 @@ module grm_xsch
     for (int j = 0; j < NUM_PORTS; j++) begin
       pay_final_d[j]        = pay_first_q[j];
       pay_final_d[j].killed = pay_first_q[j].killed || port_hit[j];
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (first_q[i].valid) begin
+        final_hit_d[i]  = first_hit_q[i] & ~kill_vc[i];
+        final_word_d[i] = first_word_q[i] & ~kill_vc[i];
+      end else begin
+        final_hit_d[i]  = acc2[i] & ~cut2_vc[i];
+        final_word_d[i] = acc2[i] & ~cut2_vc[i] & last2_vc[i];
+      end
     end
   end
 
@@ -588,6 +660,10 @@ module grm_xsch
         out_prio_q[i]           <= '0;
         first_q[i]              <= '0;
         final_q[i]              <= '0;
+        first_hit_q[i]          <= '0;
+        first_word_q[i]         <= '0;
+        final_hit_q[i]          <= '0;
+        final_word_q[i]         <= '0;
         pay_first_q[i]          <= '0;
         pay_final_q[i]          <= '0;
         xsch_xbar_grant_s7[i]   <= '0;
@@ -607,6 +683,10 @@ module grm_xsch
       rec_q       <= rec_d;
       first_q     <= first_d;
       final_q     <= final_d;
+      first_hit_q  <= first_hit_d;
+      first_word_q <= first_word_d;
+      final_hit_q  <= final_hit_d;
+      final_word_q <= final_word_d;
       pay_first_q <= pay_first_d;
       pay_final_q <= pay_final_d;
       for (int i = 0; i < NUM_PORTS; i++) begin

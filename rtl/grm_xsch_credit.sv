@@ -27,12 +27,6 @@ module grm_xsch_credit
     input logic [NUM_VCS-1:0] sink_close_vc,
     input logic [NUM_VCS-1:0] owner_named,
 
-    // Payments in flight, killed or not
-    // verilator lint_off UNUSEDSIGNAL
-    input pay_t first_pay,
-    input pay_t final_pay,
-    // verilator lint_on UNUSEDSIGNAL
-
     output logic [NUM_VCS-1:0] ovc_ge1,
     output logic [NUM_VCS-1:0] ovc_ge2,
     output logic [NUM_VCS-1:0] ovc_ge3,
@@ -52,41 +46,51 @@ module grm_xsch_credit
   logic     [NUM_VCS-1:0] second_owed_q;
   logic     [NUM_VCS-1:0] second_owed_d;
   logic     [NUM_VCS-1:0] eep_full_q;
+  logic     [NUM_VCS-1:0] owed_q;
+  logic     [NUM_VCS-1:0] first_pick_q;
+  logic     [NUM_VCS-1:0] final_pick_q;
 
   // ==========================================================================
   // Flags for the requests
   // ==========================================================================
-  // The thresholds are taken from the next counts, so the requests compare
-  // nothing wider than the count of their own grants in flight
+  // The thresholds and the owed flag are taken from the next counts, so the
+  // requests compare nothing wider than the count of their own grants in
+  // flight
   assign ovc_ge1        = ge1_q;
   assign ovc_ge2        = ge2_q;
   assign ovc_ge3        = ge3_q;
+  assign ovc_owed       = owed_q;
   assign eep_full       = eep_full_q;
   assign second_starved = second_owed_q & ~ge1_q;
-
-  always_comb begin
-    for (int w = 0; w < NUM_VCS; w++) begin
-      ovc_owed[w] = second_owed_q[w] || eep_count_q[w] != '0;
-    end
-  end
 
   // ==========================================================================
   // Owed word paid ahead of the inputs
   // ==========================================================================
   // A second word owed belongs to an older packet than any EEP owed on its
   // output VC, so it goes first. One payment per output VC is in flight at
-  // a time, and it waits for a credit.
+  // a time, and it waits for a credit. The payments in flight are kept as
+  // one-hot copies of their picks, which saves the decode of their VCs on
+  // the way to the requests.
   logic [NUM_VCS-1:0] pay_ready;
   logic [NUM_VCS-1:0] pay_pick;
 
   always_comb begin
     for (int w = 0; w < NUM_VCS; w++) begin
       logic flight;
-      flight       = (first_pay.valid && first_pay.out_vc == VC_W'(w)) ||
-                     (final_pay.valid && final_pay.out_vc == VC_W'(w));
+      flight       = first_pick_q[w] || final_pick_q[w];
       pay_ready[w] = ovc_owed[w] && ge1_q[w] && !flight && port_up;
     end
     pay_pick = pay_ready & (~pay_ready + NUM_VCS'(1));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pick_q <= '0;
+      final_pick_q <= '0;
+    end else begin
+      first_pick_q <= pay_pick;
+      final_pick_q <= first_pick_q;
+    end
   end
 
   assign pay.valid  = pay_ready != '0;
@@ -167,6 +171,7 @@ module grm_xsch_credit
       eep_count_q   <= '0;
       eep_full_q    <= '0;
       second_owed_q <= '0;
+      owed_q        <= '0;
     end else begin
       credit_q      <= credit_d;
       eep_count_q   <= eep_count_d;
@@ -176,6 +181,7 @@ module grm_xsch_credit
         ge2_q[w]      <= ge_next[w][1];
         ge3_q[w]      <= ge_next[w][2];
         eep_full_q[w] <= eep_count_d[w] >= EEP_FULL;
+        owed_q[w]     <= second_owed_d[w] || eep_count_d[w] != '0;
       end
     end
   end
