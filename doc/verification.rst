@@ -667,12 +667,52 @@ given in the following table.
      - 13 to 23
    * - ``pipe_stress``
      - 4 to 10, 12
-     - 11
+     - 11, since passed
      - 13 to 23
 
 ``mixed_all_vns:5`` and ``fault_mix:9`` failed on faults of the model and
 the testbench, which are fixed (section Environment), and both stay in
-``make test``.
+``make test``. ``pipe_stress:11`` passes since every round stages its own
+stalls, and it stays in ``make test`` as well.
+
+The four tests were then run on the new seeds 21 to 40, again outside CI,
+with the binary of ``make top`` for the RTL and testbench at commit 2333fe2
+as ``build/top/Vtb +test=NAME +seed=N +no_perf_mon``, two runs at a time on
+a shared machine with a limit of 20 minutes. A run took about 40 s for
+``random_traffic``, 2 to 4 min for ``mixed_all_vns``, 3.5 to 7.5 min for
+``fault_mix`` and 12.5 to 15.5 min for ``pipe_stress``, so only
+``random_traffic`` covered all 20 seeds in the time given to the run.
+The runs that were made are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Test
+     - Seeds passed
+     - Seeds failed
+     - Seeds not run
+   * - ``random_traffic``
+     - 21 to 40
+     - none
+     - none
+   * - ``mixed_all_vns``
+     - 21 to 26
+     - none
+     - 27 to 40
+   * - ``fault_mix``
+     - 21, 22, 24, 25
+     - 23, 26
+     - 27 to 40
+   * - ``pipe_stress``
+     - 21, 22
+     - none
+     - 23 to 40
+
+Of the 34 runs, 32 passed. ``fault_mix:23`` and ``fault_mix:26`` each
+read one packet more on a packets-sent counter of port 9 than the model
+after that port is disabled, with every delivery matching, and both are
+added to ``make test`` with their entries in the known-issues list.
 
 Coverage
 ========
