@@ -19,6 +19,7 @@ module grm_ibuf_gates
     input  logic [SHARE_W-1:0]                      cfg_ibuf_share_limit,
     output logic [NUM_VCS-1:0]                      ibuf_rxp_credit,
     output logic                                    ibuf_rxp_flush,
+    output logic                                    ibuf_conn_flush,
     output logic                                    ibuf_tmo_flush,
     output logic [NUM_VCS-1:0]                      ibuf_hdr_req_valid,
     output logic [NUM_VCS-1:0][7:0]                 ibuf_hdr_req_addr_byte,
@@ -46,6 +47,7 @@ module grm_ibuf_gates
   logic [SHARE_W-1:0]                      cfg_ibuf_share_limit_d;
   logic [NUM_VCS-1:0]                      ibuf_rxp_credit_d;
   logic                                    ibuf_rxp_flush_d;
+  logic                                    ibuf_conn_flush_d;
   logic                                    ibuf_tmo_flush_d;
   logic [NUM_VCS-1:0]                      ibuf_hdr_req_valid_d;
   logic [NUM_VCS-1:0][7:0]                 ibuf_hdr_req_addr_byte_d;
@@ -89,6 +91,7 @@ module grm_ibuf_gates
       .cfg_ibuf_share_limit  (cfg_ibuf_share_limit_d),
       .ibuf_rxp_credit       (ibuf_rxp_credit_d),
       .ibuf_rxp_flush        (ibuf_rxp_flush_d),
+      .ibuf_conn_flush       (ibuf_conn_flush_d),
       .ibuf_tmo_flush        (ibuf_tmo_flush_d),
       .ibuf_hdr_req_valid    (ibuf_hdr_req_valid_d),
       .ibuf_hdr_req_addr_byte(ibuf_hdr_req_addr_byte_d),
@@ -114,6 +117,7 @@ module grm_ibuf_gates
   // Outputs
   assign #1 ibuf_rxp_credit        = ibuf_rxp_credit_d;
   assign #1 ibuf_rxp_flush         = ibuf_rxp_flush_d;
+  assign #1 ibuf_conn_flush        = ibuf_conn_flush_d;
   assign #1 ibuf_tmo_flush         = ibuf_tmo_flush_d;
   assign #1 ibuf_hdr_req_valid     = ibuf_hdr_req_valid_d;
   assign #1 ibuf_hdr_req_addr_byte = ibuf_hdr_req_addr_byte_d;

@@ -18,6 +18,7 @@ module tb_ibuf_reset;
   logic           [SHARE_W-1:0]            share_limit;
   logic           [NUM_VCS-1:0]            credit;
   logic                                    flush;
+  logic                                    conn_flush;
   logic                                    tmo_flush;
   logic           [NUM_VCS-1:0]            req_valid;
   logic           [NUM_VCS-1:0][7:0]       req_addr_byte;
@@ -40,6 +41,7 @@ module tb_ibuf_reset;
       .cfg_ibuf_share_limit  (share_limit),
       .ibuf_rxp_credit       (credit),
       .ibuf_rxp_flush        (flush),
+      .ibuf_conn_flush       (conn_flush),
       .ibuf_tmo_flush        (tmo_flush),
       .ibuf_hdr_req_valid    (req_valid),
       .ibuf_hdr_req_addr_byte(req_addr_byte),
@@ -102,6 +104,7 @@ module tb_ibuf_reset;
   task automatic check_known(input string phase, input int unsigned cycle);
     if ($isunknown(credit)) report(phase, cycle, "ibuf_rxp_credit", credit);
     if ($isunknown(flush)) report(phase, cycle, "ibuf_rxp_flush", flush);
+    if ($isunknown(conn_flush)) report(phase, cycle, "ibuf_conn_flush", conn_flush);
     if ($isunknown(tmo_flush)) report(phase, cycle, "ibuf_tmo_flush", tmo_flush);
     if ($isunknown(req_valid)) report(phase, cycle, "ibuf_hdr_req_valid", req_valid);
     if ($isunknown(spilling)) report(phase, cycle, "ibuf_conn_spilling", spilling);
