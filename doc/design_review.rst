@@ -469,13 +469,13 @@ findings are listed in the following table.
      - A grant whose branch is closed, aborted or lost by its commit,
        whenever that happened, is cancelled, and so is every later grant of
        its input VC in flight.
-     - ``pipe_cut_pending_down``, ``pipe_cut_pending_disable``,
+     - xsch unit test (closes, aborts and port losses aimed at the cycle of
+       an iteration-2 grant of a pending VC, second words arriving a cycle
+       late), ``pipe_cut_pending_down``, ``pipe_cut_pending_disable``,
        ``pipe_cut_pending_close``
-     - The matcher of this release lets no pending VC request, so no grant
-       is formed on an undecided earlier grant, and a hit cancels every
+     - Built. A pending unicast VC requests early, and a hit cancels every
        grant in flight on its port and every later grant of each VC so hit.
-       The three ``pipe_cut_pending`` tests pass. A matcher with early
-       requests was built and not taken in
+       The unit test and the three ``pipe_cut_pending`` tests pass
    * - PR-4
      - Both banks fill together, each with as many free words as credited
        writes outstanding, so reads are held back from both. Once the

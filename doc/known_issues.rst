@@ -49,6 +49,20 @@ The gaps that remain are listed in the following table.
        source that stops while such a branch waits more than about twelve
        cycles for credit could then be released later than its timeout plus
        16 cycles. No test produces this.
+   * - Transmit word at a disable
+     - The transmit port registers a word for the pins in a cycle with its
+       port up, and ``port_ready`` falls one cycle later, so ``tx_valid``
+       can be high in the first cycle of a disable or a flush, while the
+       Link state section of the interface specification keeps it low while
+       the port is down. The codec voids the word. The word is counted
+       neither as sent nor as spilled, and a packet that loses only its end
+       word this way is not counted as spilled.
+   * - Abort in the cycle of a packet's end
+     - Reading the allocator shows that an abort that arrives in the cycle a
+       VC's end is registered still releases the output VCs of the packet
+       that just ended. If the VC's next packet has passed straight onto the
+       same output VC, its ownership could be dropped. The matcher owes no
+       EEP in that cycle. No test produces this.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
@@ -74,6 +88,11 @@ The weaknesses below are known in the checking itself.
        36 to 114 legal orders in 3,000, and it accepted a few more
        deliberately reordered or duplicated equal words than the matching
        before it.
+   * - Words in the cycle a port falls
+     - The codec model accepts ``tx_valid`` in the first cycle a port is
+       down for either cause, ``link_up`` or ``port_ready``, so a word sent
+       in the cycle the router lowers ``port_ready`` is seen only through
+       the packets-sent counters.
    * - Register model order
      - The model executes in-band commands in the order they are sent, so
        commands that are sent together must not read what another writes.
@@ -224,34 +243,47 @@ table. The figures that were measured are given in the README.
        576,067 and 438,386 cells, are far above what one mapping run handles
        in reasonable time.
    * - Matcher request stage
-     - The requests and the first iteration of ``grm_xsch`` take 48 Yosys
-       generic levels (the unit flattened, ``synth -noabc``), against about
-       35 for one cycle at 96 MHz. The second iteration with the read
-       launch takes 35 and the commit 34. A matcher that prepares the
-       per-VC word and credit flags from registers and lets pending unicast
-       VCs request early reached 37 levels and passed its unit test, but at
-       the top level it counted a packet as sent on <5,3> in
-       ``fault_mix:9`` that never reached the pins, so it was not taken in.
+     - The requests and the first iteration of ``grm_xsch``, early
+       requests of pending VCs included, take 34 Yosys generic levels (the
+       unit flattened, ``synth -noabc``), against about 35 for one cycle at
+       96 MHz. The second iteration takes 32, the read launch 30 and the
+       commit 34. The mapped matcher has not been timed after buffering.
+       Its last mapping, of an earlier matcher, took 1 h 08 min, and a
+       mapping of this matcher was started too late to finish with the
+       release.
    * - Allocator
      - The longest path of ``grm_conn`` is 34 to 36 Yosys generic levels.
-       Its mapped netlist has not been timed after buffering.
+       Its mapped netlist has not been timed after buffering, because ABC
+       takes 1 h 51 min to map it and no run reached the timing. The unit's
+       size comes from its terms of 80 input VCs by 80 output VCs, not from
+       its flops: the release and cut tests of each branch against the
+       release and close sets of every output port, the solo test of the
+       queued hand-over, and the request gather. These have not been
+       reduced.
    * - Status bits of high fanout
-     - Only ``port_up`` has copies per unit. The commit count
-       (``cfg_commit_cnt``), the flush of each port (``ibuf_rxp_flush``)
-       and the timer closes and aborts reach the 80 input VCs of the
-       allocator from one flop each.
+     - ``port_up``, the commit count, the flush of each port and the timer
+       closes and aborts have a copy for each unit that uses them, each held
+       in a ``grm_copy_reg`` instance that synthesis keeps apart. The flush
+       still drives every load inside ``grm_ibuf`` from one flop. The loads
+       of every flop of the flattened block have not been counted, because
+       the count needs more than 7 GB of memory.
    * - Hold at the SRAM inputs
      - Flops drive the SRAM inputs directly, and before clock tree
        synthesis the macros need more hold than these paths have.
        ``make synth`` lists them apart for the hold repair of the layout
        flow, and ``make pnr`` checks them after layout.
    * - Layout
-     - ``grm_rxp`` passes ``make pnr``. ``grm_xbar`` routed globally with no
-       overflow and +0.09 ns of setup slack, and its detailed routing was
-       stopped unfinished. ``grm_ibuf`` failed global routing with an
-       overflow of 3,514 when the flow's macro placer placed its macros,
-       and the floorplan of this release, with the macros along the core
-       edges, has not been run. ``grm_txp`` has not been laid out.
+     - ``grm_rxp`` passes ``make pnr``. ``grm_ibuf`` fails it after two
+       attempts. The flow's macro placer left an overflow of 3,514 in global
+       routing. With the floorplan of this release, global routing ends with
+       no overflow at 14.4 % use, but setup fails by -1.11 ns (total
+       -3.04 ns) after global routing, on a path from the input
+       ``txp_ibuf_second_spill`` through the unit to the output
+       ``ibuf_txp_seq``, which carries both port delays of the constraints
+       when the unit is laid out alone, and by -0.40 ns from the count of a
+       descriptor queue to ``spill_wait_q``. Its detailed routing was
+       stopped unfinished. ``grm_xbar`` and ``grm_txp`` are given in the
+       README.
    * - Units with many inputs
      - OpenSTA gives every input delay a path tag of its own, so the timing
        script on a unit with about 10,000 input bits (``grm_hdr``,

@@ -41,7 +41,7 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 | SECDED on buffered words | built, unit test |
 | Two header lookups per cycle, table parity | built, unit test |
 | Output-VC ownership in a two-stage allocator, per-VN round robin | built, unit and top-level tests |
-| Pipelined request, grant and accept matcher: requests and iteration 1, iteration 2 with the read launch, then the commit, with fan-out splitting | built, unit test against its own model, top-level tests, random and stress tests on three seeds |
+| Pipelined request, grant and accept matcher: requests and iteration 1, iteration 2 with the read launch, then the commit, with fan-out splitting and early requests of pending unicast VCs | built, unit test against its own model, top-level tests, random and stress tests on three seeds |
 | Multicast all-or-none, one reservation per VN, group adaptive routing | built, unit and top-level tests |
 | Source-stall and sink-stall timeouts, owed EEPs, spilling, each spilled packet counted once (second words lost at an output or with its port included) | built, unit and top-level tests |
 | Port down, disable and integrity flush | built, unit and top-level tests, random fault tests on three seeds |
@@ -140,12 +140,14 @@ failing on them. `make pnr` checks hold at these pins again on the routed
 layout.
 
 The input buffer of this release, timed alone by
-`make synth SYN_TOP=grm_ibuf`, meets setup after buffering with 0.603 ns at
-the slow corner (-0.169 ns as synthesized). Its worst paths run from the
-output of the link RAM into the count of a descriptor queue.
+`make synth SYN_TOP=grm_ibuf`, meets setup after buffering with 0.587 ns at
+the slow corner (-0.096 ns as synthesized) and holds with 0.025 ns at the
+fast corner, with 49,261 cells as synthesized and 43,135 after buffering.
+Its worst paths run from the output of the link RAM into the count of a
+descriptor queue.
 
-A full `make synth` of the RTL of this release, without the input buffer's
-bank rule and the matcher's early requests, mapped the split units in the
+A full `make synth` of an earlier RTL, before the input buffer's bank rule,
+the matcher's early requests and the status-bit copies, mapped the split units in the
 times given in the following table on eight cores shared with other builds.
 Its top-level run was stopped during the mapping of the port units, so the
 block has no timing figure in this release (see the known-issues list).
@@ -189,11 +191,11 @@ The state of each unit is given in the following table.
 |---|---|---|
 | `grm_rxp` | passes | setup 0.538 ns (slow) and 4.432 ns (fast), hold 0.244 ns (slow) and 0.177 ns (fast) on the extracted layout, 8,207 instances, 45.7 % utilization, no router DRC violation |
 | `grm_xbar` | not finished | global routing with no overflow at 21.2 % use, setup slack +0.09 ns and hold slack 0.43 ns after global routing, 149,995 µm² of cells at 38 %, detailed routing stopped unfinished |
-| `grm_ibuf` | not run with the floorplan of this release | an earlier placement by the flow's macro placer failed global routing with an overflow of 3,514 |
+| `grm_ibuf` | fails, detailed routing stopped unfinished | with the floorplan of this release: global routing with no overflow at 14.4 % use, setup slack -1.11 ns (input `txp_ibuf_second_spill` to output `ibuf_txp_seq`) and -0.40 ns between flops after global routing, 1,021,242 µm² of cells at 37 %. The flow's macro placer had left an overflow of 3,514 |
 | `grm_txp` | not run | |
 
-The figures of `grm_rxp` were taken before the input buffer's bank rule
-and the matcher's early requests, which do not change `grm_rxp`.
+The figures of `grm_rxp` were taken on an earlier RTL, before its status
+bits moved into copy registers of their own.
 
 `make gates` runs the unit test of the synthesized `grm_ibuf` netlist in
 Verilator with the kit's cell and SRAM models, and its reset from X in
