@@ -300,7 +300,9 @@ test of its row, among them ``pipe_cut_alternate``, and P17 survives
 of its own logic. P03 cannot be caught at the ports within the
 specification's bounds, P18 has not been run, and the other rows are caught.
 The rows were run from one build with every fault behind its own plusarg,
-not by ``scripts/mutant_run.sh`` with a build for each row.
+not by ``scripts/mutant_run.sh`` with a build for each row, and on the
+matcher before its early requests. They have not been run on the matcher of
+this release.
 
 ``make pnr``, ``make gates``, ``make synth`` and the performance figures run
 outside CI. The Verilator lint of the build with the bound checkers is not

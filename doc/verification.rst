@@ -614,6 +614,14 @@ The top-level tests are listed in the following table.
        cycle. Every delivery is checked by the model, a cut packet must end
        after exactly the words sent before the stop, and the counters are
        checked at the end.
+   * - ``pipe_cut_alternate``
+     - One VC sends short whole packets alternately to two ports, so that
+       its grants in flight switch output between packets. A rival packet
+       of another input owns an output VC of the first port, starves there
+       and is closed by its sink timer at a swept phase of the stream. The
+       close must leave the stream's grants to the second port unsent
+       behind the killed ones, every stream packet must arrive whole and in
+       order, and the rival's branch must be the only one cut.
    * - ``equal_words``
      - The address-only packet of one input follows the address-only packet
        and a longer packet of another input on one deleting output VC, so
@@ -1427,8 +1435,8 @@ given in the following table.
      - A word dropped with its port is not reported to the spill count
      - ``pipe_spill_dropped_tail``
 
-Rows P04 to P17 were run on the RTL and tests of this release, each test
-on seed 1. Because every top-level build takes most of an hour, they were
+Rows P04 to P17 were run on the RTL and tests of commit 3b3ca56, before
+the matcher's early requests, each test on seed 1. Because every top-level build takes most of an hour, they were
 run from one build of a copy that holds the faults of all these rows,
 each switched on only by its own plusarg (``+grm_mutant=N`` for row PN)
 and off otherwise, where ``scripts/mutant_run.sh`` builds one copy for each
