@@ -458,8 +458,9 @@ findings are listed in the following table.
      - ibuf unit test (an empty VC and a waiting VC held to their quota
        beside a flowing VC, the first pool credit in the cycle after the
        connection), ``pool_wait``
-     - Passes. The throughput of this rule has not been compared with the
-       share limit alone
+     - Passes. The static share limit alone gave a lower worst output in
+       ``make throughput`` on seeds 1 to 3 and a larger change in
+       ``make isolation`` on seed 1, so this rule is kept
    * - PR-3
      - A pending unicast VC requests early. Iteration 2 grants word E1 at
        the edge where its port's loss is registered, the next match's

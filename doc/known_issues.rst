@@ -218,9 +218,14 @@ short of line rate and the stalled VN leaves its output slots to the others.
 Seed 3 of ``make isolation`` was not run over the full window on this
 release.
 
-The pool rule (pool credits only to connected VCs) has not been compared
-with the static share limit alone on the open-loop sources, so it is kept
-as the rule of the specification without a measured gain.
+The pool rule (pool credits only to a VC whose packet holds its
+connection) was compared with the static share limit alone (pool credits
+to any VC below its share limit) on the matcher before its early requests.
+With the share limit alone, ``make throughput`` gave 87.66 %, 87.98 % and
+87.77 % on the worst output on seeds 1 to 3, against 88.88 %, 88.05 % and
+88.18 % with the pool rule, and ``make isolation`` gave +12.25 % on seed 1
+against +11.67 %. In the blocked cycles of seed 1 the pool was exhausted in
+67.0 % of them with the share limit alone. The pool rule is kept.
 
 Synthesis and Layout
 ====================
