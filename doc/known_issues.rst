@@ -120,24 +120,6 @@ list stays current. A name without a seed covers every seed of the test.
        output word of a deleted tail is paid through the whole matcher
        pipeline before the next head may use the output VC. From four words
        on, packets without such a tail reach one word per cycle.
-   * - ``known-fail:fault_mix:23``
-     - Every delivery up to the failure matches the model, but after the
-       staged stalls of round 2 the packets-sent counter of <9,0> reads 26
-       where the model has 25 (read in cycle 27,939). Port 9 was disabled
-       by ``PORT_CTRL`` in that phase, with ``port_ready`` low from cycle
-       23,651, and the codec received no packet on <9,0> after cycle
-       23,374. The symptom is that of ``pipe_cut_pending_disable``. An end
-       word on the pins in the cycle ``port_ready`` falls would be void at
-       the codec and must not be counted, because the router keeps
-       ``tx_valid`` low while the port is down, so the RTL is suspected.
-       The extra count has not been traced to a word, because the build
-       carries no waveform dump.
-   * - ``known-fail:fault_mix:26``
-     - The same symptom as ``fault_mix:23``. After the random traffic of
-       round 3, in which port 9 was disabled by ``PORT_CTRL``, the
-       packets-sent counter of <9,5> reads 33 where the model has 32 (read
-       in cycle 31,500), with every delivery up to then matching the model.
-       This seed has not been run with traces.
 
 Cover Points Never Hit
 ======================
