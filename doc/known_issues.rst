@@ -166,15 +166,15 @@ printed by the make target named, which fails while the target is missed.
    * - Throughput, eight link ports at line rate, uniform destinations
      - 99 % of offered load on every output, 99 % of every source's
        words accepted
-     - 88.88 %, 88.05 % and 88.18 % on the worst output and 87.12 %,
-       88.33 % and 87.19 % accepted at the worst source on seeds 1 to 3,
-       with source queues peaking at about 7,000 words
+     - 94.88 % on the worst output and 95.54 % accepted at the worst
+       source on seed 1, with source queues peaking at 4,140 words. Seeds
+       2 and 3 were not run on this release
      - ``make throughput``
    * - Isolation, one VN stalled at one sink
      - every other VN changes by less than 1 %
-     - +11.67 % (VN 4) and +15.65 % (VN 5) on seeds 1 and 2 over
-       200,000 cycles, seed 3 run only over 50,000 cycles
-       (``PERF_ARGS=+window=50000``, +11.69 %)
+     - not run on this release. With the matcher before its early
+       requests, +11.67 % (VN 4), +15.65 % (VN 5) and +13.10 % (VN 5) on
+       seeds 1 to 3 over 200,000 cycles
      - ``make isolation``
    * - One VC of back-to-back 16-byte packets
      - line rate, 0.977 words per cycle
@@ -184,21 +184,17 @@ printed by the make target named, which fails while the target is missed.
      - line rate, 0.814 words per cycle
      - 0.335
      - ``make rate``
-   * - Smallest packet at line rate on all eight link ports
-     - 24 bytes
-     - not measured with the open-loop sources
-     - ``make min_packet``
 
 In the breakdown of ``make throughput`` on seed 1 the inputs read a word in
-73.2 % of cycles and hold words without reading in 26.8 %. Of those idle
-cycles 75.4 % are charged to the matcher (a VC with a connection and a word
-whose output slot stays idle with a credit given) and 21.8 % to an output
-slot taken by another input. In the blocked cycles, VCs that wait for an
-output VC held by another input hold 51.8 % of the buffered words. The
-isolation figures are gains, not losses, because the free phase is already
-short of line rate and the stalled VN leaves its output slots to the others.
-Seed 3 of ``make isolation`` was not run over the full window on this
-release.
+77.8 % to 79.1 % of cycles. Of the cycles in which an input holds words
+without reading, 63 % to 70 % are charged to the matcher (a VC with a
+connection and a word whose output slot stays idle with a credit given) and
+23 % to 27 % to an output slot taken by another input. In the blocked
+cycles the pool is exhausted in 36 % to 41 % of them, and VCs that wait
+for an output VC held by another input hold 51 % to 55 % of the buffered
+words. The isolation figures are gains, not losses, because the free phase
+is short of line rate and the stalled VN leaves its output slots to the
+others.
 
 The pool rule (pool credits only to a VC whose packet holds its
 connection) was compared with the static share limit alone (pool credits
