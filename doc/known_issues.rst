@@ -265,8 +265,9 @@ table. The figures that were measured are given in the README.
        ``ibuf_txp_seq``, which carries both port delays of the constraints
        when the unit is laid out alone, and by -0.40 ns from the count of a
        descriptor queue to ``spill_wait_q``. Its detailed routing was
-       stopped unfinished. ``grm_xbar`` and ``grm_txp`` are given in the
-       README.
+       stopped unfinished. The detailed routing of ``grm_xbar`` did not
+       finish in two runs, and ``grm_txp`` was stopped during global
+       routing (figures in the README).
    * - Units with many inputs
      - OpenSTA gives every input delay a path tag of its own, so the timing
        script on a unit with about 10,000 input bits (``grm_hdr``,
