@@ -190,7 +190,7 @@ The state of each unit is given in the following table.
 | Unit | Result of `make pnr` | Figures |
 |---|---|---|
 | `grm_rxp` | passes | setup 0.538 ns (slow) and 4.432 ns (fast), hold 0.244 ns (slow) and 0.177 ns (fast) on the extracted layout, 8,207 instances, 45.7 % utilization, no router DRC violation |
-| `grm_xbar` | not finished | global routing with no overflow at 21.2 % use, setup slack +0.09 ns and hold slack 0.43 ns after global routing, 149,995 µm² of cells at 38 %, detailed routing stopped unfinished in two runs, the second after 1 h 20 min with about 19,500 violations left in its first pass |
+| `grm_xbar` | not finished | global routing with no overflow at 21.2 % use, setup slack +0.09 ns and hold slack 0.43 ns after global routing, 149,995 µm² of cells at 38 %, detailed routing stopped unfinished in two runs, the second after 1 h 35 min with about 19,500 violations left in its first pass |
 | `grm_ibuf` | fails, detailed routing stopped unfinished | with the floorplan of this release: global routing with no overflow at 14.4 % use, setup slack -1.11 ns (input `txp_ibuf_second_spill` to output `ibuf_txp_seq`) and -0.40 ns between flops after global routing, 1,021,242 µm² of cells at 37 %. The flow's macro placer had left an overflow of 3,514 |
 | `grm_txp` | not finished | stopped during global routing |
 
