@@ -143,11 +143,6 @@ point that is hit fails the run, so the list stays current.
    * - ``known-uncovered:c_close_after_tail``
      - A sink-stall close in the cycle after a tail's grant leaves the
        matcher. With the matcher's pipeline no test hits it.
-   * - ``known-uncovered:c_second_iteration_port0``
-     - A word granted to output port 0 by the second matcher iteration.
-       Port 0 receives only in-band command packets, with at most two
-       credits outstanding, and no test contends for it so that its output
-       is left to iteration 2.
 
 Missed Targets
 ==============
