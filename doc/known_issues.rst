@@ -287,6 +287,6 @@ this release.
 outside CI. The Verilator lint of the build with the bound checkers is not
 part of ``make lint``, because it takes several minutes more. The checkers
 are compiled with every simulation and checked there by slang. A machine
-with two cores has not been timed. The clean-clone run of the test command took 31 min on
-eight cores, just over the half-hour aim, of which the three
-``pipe_cut_pending`` tests take about 5 min each of one core.
+with two cores has not been timed. The clean-clone run of the test command
+took 56 min on eight cores shared with other runs (31 min on an idle machine
+for an earlier release), over the half-hour aim.

@@ -214,12 +214,13 @@ testbench is built once, with coverage, and `make coverage` merges the data
 that the runs of `make test` wrote. Verilator keeps every file of its split
 C++ an object of its own (`--output-groups 0`), because by default it joins
 them into one file per build job, and each such file of the top level took
-over 20 minutes to compile. A run of `.ci/run` in a clean clone of this release
-took 31 min 4 s on eight cores, of which the top-level build took 16 min
-with four compiler jobs and an empty compiler cache. It passed lint,
-elaboration, 119 tests with 3 known failures, 30 of 30 mutants killed or
-waived, 6 of 6 proofs, and coverage of 848 of 851 lines (99.6 %) and 846 of
-854 branches (99.1 %).
+over 20 minutes to compile. A run of `.ci/run` in a clean clone of this release, with only the list of
+never-hit cover points changed since, took 56 min 40 s on eight cores
+shared with performance runs, of which the top-level build took 24 min. It
+passed lint, elaboration, 126 tests with 1 known failure, 30 of 30 mutants
+killed or waived, 6 of 6 proofs, and coverage of 885 of 888 lines (99.7 %)
+and 878 of 886 branches (99.1 %), and failed only because
+`c_second_iteration_port0`, then listed as never hit, was hit.
 
 | Target | Function |
 |---|---|
