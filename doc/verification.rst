@@ -145,7 +145,11 @@ The unit testbenches are listed in the following table.
        loses words to a spill, a lost branch, an uncorrectable read or a
        discarded second word, each packet marked by the testbench. Second
        words are reported for packets one to three tails back, for the
-       oldest packet still kept and for packets already forgotten.
+       oldest packet still kept and for packets already forgotten. A lost
+       branch names the packet that was open in the cycle before it
+       arrives, and some are sent in the cycle the packet's tail leaves,
+       with that tail also reported dropped at the output, so the packet
+       must count once.
    * - ``unit_tmo``
      - Random run conditions on all 160 timers against a behavioural timer
        model, with limit changes while running, every timer of a port

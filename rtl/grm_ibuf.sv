@@ -516,11 +516,15 @@ module grm_ibuf
   // Spill counts
   // ==========================================================================
   // A packet counts once, so every loss marks the packet it belongs to and
-  // only the first mark counts. A spilled word and a branch lost in the
-  // allocator belong to the open packet, an ECC read error to the packet of
-  // its word, and a second word discarded at an output to the packet number
-  // that the output took with the tail.
+  // only the first mark counts. A spilled word belongs to the open packet,
+  // an ECC read error to the packet of its word, and a second word discarded
+  // at an output to the packet number that the output took with the tail.
+  // A branch lost in the allocator arrives a cycle after the allocator saw
+  // it, so it marks the packet that was open in that cycle. The tail of
+  // that packet may have left in the same cycle, and the open number may
+  // already name the next one.
   pkt_seq_t [NUM_VCS-1:0]                   open_seq_q;
+  pkt_seq_t [NUM_VCS-1:0]                   cut_seq_q;
   logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] counted_q;
   logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] loss_hit;
   logic     [NUM_VCS-1:0][   PKT_SLOTS-1:0] gone_hit;
@@ -574,7 +578,8 @@ module grm_ibuf
       if (!flush_q) begin
         loss_hit[v]                 = txp_ibuf_second_spill.live[v];
         loss_hit[v][oldest]        |= txp_ibuf_second_spill.oldest[v][oldest];
-        loss_hit[v][open_seq_q[v]] |= spill_pop[v] || conn_ibuf_cut[v];
+        loss_hit[v][open_seq_q[v]] |= spill_pop[v];
+        loss_hit[v][cut_seq_q[v]]  |= conn_ibuf_cut[v];
         loss_hit[v][read_seq_q]    |= read_fatal && read_vc_q == VC_W'(v);
         for (int unsigned slot = 0; slot < PKT_SLOTS; slot++) begin
           if (pkt_seq_t'(slot) != oldest) begin
@@ -588,6 +593,15 @@ module grm_ibuf
         spill_new[v] = spill_new[v] + SPILL_WAIT_W'(fresh[slot])
                      + SPILL_WAIT_W'(gone_hit[v][slot]);
       end
+    end
+  end
+
+  // Packet open in the last cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_seq_q <= '0;
+    end else begin
+      cut_seq_q <= flush_q ? '0 : open_seq_q;
     end
   end
 

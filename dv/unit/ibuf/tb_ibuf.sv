@@ -209,6 +209,8 @@ module tb_ibuf;
   int                     second_reports = 0;
   int                     cut_reports = 0;
   int                     cut_counts = 0;
+  int                     cut_at_tail = 0;
+  int                     tail_cut_per_100 = 0;
   int                     flush_quiet = 0;
   int                     second_counts = 0;
   int                     second_kinds   [3];
@@ -458,6 +460,9 @@ module tb_ibuf;
     logic   [NUM_VCS-1:0] ack_d;
     logic   [NUM_VCS-1:0] relookup_d;
     logic   [NUM_VCS-1:0] spill_d;
+    second_hits_t         hits;
+    int                   front_pkt      [NUM_VCS];
+    int                   tail_done      [NUM_VCS];
 
     // Frees of words committed at the last edge
     for (v = 0; v < NUM_VCS; v++) begin
@@ -798,6 +803,10 @@ module tb_ibuf;
     end
 
     // Commit of this cycle, then the commit of the next
+    for (v = 0; v < NUM_VCS; v++) begin
+      front_pkt[v] = model[v].size() > 0 ? model[v][0].pkt : -1;
+      tail_done[v] = -1;
+    end
     if (commit.valid && !flush) begin
       v = int'(commit.vc);
       if (model[v].size() == 0) fail($sformatf("VC %0d: commit with no word", v));
@@ -807,6 +816,7 @@ module tb_ibuf;
       if (e.tail) begin
         last_tail_pkt[v] = e.pkt;
         oldest_live[v]   = e.pkt + 1;
+        tail_done[v]     = e.pkt;
         tail_pkt_at[v][tails_left[v]++] = e.pkt;
       end
       free_next[v]++;
@@ -857,18 +867,33 @@ module tb_ibuf;
 
     // A VC being spilled is left out, because its tail leaves the window a
     // cycle before the model sees it. A lost branch names the packet at the
-    // front after this cycle's pops.
-    second_rep <= report_second();
+    // front before this cycle's pops, as the allocator sees it a cycle
+    // before the buffer.
+    hits = report_second();
     for (v = 0; v < NUM_VCS; v++) begin
       bit cut_now;
-      cut_now = !flush && !allow_flush && !spilling[v] && model[v].size() > 0
+      bit tail_cut;
+      cut_now = !flush && !allow_flush && !spilling[v] && front_pkt[v] >= 0
              && ($urandom % 1000) < cut_per_1000;
+
+      // A branch lost as its tail leaves, with the tail also dropped at the
+      // output, as when the output port falls under the tail
+      tail_cut = !flush && !allow_flush && !spilling[v] && tail_done[v] >= 0
+              && second_due_pkt[v] < 0 && ($urandom % 100) < tail_cut_per_100;
+      if (tail_cut) begin
+        cut_now = 1'b1;
+        hits.live[v][pkt_seq_t'(tails_left[v] - 1)] = 1'b1;
+        second_due_pkt[v] = tail_done[v];
+      end
+
       cut[v] <= cut_now;
       if (cut_now) begin
         cut_reports++;
-        if (mark_lost(v, model[v][0].pkt)) cut_counts++;
+        if (tail_done[v] == front_pkt[v]) cut_at_tail++;
+        if (mark_lost(v, front_pkt[v])) cut_counts++;
       end
     end
+    second_rep <= hits;
 
     // Port state as rxp reports it: down while the link is down or flushed
     if (port_up_q && (!link_up || flush)) begin
@@ -1514,6 +1539,7 @@ module tb_ibuf;
     ack_delay       = 4;
     second_per_1000 = 4;
     cut_per_1000    = 3;
+    tail_cut_per_100 = 5;
     cancel_per_1000 = 10;
     closed_per_1000 = 5;
     for (int t = 0; t < cycles; t += 500) begin
@@ -1540,6 +1566,7 @@ module tb_ibuf;
     ack_delay       = 2;
     second_per_1000 = 0;
     cut_per_1000    = 0;
+    tail_cut_per_100 = 0;
     cancel_per_1000 = 0;
     closed_per_1000 = 0;
     share_limit     = SHARE_W'(MAX_SHARE);
@@ -1557,6 +1584,8 @@ module tb_ibuf;
              cut_counts);
     if (cut_counts == 0 || cut_reports == cut_counts)
       fail("random: no packet lost two branches");
+    $display("[%0d] random: %0d lost branches in the cycle of their tail", cycle, cut_at_tail);
+    if (cut_at_tail == 0) fail("random: no branch lost in the cycle of its tail");
     $display("[%0d] random: %0d relookups requested again, %0d acknowledged", cycle,
              relookup_checks, relookup_acks);
     if (relookup_checks == 0 || relookup_acks == 0) fail("random: no relookup checked");
