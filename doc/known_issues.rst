@@ -120,6 +120,17 @@ list stays current. A name without a seed covers every seed of the test.
        output word of a deleted tail is paid through the whole matcher
        pipeline before the next head may use the output VC. From four words
        on, packets without such a tail reach one word per cycle.
+   * - ``known-fail:fault_mix:33``
+     - Before the change to the spill count of the input buffer, the SPILL
+       counter of <6,6> read 2 at cycle 31197 in round 3, where the model
+       allows 0 to 1. A multicast word of <6,6> was dropped at port 4 as the
+       port was disabled, and the allocator's cut of that branch reached the
+       input buffer in the cycle after the packet's tail left, so it marked
+       the next packet and one packet counted twice. The cut now marks the
+       packet that was open in the cycle before. The ``unit_ibuf`` case of
+       the same timing passes with the change and fails without it, but the
+       test itself has not been run on the changed RTL. The entry is to be
+       removed once it passes.
 
 Cover Points Never Hit
 ======================

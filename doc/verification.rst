@@ -748,6 +748,13 @@ voids. The transmit port of this release no longer counts such a word, both
 seeds pass on it, and both are in ``make test``. The seeds were not run again
 on the matcher of this release beyond those in ``make test``.
 
+``fault_mix:33``, run later on the RTL of this release, read one spilled
+packet more on <6,6> than the model allows after port 4 is disabled. The
+cause is a cut of a branch counted for the next packet, which the input
+buffer now counts for the packet that was cut. The seed is in
+``make test`` and is listed as a known failure (Grommet-RSW Known Issues,
+section Failing Tests) until it is run on the changed input buffer.
+
 Coverage
 ========
 
