@@ -373,14 +373,22 @@ and both sides act as given in the following table.
        Buffered words, including these EEP-ended packets, are still
        forwarded.
    * - Router transmit
-     - Clears its credit counters and keeps ``tx_valid`` low. Closes every
-       branch to the port without an EEP and discards the words of those
-       branches as spilled. Empties the port's broadcast output buffer.
+     - Clears its credit counters and keeps ``tx_valid`` low, as given
+       below. Closes every branch to the port without an EEP and discards
+       the words of those branches as spilled. Empties the port's broadcast
+       output buffer.
    * - Codec
      - Drops every credit it holds in both directions. Discards the partial
        packet it was receiving from the router, whose rest is never sent. Starts
        its next transmission with a new packet, because the router has already
        ended the interrupted one.
+
+``tx_valid`` is low in every cycle in which ``port_ready`` is low, and from
+the cycle after ``link_up`` falls until the port is up again. The router
+samples ``link_up`` at the end of a cycle, so a word can be on the transmit
+pins in the cycle in which ``link_up`` falls, and the codec voids it. A word
+due on the pins in the first cycle with ``port_ready`` low is discarded by
+the router, and its packet counts as spilled.
 
 New packets for a port that is down are handled as listed in section
 `Error cases`_. Credits restart from zero when both signals are high again.
@@ -639,8 +647,8 @@ including the packet's end marker without sending them. Spilled words are
 freed at least one word every two cycles and their credits are returned to the
 codec. A packet counts once as spilled at its input <port,VC> when it is
 discarded whole at its lookup or when any of its words is discarded for any
-branch. An end word that is void at the codec because the port fell while it
-was on the transmit pins was not discarded by the router, so a packet that
+branch. An end word that is void at the codec because ``link_up`` fell while
+it was on the transmit pins was not discarded by the router, so a packet that
 loses only that word is not counted as spilled.
 
 Port disable and flush
@@ -1331,8 +1339,7 @@ A packet is received when its end marker is written into the buffer, so packets
 that the router ends itself with EEP are counted as received and as EEP, and a
 discarded empty packet is not. A packet is sent when its end marker leaves on
 the output VC, an owed EEP included. An end marker on the transmit pins in the
-cycle ``link_up`` or ``port_ready`` falls is void at the codec and is not
-counted.
+cycle ``link_up`` falls is void at the codec and is not counted.
 
 A counter read returns every event up to the first cycle of its access phase,
 with ``PREADY`` low for four cycles. After reset the counters are cleared by a

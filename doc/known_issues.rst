@@ -49,14 +49,6 @@ The gaps that remain are listed in the following table.
        source that stops while such a branch waits more than about twelve
        cycles for credit could then be released later than its timeout plus
        16 cycles. No test produces this.
-   * - Transmit word at a disable
-     - The transmit port registers a word for the pins in a cycle with its
-       port up, and ``port_ready`` falls one cycle later, so ``tx_valid``
-       can be high in the first cycle of a disable or a flush, while the
-       Link state section of the interface specification keeps it low while
-       the port is down. The codec voids the word. The word is counted
-       neither as sent nor as spilled, and a packet that loses only its end
-       word this way is not counted as spilled.
    * - Abort in the cycle of a packet's end
      - Reading the allocator shows that an abort that arrives in the cycle a
        VC's end is registered still releases the output VCs of the packet
@@ -90,9 +82,9 @@ The weaknesses below are known in the checking itself.
        before it.
    * - Words in the cycle a port falls
      - The codec model accepts ``tx_valid`` in the first cycle a port is
-       down for either cause, ``link_up`` or ``port_ready``, so a word sent
-       in the cycle the router lowers ``port_ready`` is seen only through
-       the packets-sent counters.
+       down for either cause, ``link_up`` or ``port_ready``. A word on the
+       pins while ``port_ready`` is low is caught only by the assertion
+       ``a_pins_port_ready`` of the transmit port's checker.
    * - Register model order
      - The model executes in-band commands in the order they are sent, so
        commands that are sent together must not read what another writes.

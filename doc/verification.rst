@@ -194,7 +194,12 @@ The unit testbenches are listed in the following table.
        the testbench follows without wrapping while the open numbers
        advance at random rates and inputs are flushed. A held word past the
        live age whose packet the input reports as counted by another output
-       must stay quiet.
+       must stay quiet. Port-down pulses come from ``link_up`` or from a
+       disable. Directed disables hit the first, a middle and the end word
+       of three-word packets, one-word packets and the second word of a
+       deleted tail, whole and deleted, four times each. ``tx_valid`` must
+       stay low while ``port_ready`` is low, the words before the disable
+       must reach the codec and every lost word must be reported once.
    * - ``unit_cfg``
      - Every register against a register model, VN_MAP and ROUTE rejection,
        strobe rejection, commit of written entries only with a forced upset

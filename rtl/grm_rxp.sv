@@ -21,6 +21,7 @@ module grm_rxp
     output logic                       rxp_codec_port_ready,
     output logic                       rxp_port_up,
     output logic                       rxp_txp_port_up,
+    output logic                       rxp_txp_ready_next,
     output logic                       rxp_conn_port_up,
     output logic                       rxp_xsch_port_up,
     output logic                       rxp_cfg_port_up,
@@ -68,6 +69,9 @@ module grm_rxp
 
   assign rxp_codec_port_ready = port_ready_q;
   assign rxp_port_up          = port_up_q;
+
+  // The transmit port registers tx_valid, so it needs port_ready a cycle early
+  assign rxp_txp_ready_next   = port_ready_next;
 
   // Copies of port_up
   // The allocator, the matcher and the other units each take port_up from a

@@ -86,6 +86,7 @@ module grm_top
   logic [NUM_PORTS-1:0]                        ibuf_cfg_integrity_err;
   logic [NUM_PORTS-1:0]                        port_up;
   logic [NUM_PORTS-1:0]                        txp_port_up;
+  logic [NUM_PORTS-1:0]                        txp_ready_next;
   logic [NUM_PORTS-1:0]                        conn_port_up;
   logic [NUM_PORTS-1:0]                        xsch_port_up;
   logic [NUM_PORTS-1:0]                        cfg_port_up;
@@ -261,6 +262,7 @@ module grm_top
       .rxp_codec_port_ready(rxp_codec_port_ready[p]),
       .rxp_port_up         (port_up[p]),
       .rxp_txp_port_up     (txp_port_up[p]),
+      .rxp_txp_ready_next  (txp_ready_next[p]),
       .rxp_conn_port_up    (conn_port_up[p]),
       .rxp_xsch_port_up    (xsch_port_up[p]),
       .rxp_cfg_port_up     (cfg_port_up[p]),
@@ -421,6 +423,7 @@ module grm_top
       .rst_n            (rst_sync_n),
       .xbar_txp_slot_s8 (xbar_txp_slot_s8[p]),
       .txp_port_up      (txp_port_up[p]),
+      .rxp_txp_ready_next(txp_ready_next[p]),
       .codec_txp_link_up(codec_link_up[p]),
       .codec_txp_credit (codec_tx_credit[p]),
       .ibuf_txp_seq     (ibuf_txp_seq),

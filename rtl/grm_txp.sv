@@ -12,6 +12,7 @@ module grm_txp
 
     input tx_slot_t               xbar_txp_slot_s8,
     input logic                   txp_port_up,
+    input logic                   rxp_txp_ready_next,
     input logic                   codec_txp_link_up,
     input logic     [NUM_VCS-1:0] codec_txp_credit,
 
@@ -49,6 +50,7 @@ module grm_txp
   logic       [   VC_W-1:0] out_vc;
   logic       [UP_HIST-1:0] up_hist;
   logic                     port_ok;
+  logic                     slot_ok;
   logic                     slot_live;
   logic                     is_word;
   logic                     is_second;
@@ -75,7 +77,12 @@ module grm_txp
   end
 
   assign port_ok   = txp_port_up && codec_txp_link_up && (&up_hist);
-  assign slot_live = grant.valid && port_ok;
+
+  // A slot's word reaches the pins in the next cycle, so the slot is also
+  // dropped when port_ready is about to fall. tx_valid then stays low in the
+  // first cycle of a disable or a flush, and the word is reported as lost.
+  assign slot_ok   = port_ok && rxp_txp_ready_next;
+  assign slot_live = grant.valid && slot_ok;
   assign is_word   = slot_live && (grant.kind == SLOT_WORD);
   assign is_second = slot_live && (grant.kind == SLOT_SECOND);
   assign is_eep    = slot_live && (grant.kind == SLOT_EEP);
@@ -491,12 +498,14 @@ module grm_txp
   // ==========================================================================
   // Words dropped with their port
   // ==========================================================================
-  // A slot whose port fell after its grant discards its word. The word's
+  // A slot whose port fell after its grant, or whose port_ready falls
+  // before its word would reach the pins, discards its word. The word's
   // packet is at most two tails behind its input's open packet here, so it
-  // is still kept and is reported by number.
+  // is still kept and is reported by number. Every lost word comes from this
+  // cycle's slot, so one entry per cycle is enough.
   logic drop_word;
 
-  assign drop_word = grant.valid && !port_ok && (grant.kind == SLOT_WORD);
+  assign drop_word = grant.valid && !slot_ok && (grant.kind == SLOT_WORD);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -592,13 +601,11 @@ module grm_txp
     end
   end
 
-  // The codec voids a word on the pins in a cycle with link_up or port_ready
-  // low, so that word is not counted as sent. A word reaches the pins only
-  // after a cycle with the port up, and txp_port_up then falls in the same
-  // cycle as port_ready.
+  // The codec voids a word on the pins in the cycle link_up falls, so that
+  // word is not counted as sent
   always_comb begin
     txp_stat_events = events_q;
-    if (!codec_txp_link_up || !txp_port_up) begin
+    if (!codec_txp_link_up) begin
       txp_stat_events.tx_packet = 1'b0;
       txp_stat_events.tx_eep    = 1'b0;
       txp_stat_events.tx_vc     = '0;

@@ -12,10 +12,12 @@ module grm_txp_chk
     input logic                                   rst_n,
     input tx_slot_t                               xbar_txp_slot_s8,
     input logic                                   txp_port_up,
+    input logic                                   rxp_txp_ready_next,
     input logic                                   codec_txp_link_up,
     input logic       [NUM_VCS-1:0]               codec_txp_credit,
     input link_word_t                             txp_codec_word,
     input logic       [NUM_VCS-1:0]               txp_xsch_credit_return,
+    input second_spill_t                          txp_ibuf_drop,
     input logic       [NUM_VCS-1:0][CREDIT_W-1:0] credit_count,
     input logic       [NUM_VCS-1:0]               send_onehot,
     input logic       [NUM_VCS-1:0]               late_count,
@@ -66,18 +68,21 @@ module grm_txp_chk
   // ==========================================================================
   logic       port_up_q;
   logic       link_up_q;
+  logic       port_ready_q;
   logic [2:0] up_hist;
   logic       up_settled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_up_q <= 1'b0;
-      link_up_q <= 1'b0;
-      up_hist   <= '0;
+      port_up_q    <= 1'b0;
+      link_up_q    <= 1'b0;
+      port_ready_q <= 1'b0;
+      up_hist      <= '0;
     end else begin
-      port_up_q <= txp_port_up;
-      link_up_q <= codec_txp_link_up;
-      up_hist   <= {up_hist[1:0], txp_port_up};
+      port_up_q    <= txp_port_up;
+      link_up_q    <= codec_txp_link_up;
+      port_ready_q <= rxp_txp_ready_next;
+      up_hist      <= {up_hist[1:0], txp_port_up};
     end
   end
 
@@ -92,6 +97,10 @@ module grm_txp_chk
   assert property (@(posedge clk) disable iff (!active_q) txp_codec_word.valid |-> port_up_q)
   else $error("grm_txp %0d: word on the pins registered while the port was down", PORT);
 
+  a_pins_port_ready :
+  assert property (@(posedge clk) disable iff (!active_q) txp_codec_word.valid |-> port_ready_q)
+  else $error("grm_txp %0d: word on the pins while port_ready is low", PORT);
+
   a_pins_link_up :
   assert property (@(posedge clk) disable iff (!active_q) txp_codec_word.valid |-> link_up_q)
   else $error("grm_txp %0d: word on the pins registered while link_up was low", PORT);
@@ -100,6 +109,28 @@ module grm_txp_chk
   assert property (@(posedge clk) disable iff (!active_q)
     (txp_xsch_credit_return != '0) |-> port_up_q)
   else $error("grm_txp %0d: credit returned for a slot taken while the port was down", PORT);
+
+  // Words lost at a port fall
+  // Each slot word that is not taken is reported in the next cycle, and no
+  // report comes from anywhere else, so two can never meet in one cycle.
+  logic lost_word;
+  logic lost_word_q;
+
+  assign lost_word = xbar_txp_slot_s8.grant.valid && (xbar_txp_slot_s8.grant.kind == SLOT_WORD) &&
+      !(up_settled && codec_txp_link_up && rxp_txp_ready_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_word_q <= 1'b0;
+    end else begin
+      lost_word_q <= lost_word;
+    end
+  end
+
+  a_drop_per_lost_word :
+  assert property (@(posedge clk) disable iff (!active_q) txp_ibuf_drop.valid == lost_word_q)
+  else $error("grm_txp %0d: drop report %b for a lost slot word %b", PORT, txp_ibuf_drop.valid,
+              lost_word_q);
 
   a_return_onehot :
   assert property (@(posedge clk) disable iff (!active_q) $countones(txp_xsch_credit_return) <= 1)

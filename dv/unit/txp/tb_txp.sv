@@ -18,6 +18,7 @@ module tb_txp;
   logic                       rst_n;
   tx_slot_t                   slot;
   logic                       port_up;
+  logic                       ready_next;
   logic                       link_up;
   logic         [NUM_VCS-1:0] codec_credit;
   link_word_t                 tx_word;
@@ -39,6 +40,7 @@ module tb_txp;
       .rst_n                 (rst_n),
       .xbar_txp_slot_s8      (slot),
       .txp_port_up           (port_up),
+      .rxp_txp_ready_next    (ready_next),
       .codec_txp_link_up     (link_up),
       .codec_txp_credit      (codec_credit),
       .ibuf_txp_seq          (seq_state),
@@ -162,7 +164,9 @@ module tb_txp;
   second_spill_t             drop_due       [          $];
   int unsigned               drop_due_cycle [          $];
   logic                      port_up_q;
+  logic                      ready_q;
   logic                      link_up_q;
+  logic                      down_disable;
   int                        up_run;
 
   int unsigned               seen_shape     [         2] [MAX_BYTES+1];
@@ -179,6 +183,8 @@ module tb_txp;
   int unsigned               num_peer_late;
   int unsigned               num_tie;
   int unsigned               num_drop;
+  int unsigned               num_disable;
+  int unsigned               num_cut_lost;
 
   task automatic fail(string msg);
     $display("tb_txp: cycle %0d: %s", cycle, msg);
@@ -469,7 +475,8 @@ module tb_txp;
       slot.grant       = grant;
       slot.word        = word_t'({$urandom, $urandom, $urandom});
       slot.ecc_fatal   = ($urandom % 4) == 0;
-      if (grant.kind == SLOT_WORD && !(port_up && link_up && up_run > CREDIT_LAG)) begin
+      if (grant.kind == SLOT_WORD && !(port_up && ready_next && link_up && up_run > CREDIT_LAG))
+          begin
         second_spill_t report;
         grant.in_port    = PORT_W'($urandom % NUM_PORTS);
         grant.in_vc      = VC_W'($urandom);
@@ -614,7 +621,8 @@ module tb_txp;
   task automatic drive_credits();
     for (int v = 0; v < NUM_VCS; v++) begin
       int unsigned dice = $urandom % 4;
-      codec_credit[v] = port_up && link_up && (codec_held[v] < codec_capacity[v]) && (dice != 0);
+      codec_credit[v] = port_up && ready_next && link_up && (codec_held[v] < codec_capacity[v]) &&
+          (dice != 0);
       if (codec_credit[v]) codec_held[v]++;
     end
   endtask
@@ -649,6 +657,7 @@ module tb_txp;
       return;
     end
     if (!port_up_q) fail("word sent while the port was down");
+    if (!ready_q) fail("word on the pins while port_ready is low");
     if (!link_up_q) fail("word sent in the cycle after link_up fell");
 
     v = tx_word.vc;
@@ -800,6 +809,152 @@ module tb_txp;
   endtask
 
   // ==========================================================================
+  // Disable at each word of a packet
+  // ==========================================================================
+  // One cycle of the directed cases, with the monitors of the random run
+  task automatic directed_cycle();
+    port_up_q = port_up;
+    ready_q   = ready_next;
+    link_up_q = link_up;
+    @(negedge clk);
+    cycle++;
+    check_word();
+    check_second_spill();
+    check_late_drop();
+    slot         = '0;
+    codec_credit = '0;
+  endtask
+
+  // A packet of the given words on one VC, with port_ready falling in the
+  // cycle of its slot 'cut' and port_up in the next. The slots from 'cut'
+  // on, up to two more grants in flight, are lost. The words before 'cut'
+  // must reach the codec and each lost word must be reported once. With
+  // 'cut' equal to the number of words, the lost slot is the second word
+  // of the deleted tail, which goes down with the port.
+  task automatic disable_case(int words, logic deleted, int cut);
+    packet_c       pkt;
+    expect_c       exp;
+    int            v;
+    int            length;
+    int            slots;
+    int unsigned   in_port;
+    int unsigned   in_vc;
+    pkt_seq_t      seq;
+    out_grant_t    grant;
+    second_spill_t report;
+
+    length = BYTES_W * (words - 1);
+    if (words == 1 || cut == words || ($urandom % 2) == 0) length += 1 + $urandom % (BYTES_W - 1);
+    pkt     = new(length, deleted);
+    v       = $urandom % NUM_VCS;
+    in_port = $urandom % NUM_PORTS;
+    in_vc   = $urandom % NUM_VCS;
+    seq     = pkt_seq_t'($urandom);
+    slots   = (cut == words) ? words + 1 : words;
+
+    seq_state                          = '0;
+    seq_state[in_port].rd_seq          = seq;
+    seq_state[in_port].open_seq[in_vc] = seq;
+
+    for (int i = 0; i <= words; i++) begin
+      codec_credit[v] = 1'b1;
+      codec_held[v]++;
+      directed_cycle();
+    end
+
+    for (int t = 0; t <= cut + 3; t++) begin
+      if (t == cut) ready_next = 1'b0;
+      if (t == cut + 1) begin
+        port_up = 1'b0;
+        if (cut == words) begin
+          report         = '0;
+          report.valid   = 1'b1;
+          report.in_port = PORT_W'(in_port);
+          report.in_vc   = VC_W'(in_vc);
+          report.seq     = seq;
+          report.age     = PKT_LIVE;
+          spill_due.push_back(report);
+          spill_due_cycle.push_back(cycle + 1);
+          spill_due_vc.push_back(v);
+        end
+      end
+
+      if (t < slots && t <= cut + 2) begin
+        grant         = '0;
+        grant.valid   = 1'b1;
+        grant.out_vc  = VC_W'(v);
+        grant.in_port = PORT_W'(in_port);
+        grant.in_vc   = VC_W'(in_vc);
+        if (t < words) begin
+          grant.kind       = SLOT_WORD;
+          grant.head       = t == 0;
+          grant.tail       = t == words - 1;
+          grant.tail_past0 = grant.tail && (length % BYTES_W != 0);
+          grant.del        = deleted;
+          slot.word        = pkt.word(t);
+        end else begin
+          grant.kind = SLOT_SECOND;
+        end
+        slot.grant = grant;
+
+        if (t >= cut && grant.kind == SLOT_WORD) begin
+          report         = '0;
+          report.valid   = 1'b1;
+          report.in_port = PORT_W'(in_port);
+          report.in_vc   = VC_W'(in_vc);
+          report.seq     = seq;
+          report.age     = PKT_LIVE;
+          drop_due.push_back(report);
+          drop_due_cycle.push_back(cycle + 1);
+          num_cut_lost++;
+        end
+      end
+      directed_cycle();
+    end
+
+    // The codec holds the part sent before the cut
+    pkt.granted = (cut == words) ? words : cut;
+    exp = expect_of(pkt, 1'b1);
+    if (received[v] != exp.bytes)
+      fail($sformatf("disable at slot %0d of %0d, deleted %0d: VC %0d received %p, want %p", cut,
+                     words, deleted, v, received[v], exp.bytes));
+    if (drop_due.size() != 0 || spill_due.size() != 0)
+      fail($sformatf("disable at slot %0d of %0d, deleted %0d: loss not reported", cut, words,
+                     deleted));
+    received[v].delete();
+    foreach (codec_held[w]) codec_held[w] = 0;
+
+    ready_next = 1'b1;
+    directed_cycle();
+    port_up = 1'b1;
+    repeat (CREDIT_LAG + 2) directed_cycle();
+    num_disable++;
+  endtask
+
+  // Every phase of a packet, whole and deleted, with the port first taken
+  // down once to clear what the random run left
+  task automatic disable_phases();
+    peer_in    = '0;
+    seq_state  = '0;
+    ready_next = 1'b0;
+    directed_cycle();
+    port_up = 1'b0;
+    directed_cycle();
+    ready_next = 1'b1;
+    directed_cycle();
+    port_up = 1'b1;
+    repeat (CREDIT_LAG + 2) directed_cycle();
+
+    for (int round = 0; round < 4; round++) begin
+      for (int deleted = 0; deleted < 2; deleted++) begin
+        disable_case(1, 1'(deleted), 0);
+        for (int cut = 0; cut < 3; cut++) disable_case(3, 1'(deleted), cut);
+      end
+      disable_case(2, 1'b1, 2);
+    end
+  endtask
+
+  // ==========================================================================
   // Main loop
   // ==========================================================================
   initial begin
@@ -840,7 +995,11 @@ module tb_txp;
     foreach (flush_left[p]) flush_left[p] = 0;
     seq_state      = '0;
     port_up_q      = 1'b0;
+    ready_q        = 1'b0;
     link_up_q      = 1'b0;
+    down_disable   = 1'b0;
+    num_disable    = 0;
+    num_cut_lost   = 0;
     up_run         = 0;
     for (int v = 0; v < NUM_VCS; v++) begin
       current[v]        = null;
@@ -856,6 +1015,7 @@ module tb_txp;
 
     slot         = '0;
     port_up      = 1'b0;
+    ready_next   = 1'b0;
     link_up      = 1'b0;
     codec_credit = '0;
     rst_n        = 1'b0;
@@ -863,7 +1023,9 @@ module tb_txp;
     if (tx_word.valid) fail("transmit valid in reset");
     rst_n = 1'b1;
     @(negedge clk);
-    link_up = 1'b1;
+    link_up    = 1'b1;
+    ready_next = 1'b1;
+    ready_q    = 1'b1;
     @(negedge clk);
     port_up = 1'b1;
 
@@ -883,17 +1045,21 @@ module tb_txp;
       end
       if (cycle % 16 == 0) idle_per_16 = $urandom % 8;
 
-      // The link falls a cycle before port_up and rises a cycle before it,
-      // as rxp reports the port
+      // The link, or port_ready at a disable, falls a cycle before port_up
+      // and rises a cycle before it, as rxp reports the port
       if (down_cycles > 0) begin
         down_cycles--;
         port_up = down_cycles > 0 ? 1'b0 : 1'b1;
-        link_up = down_cycles <= 1;
+        if (down_disable) ready_next = down_cycles <= 1;
+        else link_up = down_cycles <= 1;
       end else if (packets_done >= CLEAN_PACKETS && packets_made < NUM_PACKETS &&
                    stale_slots == 0 && ($urandom % 1500) == 0) begin
         take_port_down();
-        down_cycles = 2 + $urandom % 5;
-        link_up     = 1'b0;
+        down_cycles  = 2 + $urandom % 5;
+        down_disable = 1'($urandom);
+        if (down_disable) ready_next = 1'b0;
+        else link_up = 1'b0;
+        if (down_disable) num_disable++;
       end
 
       up_run = port_up ? up_run + 1 : 0;
@@ -911,6 +1077,7 @@ module tb_txp;
       grant_slot();
       drive_credits();
       port_up_q = port_up;
+      ready_q   = ready_next;
       link_up_q = link_up;
       if (trace) begin
         $display("%0d up %b slot %b kind %0d vc %0d h%b t%b p%b d%b fatal %b word %h", cycle,
@@ -940,8 +1107,8 @@ module tb_txp;
       end
     end
     if (num_fatal == 0 || num_close == 0 || num_second == 0 || num_second_close == 0 ||
-        num_down == 0 || num_stale == 0) begin
-      fail("an error, close, second slot or port-down case was never exercised");
+        num_down == 0 || num_stale == 0 || num_disable == 0) begin
+      fail("an error, close, second slot, port-down or disable case was never exercised");
     end
     $display("tb_txp: %0d packets, %0d uncorrectable words, %0d closes, %0d second slots",
              packets_done, num_fatal, num_close, num_second);
@@ -955,6 +1122,9 @@ module tb_txp;
     $display("tb_txp: %0d port-down pulses, %0d stale slots, %0d cycles", num_down, num_stale,
              cycle);
     if (late_due.size() != 0 || drop_due.size() != 0) fail("counts or dropped words never reported");
+    disable_phases();
+    $display("tb_txp: %0d disables in all, %0d words lost at a disable in the directed cases",
+             num_disable, num_cut_lost);
     if (num_report[PKT_LIVE] == 0 || num_report[PKT_OLDEST] == 0 || num_report[PKT_GONE] == 0 ||
         num_quiet == 0 || num_late == 0 || num_lost == 0 || num_tie == 0 || num_drop == 0) begin
       fail("a discarded second word of some packet age was never reported or left out");
