@@ -745,9 +745,10 @@ read one packet more on a packets-sent counter of port 9 than the model
 after that port is disabled, with every delivery matching. This is the
 symptom of ``pipe_cut_pending_disable``, whose transmit port counted an
 end word on the pins in the cycle ``port_ready`` fell, which the codec
-voids. The transmit port of this release no longer counts such a word, both
-seeds pass on it, and both are in ``make test``. The seeds were not run again
-on the matcher of this release beyond those in ``make test``.
+voids. The transmit port of this release drops such a word before the pins
+and reports it as spilled, both seeds pass on it, and both are in
+``make test``. The seeds were not run again on the matcher of this release
+beyond those in ``make test``.
 
 Coverage
 ========
