@@ -198,7 +198,12 @@ The unit testbenches are listed in the following table.
        the testbench follows without wrapping while the open numbers
        advance at random rates and inputs are flushed. A held word past the
        live age whose packet the input reports as counted by another output
-       must stay quiet.
+       must stay quiet. Port-down pulses come from ``link_up`` or from a
+       disable. Directed disables hit the first, a middle and the end word
+       of three-word packets, one-word packets and the second word of a
+       deleted tail, whole and deleted, four times each. ``tx_valid`` must
+       stay low while ``port_ready`` is low, the words before the disable
+       must reach the codec and every lost word must be reported once.
    * - ``unit_cfg``
      - Every register against a register model, VN_MAP and ROUTE rejection,
        strobe rejection, commit of written entries only with a forced upset
@@ -744,9 +749,10 @@ read one packet more on a packets-sent counter of port 9 than the model
 after that port is disabled, with every delivery matching. This is the
 symptom of ``pipe_cut_pending_disable``, whose transmit port counted an
 end word on the pins in the cycle ``port_ready`` fell, which the codec
-voids. The transmit port of this release no longer counts such a word, both
-seeds pass on it, and both are in ``make test``. The seeds were not run again
-on the matcher of this release beyond those in ``make test``.
+voids. The transmit port of this release drops such a word before the pins
+and reports it as spilled, both seeds pass on it, and both are in
+``make test``. The seeds were not run again on the matcher of this release
+beyond those in ``make test``.
 
 ``fault_mix:33``, run later on the RTL of this release, read one spilled
 packet more on <6,6> than the model allows after port 4 is disabled. The
