@@ -273,15 +273,16 @@ Checks Not Yet in CI
 ====================
 
 The deliberate test bugs of the matcher pipeline tests run outside CI (see
-the verification plan, section Matcher Pipeline Faults). P04 survives every
-test of its row, among them ``pipe_cut_alternate``, and P17 survives
-``pipe_cut_pending_close``, so neither test is yet shown to fail on a fault
-of its own logic. P03 cannot be caught at the ports within the
-specification's bounds, P18 has not been run, and the other rows are caught.
-The rows were run from one build with every fault behind its own plusarg,
-not by ``scripts/mutant_run.sh`` with a build for each row, and on the
-matcher before its early requests. They have not been run on the matcher of
-this release.
+the verification plan, section Matcher Pipeline Faults). On the RTL of this
+release P04 is caught by ``pipe_cut_alternate`` and P20 by
+``pipe_cut_pending_close``, where P17 cannot be seen. P21 survives
+``pipe_abort_inflight`` and ``pipe_flush_waiting``, and P30 and P31 survive
+``pipe_source_limit`` and ``pipe_source_run``, so these three tests are not
+yet shown to fail on a fault of their own logic. P22 to P25, written for
+``pipe_inflight_cut``, ``pipe_down_inflight``, ``pipe_spill_forgotten`` and
+``pipe_short_contention``, have not been run, and neither have P01 to P03,
+P05, P07 to P10 and P12 to P14 on this RTL. P03 cannot be caught at the
+ports within the specification's bounds.
 
 ``make pnr``, ``make gates``, ``make synth`` and the performance figures run
 outside CI. The Verilator lint of the build with the bound checkers is not

@@ -1438,19 +1438,52 @@ given in the following table.
      - ``grm_txp.sv``
      - A word dropped with its port is not reported to the spill count
      - ``pipe_spill_dropped_tail``
+   * - P20
+     - ``grm_xsch.sv``
+     - A sink close no longer cuts a grant in iteration 1, where only a
+       port going down still does
+     - ``pipe_cut_pending_close``
+   * - P21
+     - ``grm_xsch.sv``
+     - A source abort or a flush cancels the grant of its VC at the
+       commit but no longer kills the later grants of that VC in flight
+     - ``pipe_abort_inflight``, ``pipe_flush_waiting``
+   * - P22
+     - ``grm_xsch.sv``
+     - A grant cut in iteration 1 still stands in the next stage
+     - ``pipe_inflight_cut``
+   * - P23
+     - ``grm_txp.sv``
+     - The transmit port takes the slot of the cycle in which ``link_up``
+       falls
+     - ``pipe_down_inflight``
+   * - P24
+     - ``grm_txp.sv``
+     - A held second word takes as peers the held second words of
+       forgotten packets with the same packet number
+     - ``pipe_spill_forgotten``
+   * - P25
+     - ``grm_xsch_req.sv``
+     - A VC still requests when the done of one packet meets the tail of
+       the next in flight, and its next word takes the connection of the
+       packet in flight
+     - ``pipe_short_contention``
+   * - P30
+     - ``grm_xsch.sv``
+     - The source timer runs in the cycle of an iteration 1 accept of its
+       VC
+     - ``pipe_source_limit``, ``pipe_source_run``
+   * - P31
+     - ``grm_tmo.sv``
+     - The source timer expires one cycle early
+     - ``pipe_source_limit``, ``pipe_source_run``
 
-Rows P04 to P17 were run on the RTL and tests of commit 3b3ca56, before
-the matcher's early requests, each test on seed 1. Because every top-level build takes most of an hour, they were
-run from one build of a copy that holds the faults of all these rows,
-each switched on only by its own plusarg (``+grm_mutant=N`` for row PN)
-and off otherwise, where ``scripts/mutant_run.sh`` builds one copy for each
-row. With no fault switched on, that build passed ``pipe_many_closes``,
-``pipe_cut_alternate``, ``pipe_flush_waiting``, ``pipe_bare_eep``,
-``pipe_repeated_close``, ``pipe_stall_rate`` and the four tests
-``pipe_spill_branches_late``, ``pipe_spill_second_word``,
-``pipe_spill_interleaved`` and ``pipe_spill_port_down``. Rows P01 to
-P03 were run by the script on the RTL of commit 970b115, and P18 has not
-been run. The results are given in the following table.
+The results below were measured on the RTL and tests of commit 5d698c0,
+each row by ``scripts/mutant_run.sh`` with a build of its own and each test
+on seed 1. Rows P01 to P03, P05, P07 to P10, P12 to P14 and P22 to P25 have
+not been run on this RTL. The earlier results of P01 to P14 were measured
+on the matcher before its early requests and no longer apply. The results
+are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1459,111 +1492,73 @@ been run. The results are given in the following table.
    * - ID
      - Caught by
      - Not caught by
-   * - P01
-     - ``pipe_credit_stream``, ``pipe_last_credit`` and ``pipe_stress``,
-       each by the assertion ``a_credit_not_negative`` of the transmit
-       port's checker (a word sent without a codec credit)
-     - ``pipe_short_contention``
-   * - P02
-     - ``pipe_repeated_close``, by the scoreboard (16 bytes + EEP on
-       <6,3> that match no expected packet, cycle 5,431)
-     - ``pipe_deleted_straight``, ``pipe_short_contention``,
-       ``pipe_spill_second_word``
-   * - P03
-     - none
-     - ``pipe_source_limit``, ``pipe_source_run``
    * - P04
-     - none
-     - ``pipe_cut_alternate``, ``pipe_inflight_cut``,
-       ``pipe_down_inflight``, ``pipe_abort_inflight``,
-       ``pipe_flush_waiting``, ``pipe_stress``
-   * - P05
-     - ``pipe_spill_second_word`` (spill counter of <1,2> reads 0,
-       expected 1, cycle 624) and ``pipe_spill_interleaved`` (spill
-       counter of <1,5> reads 1, expected 3, cycle 882), each by its
-       counter check
-     - none
+     - ``pipe_cut_alternate``, by the assertion ``a_cancel_later_first``
+       of the matcher's checker
+     - ``pipe_inflight_cut``, ``pipe_down_inflight``,
+       ``pipe_abort_inflight``, ``pipe_flush_waiting``, ``pipe_stress``
    * - P06
      - ``pipe_flush_waiting``, by the assertion ``a_flush_drops`` of the
-       connection allocator's checker (a flushed port kept a waiting
-       request or a reservation)
-     - none
-   * - P07
-     - ``pipe_stall_rate`` and ``pipe_repeated_close``, each by the
-       assertion ``a_credit_not_negative`` of the transmit port's
-       checker
-     - none
-   * - P08
-     - ``pipe_deleted_heads``, ``pipe_credit_stream`` and
-       ``pipe_deleted_straight``, each by the scoreboard's end check
-       (82, 1 and 6 packets still expected at cycles 101,663, 55,787 and
-       100,215)
-     - none
-   * - P09
-     - ``pipe_many_closes``, by its count of closed owners (7 of 12
-       closed, expected 5, cycle 2,695)
-     - none
-   * - P10
-     - ``pipe_bare_eep``, by its EEP count (no EEP on <6,3> for one
-       closed packet, cycle 406)
+       connection allocator's checker
      - none
    * - P11
-     - ``pipe_spill_branches_late``, by its counter check (spill counter
-       of <1,5> reads 3, expected 2, cycle 2,001)
+     - ``pipe_spill_branches_late``
      - ``pipe_spill_forgotten``
-   * - P12
-     - ``pipe_spill_port_down``, by its counter check (spill counter of
-       <1,5> reads 0, expected 1, cycle 754)
-     - none
-   * - P13
-     - ``pipe_spill_branches_late``, by its counter check (spill counter
-       of <1,5> reads 3, expected 2, cycle 2,001)
-     - ``pipe_spill_forgotten``
-   * - P14
-     - ``pipe_many_closes``, by its count of closed owners (12 of 12
-       closed, expected 5, cycle 2,695)
-     - none
    * - P15
      - ``pipe_cut_pending_down``, by the assertion ``a_slot_port_up`` of
-       the matcher's checker (output 5 granted while down)
+       the matcher's checker
      - none
    * - P16
      - ``pipe_cut_pending_disable``, by the assertion ``a_send_port_up``
-       of the transmit port's checker (a word sent while the port is
-       down)
+       of the transmit port's checker
      - none
    * - P17
      - none
-     - ``pipe_cut_pending_close``, and also ``pipe_cut_alternate``
+     - ``pipe_cut_pending_close``
+   * - P18
+     - ``pipe_spill_dropped_tail``, by its counter check (spill counter of
+       <1,3> reads 7, expected 8, cycle 5,551)
+     - none
+   * - P20
+     - ``pipe_cut_pending_close``, by the assertion
+       ``a_commit_not_spilling`` of the input buffer's checker (port 1
+       commits VC 6 while it spills, at 70,865 ns)
+     - none
+   * - P21
+     - none
+     - ``pipe_abort_inflight``, ``pipe_flush_waiting``
+   * - P30
+     - none
+     - ``pipe_source_limit``, ``pipe_source_run``
+   * - P31
+     - none
+     - ``pipe_source_limit``, ``pipe_source_run``
 
-For a unicast VC, P03 changes nothing: a grant in flight names a word that
-the rest of the run condition already counts as held. It differs only for a
-multicast word that reaches its branches in different cycles, where the
-timer then also runs while the late branch's grant is in flight. The
-specification lets the timer run while branches wait for a word that
-another branch took, so the fault never cuts earlier than the specification
-allows, and no test built on the specification's bounds can catch it. P04 is
-masked for unicast traffic to one port, because the commit tests the port
-again. It was expected to show when one VC sends short packets alternately
+P04 is masked for unicast traffic to one port, because the commit tests
+the port again, and shows only when one VC sends short packets alternately
 to two ports while the first of them is cut, as ``pipe_cut_alternate``
-does, but it survives that test as well, and the reason has not been found.
-P17 survives both ``pipe_cut_pending_close`` and ``pipe_cut_alternate``, and
-whether it can be seen at the ports at all is not yet known. Both need a
-sharper test or a fault of their own logic that the tests can reach.
+does. P17 cannot be seen in ``pipe_cut_pending_close``, as found by
+reading. The sink close reaches the matcher while the grant that uses the
+new credit is still in iteration 1, where the cut of the closed port
+removes it, so the changed commit never meets that grant. P20 places the
+same fault in iteration 1, where the test catches it.
 
-The tests of the source timer were strengthened after the runs of P03 and
-have not been run against it since. ``pipe_source_limit``
-also runs a source limit of one cycle with packets sent back to back, where
-any cut is an error. The source sweep of ``pipe_inflight_cut`` requires a
-cut once the next word arrives more than the limit plus one cycle after the
-last word left, with the EEP within the limit plus 16 cycles, and its sink
-sweep requires a closed packet to end after exactly the five words carried
-by the held credits. Every test that cuts branches checks that no output VC
-is left with a packet without its end word. Each ``pipe_stress`` round ends
-with a forced source stall that must cut one branch.
-``pipe_cut_pending_down``, ``pipe_cut_pending_disable`` and
-``pipe_cut_pending_close`` cut a VC that streams a long packet to a loaded
-output port, over 150 timings each.
+P21 survives both of its tests, and the reason has not been confirmed. By
+reading, the source timer does not run while a grant of its VC is in
+flight, so a source abort can meet a later grant of its VC only when the
+next word reaches the window in the cycle before the abort, which neither
+test stages, and the flush of ``pipe_flush_waiting`` meets a packet that
+waits without a grant. P30 and P31 survive both tests of the source timer,
+which do not yet see a source timer that runs or expires one cycle early.
+For a unicast VC, P03 changes nothing, because a grant in flight names a
+word that the rest of the run condition already counts as held. It differs
+only for a multicast word that reaches its branches in different cycles,
+where the specification lets the timer run, so no test built on the
+specification's bounds can catch it.
+
+P22 to P25 give ``pipe_inflight_cut``, ``pipe_down_inflight``,
+``pipe_spill_forgotten`` and ``pipe_short_contention`` a fault of their own
+logic, because no earlier row is known to be caught by these tests.
 
 Performance Figures
 ===================
