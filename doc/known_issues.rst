@@ -278,10 +278,10 @@ release P04 is caught by ``pipe_cut_alternate`` and P20 by
 ``pipe_cut_pending_close``, where P17 cannot be seen. P21 survives
 ``pipe_abort_inflight`` and ``pipe_flush_waiting``, and P30 and P31 survive
 ``pipe_source_limit`` and ``pipe_source_run``, so these three tests are not
-yet shown to fail on a fault of their own logic. P22 to P25, written for
-``pipe_inflight_cut``, ``pipe_down_inflight``, ``pipe_spill_forgotten`` and
-``pipe_short_contention``, have not been run, and neither have P01 to P03,
-P05, P07 to P10 and P12 to P14 on this RTL. P03 cannot be caught at the
+yet shown to fail on a fault of their own logic. P22 is caught by
+``pipe_inflight_cut``. P23 to P25, written for ``pipe_down_inflight``,
+``pipe_spill_forgotten`` and ``pipe_short_contention``, have not been run,
+and neither have P01 to P03, P05, P07 to P10 and P12 to P14 on this RTL. P03 cannot be caught at the
 ports within the specification's bounds.
 
 ``make pnr``, ``make gates``, ``make synth`` and the performance figures run

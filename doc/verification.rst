@@ -1480,7 +1480,7 @@ given in the following table.
 
 The results below were measured on the RTL and tests of commit 5d698c0,
 each row by ``scripts/mutant_run.sh`` with a build of its own and each test
-on seed 1. Rows P01 to P03, P05, P07 to P10, P12 to P14 and P22 to P25 have
+on seed 1. Rows P01 to P03, P05, P07 to P10, P12 to P14 and P23 to P25 have
 not been run on this RTL. The earlier results of P01 to P14 were measured
 on the matcher before its early requests and no longer apply. The results
 are given in the following table.
@@ -1527,6 +1527,11 @@ are given in the following table.
    * - P21
      - none
      - ``pipe_abort_inflight``, ``pipe_flush_waiting``
+   * - P22
+     - ``pipe_inflight_cut``, by the scoreboard in the source sweep (a cut
+       packet of 40 bytes + EEP on <4,6> differs from packet 26 of <1,6>
+       at byte 39, cycle 3,794)
+     - none
    * - P30
      - none
      - ``pipe_source_limit``, ``pipe_source_run``
@@ -1558,7 +1563,11 @@ specification's bounds can catch it.
 
 P22 to P25 give ``pipe_inflight_cut``, ``pipe_down_inflight``,
 ``pipe_spill_forgotten`` and ``pipe_short_contention`` a fault of their own
-logic, because no earlier row is known to be caught by these tests.
+logic, because no earlier row is known to be caught by these tests. P22 is
+caught by its test. P23 (a slot taken as ``link_up`` falls), P24 (peers
+found among the forgotten packets of the same number) and P25 (the request
+that follows a done and a tail in flight) are each placed in the step that
+their test sweeps, and have not been run.
 
 Performance Figures
 ===================
