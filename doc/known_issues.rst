@@ -57,12 +57,6 @@ The gaps that remain are listed in the following table.
        the port is down. The codec voids the word. The word is counted
        neither as sent nor as spilled, and a packet that loses only its end
        word this way is not counted as spilled.
-   * - Abort in the cycle of a packet's end
-     - Reading the allocator shows that an abort that arrives in the cycle a
-       VC's end is registered still releases the output VCs of the packet
-       that just ended. If the VC's next packet has passed straight onto the
-       same output VC, its ownership could be dropped. The matcher owes no
-       EEP in that cycle. No test produces this.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word

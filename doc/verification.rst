@@ -168,8 +168,13 @@ The unit testbenches are listed in the following table.
        streams of one VN checked against the wait bound (SR-5), a commit
        while a multicast holds a reservation followed by unicast to the old
        branches (DR-8), ports going down under open, prepared and waiting
-       packets, the lost-branch events of the spill count, and the
-       routing-error count of failed lookups and of lookups to a down port
+       packets, the lost-branch events of the spill count, the
+       routing-error count of failed lookups and of lookups to a down port,
+       and a source abort in the cycle of a packet's done, unicast and
+       multicast, while the VC's next packet holds the same output VCs,
+       prepared before the tail or passed to it at a lookup result of that
+       cycle. No branch may be cut or spilled, and a packet of another port
+       that waits for one of those output VCs must not take it.
    * - ``unit_xsch``
      - The matcher alone, on seeds 1 to 5, against behavioural models of the
        buffer windows, the allocator, the codec credits and the stall
@@ -848,6 +853,10 @@ table. Each is a cover property in the bound checker named.
      - ``grm_xsch_chk``
      - A word whose last owed branch was closed, freed by a commit of its
        own without a read
+   * - ``c_abort_at_end``
+     - ``grm_conn_chk``
+     - A source abort of an input VC in the cycle of its done, when the
+       connection still names the packet that has just ended
    * - ``c_mcast_down_branch``
      - ``grm_conn_chk``
      - A multicast accepted with a branch dropped at a down port

@@ -43,7 +43,10 @@ module grm_conn_ovc
       close_set[q]   = tmo_conn_close[q].valid ? vc_onehot(tmo_conn_close[q].out_vc) : '0;
     end
 
-    // An aborted input VC ends every branch of its current packet
+    // An aborted input VC ends every branch of its current packet. An abort
+    // in the cycle of the VC's done is left unmasked, because the connection
+    // then still names the packet that has just ended, and its tail releases
+    // the same output VCs in that cycle.
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic                           aborted;
       logic [NUM_PORTS-1:0]           aborted_branches;

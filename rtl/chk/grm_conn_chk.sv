@@ -19,6 +19,9 @@ module grm_conn_chk
     input logic       [NUM_PORTS-1:0]                                 commit_q,
     input logic       [NUM_PORTS-1:0]                                 ibuf_conn_flush,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  xsch_conn_eep_full,
+    input conn_done_t [NUM_PORTS-1:0]                                 xsch_conn_done_s7,
+    input src_abort_t [NUM_PORTS-1:0]                                 tmo_conn_abort,
+    input ovc_set_t                                                   release_set,
     input logic       [NUM_LOOKUPS-1:0]                               res_pass,
     input logic       [NUM_LOOKUPS-1:0]                               res_take,
     input logic       [NUM_LOOKUPS-1:0]                               res_redo,
@@ -63,6 +66,7 @@ module grm_conn_chk
   logic err_flush_take;
   logic err_flush_kept;
   logic err_flush_relookup;
+  logic err_abort_at_end;
 
   // ==========================================================================
   // Owed EEPs, commit and flush
@@ -123,6 +127,32 @@ module grm_conn_chk
       if (hdr_conn_result[k].valid && ibuf_conn_flush[hdr_conn_result[k].in_port] &&
           (res_pass[k] || res_take[k] || res_redo[k] || res_doom[k])) begin
         err_flush_take = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Abort in the cycle of a packet's end
+  // ==========================================================================
+  // The allocator does not mask an abort in the cycle of its VC's done, when
+  // the connection still names the packet that has just ended. That is safe
+  // only while every output VC of that connection is released by the tail in
+  // the same cycle, so the abort cannot end the next packet's use of one.
+  logic cover_abort_at_end;
+
+  always_comb begin
+    err_abort_at_end   = 1'b0;
+    cover_abort_at_end = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      conn_t ended;
+
+      ended = cur_q[p][tmo_conn_abort[p].vc];
+      if (tmo_conn_abort[p].valid && xsch_conn_done_s7[p].valid &&
+          xsch_conn_done_s7[p].vc == tmo_conn_abort[p].vc && ended.valid) begin
+        cover_abort_at_end = 1'b1;
+        if ((ovc_decode(ended.branches, ended.out_vc) & ~release_set) != '0) begin
+          err_abort_at_end = 1'b1;
+        end
       end
     end
   end
@@ -318,6 +348,9 @@ module grm_conn_chk
   a_flush_no_relookup :
   assert property (@(posedge clk) disable iff (!rst_n) !err_flush_relookup)
   else $error("flushed port asked for a lookup again");
+  a_abort_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_abort_at_end)
+  else $error("abort in the done cycle ends an output VC that the tail does not release");
   a_count_room :
   assert property (@(posedge clk) disable iff (!rst_n) !err_count_full)
   else $error("statistics event count full");
@@ -347,6 +380,8 @@ module grm_conn_chk
   cover property (@(posedge clk) disable iff (!rst_n) cover_gar_tie);
   c_mcast_down_branch :
   cover property (@(posedge clk) disable iff (!rst_n) cover_mcast_down_branch);
+  c_abort_at_end :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_abort_at_end);
   logic [NUM_LOOKUPS-1:0] cover_res_fail;
 
   for (genvar k = 0; k < NUM_LOOKUPS; k++) begin : g_res_fail

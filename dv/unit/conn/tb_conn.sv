@@ -153,6 +153,14 @@ module tb_conn;
   longint      watch_due;
   int          fast_handovers;
 
+  // Abort in the cycle of a packet's end: the VC, its next packet when that
+  // is looked up in the same cycle, and the cycle it happened
+  int          end_abort_p;
+  int          end_abort_v;
+  bit          end_abort_lookup;
+  pkt_t        end_abort_next;
+  longint      end_abort_cycle;
+
   function automatic void fail(string msg);
 
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -463,6 +471,21 @@ module tb_conn;
           if (check_handover && p == watch_p && v == watch_v && waitq[p][v].size() > 0) begin
             if (next_id[p][v] == -1) fail("tail granted before the next packet was prepared");
             else handovers++;
+          end
+
+          // The tail has reached every branch, so the abort cuts nothing.
+          // The VC is held again so that its next packet keeps its output VCs.
+          if (p == end_abort_p && v == end_abort_v) begin
+            abort[p].valid  = 1'b1;
+            abort[p].vc     = VC_W'(v);
+            hold[p][v]      = 1'b1;
+            end_abort_p     = -1;
+            end_abort_cycle = cycle;
+            if (end_abort_lookup) begin
+              waitq[p][v].push_back(end_abort_next);
+              prio_p.push_back(p);
+              prio_v.push_back(v);
+            end
           end
         end
         break;
@@ -1117,6 +1140,90 @@ module tb_conn;
     run_until_idle(3000, "flush");
   endtask
 
+  // A source abort lands in the cycle of a packet's done. The packet's tail
+  // has reached every branch, so nothing is cut or spilled, and the next
+  // packet of the VC keeps the same output VCs while a packet of another
+  // port waits for one of them. The next packet is either prepared before
+  // the tail or passes straight to current on its lookup result in the
+  // done cycle.
+  task automatic case_abort_at_end(int pa, int pb, int n, route_mode_e mode,
+                                   logic [P-1:0] ports, bit same_cycle);
+    int           va;
+    int           vb;
+    int           id_next;
+    int           q;
+    int           cuts_a;
+    int           cuts_b;
+    logic [P-1:0] branches;
+    va = vc_of(pa, n);
+    vb = vc_of(pb, n);
+    q  = 0;
+    for (int j = np - 1; j >= 0; j--) if (ports[j]) q = j;
+    cuts_a = exp_cut[pa][va];
+    cuts_b = exp_cut[pb][vb];
+
+    // First packet held on its output VCs
+    hold[pa][va] = 1'b1;
+    waitq[pa][va].push_back(make_pkt(mode, ports, 3));
+    wait_connected(pa, va, 20, "abort at end, first packet");
+    repeat (3) step();
+
+    // Its successor is prepared at its result, or kept back for the done cycle
+    id_next = next_pkt_id;
+    if (same_cycle) begin
+      end_abort_next = make_pkt(mode, ports, 3);
+    end else begin
+      waitq[pa][va].push_back(make_pkt(mode, ports, 3));
+      repeat (10) step();
+      if (next_id[pa][va] != id_next) fail("abort at end: next packet not prepared");
+      add(pb, n, MODE_SINGLE, P'(1) << q, 2);
+      repeat (10) step();
+    end
+
+    // The tail is sent and the abort arrives with its done
+    end_abort_p      = pa;
+    end_abort_v      = va;
+    end_abort_lookup = same_cycle;
+    end_abort_cycle  = -1;
+    hold[pa][va]     = 1'b0;
+    for (int i = 0; i < 40 && end_abort_cycle < 0; i++) step();
+    if (end_abort_cycle < 0) begin
+      fail("abort at end: the first packet's tail was not sent");
+      end_abort_p = -1;
+    end
+    step();
+    if (cur_id[pa][va] != id_next) begin
+      fail($sformatf("abort at end: %0d.%0d holds packet %0d in the cycle after the done, expected %0d",
+                     pa, va, cur_id[pa][va], id_next));
+    end
+    if (same_cycle) begin
+      add(pb, n, MODE_SINGLE, P'(1) << q, 2);
+    end
+
+    // The next packet keeps its output VCs and the other port waits
+    branches = cur_active[pa][va];
+    repeat (30) step();
+    if (cur_id[pa][va] != id_next || cur_active[pa][va] != branches) begin
+      fail($sformatf("abort at end: %0d.%0d lost packet %0d or its branches", pa, va, id_next));
+    end
+    if (cur_id[pb][vb] != -1 || next_id[pb][vb] != -1) begin
+      fail($sformatf("abort at end: %0d.%0d took output VC %0d.%0d from the next packet", pb, vb,
+                     q, inv[q][n]));
+    end
+    if (exp_cut[pa][va] != cuts_a || obs_cut[pa][va] != cuts_a) begin
+      fail($sformatf("abort at end: %0d.%0d counted %0d lost branches, expected none", pa, va,
+                     obs_cut[pa][va] - cuts_a));
+    end
+
+    $display("abort at end: %s %s, done and abort at cycle %0d, packet %0d kept output VC %0d.%0d",
+             mode.name(), same_cycle ? "passed at its result" : "prepared", end_abort_cycle,
+             id_next, q, inv[q][n]);
+
+    hold[pa][va] = 1'b0;
+    run_until_idle(500, "abort at end");
+    if (obs_cut[pb][vb] != cuts_b) fail("abort at end: the waiting packet lost a branch");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1174,6 +1281,8 @@ module tb_conn;
     watch_due      = -1;
     fast_handovers = 0;
     random_faults  = 1'b0;
+    end_abort_p    = -1;
+    end_abort_v    = -1;
     cycle          = 0;
     errors         = 0;
 
@@ -1202,6 +1311,10 @@ module tb_conn;
     case_port_down();
     case_eep();
     case_flush();
+    case_abort_at_end(4, 6, 1, MODE_SINGLE, 10'b0000100000, 1'b0);
+    case_abort_at_end(4, 6, 1, MODE_SINGLE, 10'b0000100000, 1'b1);
+    case_abort_at_end(2, 7, 3, MODE_MCAST, 10'b0011000000, 1'b0);
+    case_abort_at_end(2, 7, 3, MODE_MCAST, 10'b0011000000, 1'b1);
     case_random(3000);
 
     // Event counts drain one per port and cycle
