@@ -48,7 +48,8 @@ The gaps that remain are listed in the following table.
        branch that was waiting for credit restarts the source timer. A
        source that stops while such a branch waits more than about twelve
        cycles for credit could then be released later than its timeout plus
-       16 cycles. No test produces this.
+       16 cycles. ``pipe_source_late_branch`` stages this case but has not
+       yet been run, so it is not yet in the test list.
    * - Transmit word at a disable
      - The transmit port registers a word for the pins in a cycle with its
        port up, and ``port_ready`` falls one cycle later, so ``tx_valid``

@@ -557,7 +557,17 @@ The top-level tests are listed in the following table.
        least one tail must be dropped at the transmit port.
    * - ``pipe_source_limit``
      - Source limits of 2 to 8 cycles, with the words of a packet spaced
-       from one cycle up to the limit on the pins. No packet may be cut.
+       from one cycle up to the limit on the pins, and a limit of one cycle
+       with packets sent back to back. No packet may be cut. Under limits of
+       1, 2, 3, 4, 6 and 9 cycles, a pause after the head or after the third
+       word of a packet to a free output is then swept cycle by cycle from 2
+       cycles to the limit plus 16. A pause of the limit or less must not
+       cut. A pause whose next word comes in the limit plus one cycles or
+       more after the last word left must cut, with exactly the words before
+       the pause ahead of the EEP and the EEP within the limit plus 16
+       cycles of the last word. No pause may arrive whole once a shorter one
+       is cut, and the shortest cutting pause less the limit must be the
+       same for every limit.
    * - ``pipe_abort_inflight``
      - Source limits of 2 and 4 cycles on an input VC that sends one to six
        words to a port and stops, while the output VC is starved for 0, 3
@@ -579,7 +589,22 @@ The top-level tests are listed in the following table.
        rate, to a free output and to one whose codec withholds most credits
        so that words are read back from the link RAM. No packet may be cut.
        A single pause of the limit plus 40 cycles must cut the packet after
-       exactly the words sent before it.
+       exactly the words sent before it, with the EEP within the limit plus
+       16 cycles of the last word, and so must a pause of 41 cycles after
+       words sent back to back under a limit of one cycle. The codec of the
+       output then holds back the credit of the head or of the third word,
+       and the next word is sampled 1 to the limit plus 12 cycles after that
+       credit, under the six limits of ``pipe_source_limit``. A next word
+       sampled within the limit of the credit must not cut, and the edge is
+       checked as in ``pipe_source_limit``.
+   * - ``pipe_source_late_branch``
+     - A multicast to two ports stops after four words under a source limit
+       of 40 cycles. One branch takes all four, and the codec of the other
+       holds back the credit of the fourth word and gives it, with one for
+       the EEP, 0 to 40 cycles after the fourth word left on the first
+       branch. Both branches must be cut, the first after exactly four
+       words, and both EEPs must leave within the limit plus 16 cycles of
+       that word. Not yet in the test list (see the known-issues list).
    * - ``pipe_stress``
      - Eight rounds of 160 random packets, each round with a new VN map
        (all 64 VNs over the rounds) and new random routes, under random
@@ -1550,6 +1575,17 @@ does, but it survives that test as well, and the reason has not been found.
 P17 survives both ``pipe_cut_pending_close`` and ``pipe_cut_alternate``, and
 whether it can be seen at the ports at all is not yet known. Both need a
 sharper test or a fault of their own logic that the tests can reach.
+
+The specification defines the source timer by its run condition, whose
+first cycle lies inside the switch. At the pins it forbids a cut while no
+gap between two words on the receive pins exceeds the limit, and it requires
+one once the next word comes in the limit plus one cycles or more after
+the last word left. A credit sampled at a clock edge can carry its word from
+that cycle on, so a next word sampled within the limit of the credit of a
+held word must not cut either. Between these bounds the edge of the cut may
+lie anywhere within the latency of a word through the switch, so a fault
+that moves the edge by one cycle is caught only where the edge meets one of
+the bounds or where it moves differently for different limits.
 
 The tests of the source timer were strengthened after the runs of P03 and
 have not been run against it since. ``pipe_source_limit``

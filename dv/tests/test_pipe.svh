@@ -1107,6 +1107,211 @@ task automatic test_pipe_spill_dropped_tail();
 endtask
 
 // ============================================================================
+// Source timer edge
+// ============================================================================
+// Every cycle below is that of the clock edge at which the switch samples the
+// pin (receive word, transmit credit) or the monitor sees the transmitted
+// word. A received word is held from its sampling edge, a credit sampled at
+// edge c can carry a word from cycle c on, and a word on the transmit pins was
+// received by its branch before that edge.
+localparam int PIPE_EDGE_SRC   = 1;
+localparam int PIPE_EDGE_VC    = 4;
+localparam int PIPE_EDGE_SINK  = 3;
+localparam int PIPE_EDGE_WORDS = 12;
+
+longint pipe_rx_count    [NUM_PORTS][NUM_VCS];
+longint pipe_tx_count    [NUM_PORTS][NUM_VCS];
+longint pipe_tx_watch    [NUM_PORTS][NUM_VCS];
+longint pipe_tx_seen     [NUM_PORTS][NUM_VCS];
+longint pipe_credit_last [NUM_PORTS][NUM_VCS];
+
+always @(posedge clk) begin
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    if (link_up[p] === 1'b1 && port_ready[p] === 1'b1) begin
+      if (rx_valid[p] === 1'b1) pipe_rx_count[p][int'(rx_vc[p])]++;
+      if (tx_valid[p] === 1'b1) begin
+        int v;
+        v = int'(tx_vc[p]);
+        pipe_tx_count[p][v]++;
+        if (pipe_tx_count[p][v] == pipe_tx_watch[p][v]) pipe_tx_seen[p][v] = longint'(tb_cycle);
+      end
+    end
+    for (int v = 0; v < NUM_VCS; v++)
+      if (tx_credit[p][v] === 1'b1) pipe_credit_last[p][v] = longint'(tb_cycle);
+  end
+end
+
+typedef struct {
+  longint gap;
+  longint after_out;
+  longint after_credit;
+  longint last_out;
+  longint eep_delay;
+  bit     cut;
+} pipe_edge_t;
+
+// Called at a falling edge. A word queued there is sampled at the second
+// rising edge after it.
+task automatic pipe_edge_send_at(input int port, input int vc, input grm_packet piece,
+                                 input longint sample);
+  while (longint'(tb_cycle) + 1 < sample) @(negedge clk);
+  send(port, vc, piece);
+endtask
+
+// One packet of PIPE_EDGE_WORDS words to a free output, with a pause after
+// its first words. When starved, the codec holds back the credit of the last
+// word before the pause and gives it in a chosen cycle. The next word is
+// sampled the given distance after the last word, or after that credit.
+task automatic pipe_edge_trial(input int unsigned limit, input int words, input bit starved,
+                               input int distance, input string what,
+                               output pipe_edge_t result);
+  grm_port_ctl sink_ctl;
+  grm_packet pkt;
+  int out_vc, cuts, eeps;
+  longint rx_before, last_in, credit, next_in;
+
+  sink_ctl = port_ctl(PIPE_EDGE_SINK);
+  out_vc = model_out_vc(PIPE_EDGE_SRC, PIPE_EDGE_VC, PIPE_EDGE_SINK);
+  if (starved) tmo_clog(PIPE_EDGE_SINK, words - 1);
+  sink_ctl.rx_log.delete();
+  sink_ctl.log_rx = 1'b1;
+  cuts = model_cut_count();
+  eeps = tmo_eeps[PIPE_EDGE_SINK][out_vc];
+  pipe_tx_watch[PIPE_EDGE_SINK][out_vc] = pipe_tx_count[PIPE_EDGE_SINK][out_vc] + words;
+  pipe_tx_seen[PIPE_EDGE_SINK][out_vc] = -1;
+  rx_before = pipe_rx_count[PIPE_EDGE_SRC][PIPE_EDGE_VC];
+
+  // words before the pause
+  pkt = new_packet(PIPE_LA_WHOLE, 8 * PIPE_EDGE_WORDS - 3);
+  send(PIPE_EDGE_SRC, PIPE_EDGE_VC, tmo_piece(pkt, 0, words));
+  for (int c = 0; c < 2000 && pipe_rx_count[PIPE_EDGE_SRC][PIPE_EDGE_VC] - rx_before < words;
+       c++)
+    @(negedge clk);
+  last_in = pipe_rx_last[PIPE_EDGE_SRC][PIPE_EDGE_VC];
+
+  // the credit of the last word, well after it is held
+  credit = -1;
+  if (starved) begin
+    repeat (30) @(negedge clk);
+    sink_ctl.depth[out_vc] = sink_ctl.depth[out_vc] + 1;
+    credit = longint'(tb_cycle) + 1;
+    pipe_edge_send_at(PIPE_EDGE_SRC, PIPE_EDGE_VC, tmo_piece(pkt, words, PIPE_EDGE_WORDS - words),
+                      credit + distance);
+  end else begin
+    pipe_edge_send_at(PIPE_EDGE_SRC, PIPE_EDGE_VC, tmo_piece(pkt, words, PIPE_EDGE_WORDS - words),
+                      last_in + distance);
+  end
+  for (int c = 0; c < 2000 && pipe_rx_count[PIPE_EDGE_SRC][PIPE_EDGE_VC] - rx_before < words + 1;
+       c++)
+    @(negedge clk);
+  next_in = pipe_rx_last[PIPE_EDGE_SRC][PIPE_EDGE_VC];
+  if (starved && pipe_credit_last[PIPE_EDGE_SINK][out_vc] != credit)
+    sb.error($sformatf("%s: credit sampled in cycle %0d, expected %0d", what,
+                       pipe_credit_last[PIPE_EDGE_SINK][out_vc], credit));
+
+  // the timer has decided long before the codec drains
+  repeat (limit + 40) @(posedge clk);
+  if (starved) tmo_unclog(PIPE_EDGE_SINK);
+  expect_quiet(what);
+  sink_ctl.log_rx = 1'b0;
+
+  result.gap = next_in - last_in;
+  result.last_out = pipe_tx_seen[PIPE_EDGE_SINK][out_vc];
+  result.after_out = next_in - result.last_out;
+  result.after_credit = starved ? next_in - pipe_credit_last[PIPE_EDGE_SINK][out_vc] : 0;
+  result.cut = model_cut_count() != cuts;
+  result.eep_delay = tmo_eep_cycle[PIPE_EDGE_SINK][out_vc] - result.last_out;
+  if (result.last_out < 0)
+    sb.error($sformatf("%s: word %0d of the packet never left", what, words));
+  pipe_check_eeps(what, PIPE_EDGE_SINK, out_vc, eeps, cuts);
+  if (result.cut) begin
+    pipe_check_cut(what, PIPE_EDGE_SINK, out_vc, pkt, 1'b0, words);
+    if (tmo_eep_after[PIPE_EDGE_SINK][out_vc] != result.last_out)
+      sb.error($sformatf("%s: the EEP follows a word sent in cycle %0d, not word %0d sent in cycle %0d",
+                         what, tmo_eep_after[PIPE_EDGE_SINK][out_vc], words, result.last_out));
+  end
+endtask
+
+// A sweep of the pause across the edge for one limit. The run condition
+// holds from the cycle after the last word left at the latest to the cycle
+// before the next word came in, so the packet must be cut once that span
+// reaches the limit. It cannot hold in the cycle a word is held, so a gap of
+// the limit or less never cuts, and with a starved output neither does a
+// next word sampled within the limit of the credit. The cut then releases the
+// wormhole within the limit plus 16 cycles. Returns the smallest cutting
+// distance less the limit.
+task automatic pipe_edge_sweep(input int unsigned limit, input int words, input bit starved,
+                               input int first, input int last, input string label,
+                               output int edge_at);
+  longint whole_max, cut_min;
+  string line;
+
+  whole_max = -1;
+  cut_min = 1 << 30;
+  line = "";
+  for (int distance = first; distance <= last; distance++) begin
+    pipe_edge_t r;
+    longint measure;
+    string what;
+
+    what = $sformatf("%s, next word %0d cycles after the %s", label, distance,
+                     starved ? "credit" : "last word");
+    pipe_edge_trial(limit, words, starved, distance, what, r);
+    measure = starved ? r.after_credit : r.gap;
+    if (measure != distance)
+      $display("%s: sampled %0d cycles apart", what, measure);
+    line = {line, $sformatf(" %0d%s", measure, r.cut ? "c" : "w")};
+
+    if (r.cut && r.gap <= longint'(limit))
+      sb.error($sformatf("%s: packet cut with a gap of %0d cycles on the pins, limit %0d", what,
+                         r.gap, limit));
+    if (r.cut && starved && r.after_credit <= longint'(limit))
+      sb.error($sformatf("%s: packet cut with the next word %0d cycles after the credit of the last, limit %0d",
+                         what, r.after_credit, limit));
+    if (!r.cut && r.after_out - 1 >= longint'(limit))
+      sb.error($sformatf("%s: packet not cut, although the next word came in %0d cycles after the last word left, limit %0d",
+                         what, r.after_out, limit));
+    if (r.cut && !starved && r.eep_delay > longint'(limit + TMO_BOUND))
+      sb.error($sformatf("%s: EEP %0d cycles after the last word, bound %0d", what, r.eep_delay,
+                         limit + TMO_BOUND));
+    if (r.cut && measure < cut_min) cut_min = measure;
+    if (!r.cut && measure > whole_max) whole_max = measure;
+  end
+
+  $display("PIPE SOURCE EDGE %s:%s", label, line);
+  edge_at = int'(cut_min) - int'(limit);
+  if (whole_max < 0 || cut_min == 1 << 30)
+    sb.error($sformatf("%s: no edge between %0d and %0d cycles (largest whole %0d, smallest cut %0d)",
+                       label, first, last, whole_max, cut_min));
+  else if (whole_max >= cut_min)
+    sb.error($sformatf("%s: cut at %0d cycles but whole at %0d", label, cut_min, whole_max));
+endtask
+
+// The edge sits at one distance past the limit for every limit, since the
+// run condition does not depend on the limit and the timer expires once it
+// has held for the limit
+task automatic pipe_edge_limits(input int words, input bit starved, input string label);
+  int unsigned limits[6] = '{1, 2, 3, 4, 6, 9};
+  int edges[6];
+
+  cfg_route(PIPE_LA_WHOLE, 1 << PIPE_EDGE_SINK, MODE_SINGLE, 0);
+  foreach (limits[i]) begin
+    tmo_set(PIPE_EDGE_SRC, limits[i], 0);
+    cfg_commit();
+    pipe_edge_sweep(limits[i], words, starved, starved ? 1 : 2,
+                    int'(limits[i]) + (starved ? 12 : 16),
+                    $sformatf("%s, limit %0d", label, limits[i]), edges[i]);
+  end
+  foreach (edges[i])
+    if (edges[i] != edges[0])
+      sb.error($sformatf("%s: cut from %0d cycles past limit %0d but from %0d past limit %0d",
+                         label, edges[i], limits[i], edges[0], limits[0]));
+  $display("PIPE SOURCE EDGE %s: cut from %0d cycles past the limit", label, edges[0]);
+  tmo_set(PIPE_EDGE_SRC, 0, 0);
+  cfg_commit();
+endtask
+
+// ============================================================================
 // pipe_source_limit
 // ============================================================================
 // Source limits of a few cycles, with the words of each packet spaced at
@@ -1142,6 +1347,11 @@ task automatic test_pipe_source_limit();
     end
   end
   pipe_back_to_back(SRC, VC, SINK);
+
+  // edge of the cut, after the head and after three words
+  pipe_edge_limits(1, 1'b0, "pipe_source_limit, pause after the head");
+  pipe_edge_limits(3, 1'b0, "pipe_source_limit, pause after three words");
+
   tmo_set(SRC, 0, 0);
   cfg_commit();
   port_ctl_h[SRC].pace = 1'b1;

@@ -380,14 +380,23 @@ task automatic pipe_run_gap(input int unsigned limit, input int words, input bit
 
   pkt = new_packet(deleted ? SINK : PIPE_LA_RUN, 8 * words + 100);
   if (held) port_ctl_h[SINK].starve[out_vc] = 1'b1;
+  pipe_gap_clear(SRC, VC);
   send(SRC, VC, tmo_piece(pkt, 0, words));
   tmo_wait_sent(SRC);
   repeat (limit + 40) @(posedge clk);
+  if (pipe_rx_gap[SRC][VC] > longint'(limit))
+    sb.error($sformatf("%s: a gap of %0d cycles on the pins before the pause, so the cut is not fixed",
+                       what, pipe_rx_gap[SRC][VC]));
   if (held) begin
     repeat (2 * limit + 20) @(posedge clk);
     port_ctl_h[SINK].starve[out_vc] = 1'b0;
   end
   pipe_wait_eep(what, SINK, out_vc, eeps, 1000);
+  if (tmo_eeps[SINK][out_vc] != eeps &&
+      tmo_eep_cycle[SINK][out_vc] - tmo_eep_after[SINK][out_vc] > longint'(limit + TMO_BOUND))
+    sb.error($sformatf("%s: EEP %0d cycles after the last word, bound %0d", what,
+                       tmo_eep_cycle[SINK][out_vc] - tmo_eep_after[SINK][out_vc],
+                       limit + TMO_BOUND));
 
   send(SRC, VC, tmo_piece(pkt, words, pkt.words.size() - words));
   send(SRC, VC, new_packet(PIPE_LA_RUN, 41));
@@ -421,6 +430,27 @@ task automatic test_pipe_source_run();
                    $sformatf("%s, gap after %0d words held in the buffer", label, words + 4));
     end
   end
+
+  // Limit 1 with the words before the gap sent back to back, because a gap
+  // of two cycles at line rate may already cut. They stay within the quota.
+  tmo_set(1, 1, 0);
+  cfg_commit();
+  port_ctl(1).pace = 1'b0;
+  for (int i = 0; i < 4; i++) begin
+    int words;
+    string label;
+    words = 2 + 3 * i + $urandom_range(2);
+    label = $sformatf("pipe_source_run, limit 1, gap after %0d words%s", words,
+                      i % 2 != 0 ? " held in the buffer" : "");
+    pipe_run_gap(1, words, i % 2 != 0, i % 2 == 0, label);
+  end
+
+  // edge of the cut when the last word before the pause waits for credit
+  codec_restart(3, 32);
+  pipe_edge_limits(1, 1'b1, "pipe_source_run, head held for credit");
+  pipe_edge_limits(3, 1'b1, "pipe_source_run, third word held for credit");
+  port_ctl(1).pace = 1'b1;
+  port_ctl(3).drain_pct = 100;
 
   tmo_set(1, 0, 0);
   cfg_commit();
@@ -929,6 +959,110 @@ task automatic test_pipe_cut_alternate();
 endtask
 
 // ============================================================================
+// pipe_source_late_branch
+// ============================================================================
+// A multicast from <1,2> to ports 5 and 6 stops after four words. Port 5
+// takes all four, while the codec of port 6 holds back the credit of the
+// fourth and gives it, with one more for the EEP, a swept number of cycles
+// after the fourth word left on port 5. The run condition holds from that
+// word on, whatever the late branch waits for, so both EEPs must be on the
+// pins within the limit plus 16 cycles of it.
+localparam int PIPE_LA_LATE    = 152;
+localparam int PIPE_LATE_SRC   = 1;
+localparam int PIPE_LATE_VC    = 2;
+localparam int PIPE_LATE_EARLY = 5;
+localparam int PIPE_LATE_LATE  = 6;
+localparam int PIPE_LATE_LIMIT = 40;
+localparam int PIPE_LATE_WORDS = 4;
+
+task automatic pipe_late_round(input int delay, input string what);
+  grm_port_ctl early_ctl, late_ctl;
+  grm_packet pkt;
+  int early_vc, late_vc, cuts, early_eeps, late_eeps, rx_before;
+  longint last_out, credit;
+
+  early_ctl = port_ctl(PIPE_LATE_EARLY);
+  late_ctl = port_ctl(PIPE_LATE_LATE);
+  early_vc = model_out_vc(PIPE_LATE_SRC, PIPE_LATE_VC, PIPE_LATE_EARLY);
+  late_vc = model_out_vc(PIPE_LATE_SRC, PIPE_LATE_VC, PIPE_LATE_LATE);
+  tmo_clog(PIPE_LATE_LATE, PIPE_LATE_WORDS - 1);
+  early_ctl.rx_log.delete();
+  early_ctl.log_rx = 1'b1;
+  late_ctl.rx_log.delete();
+  late_ctl.log_rx = 1'b1;
+  cuts = model_cut_count();
+  early_eeps = tmo_eeps[PIPE_LATE_EARLY][early_vc];
+  late_eeps = tmo_eeps[PIPE_LATE_LATE][late_vc];
+  pipe_tx_watch[PIPE_LATE_EARLY][early_vc] = pipe_tx_count[PIPE_LATE_EARLY][early_vc] +
+                                             PIPE_LATE_WORDS;
+  pipe_tx_seen[PIPE_LATE_EARLY][early_vc] = -1;
+
+  // four words, then nothing until the release
+  pkt = new_packet(PIPE_LA_LATE, 8 * 12 - 3);
+  send(PIPE_LATE_SRC, PIPE_LATE_VC, tmo_piece(pkt, 0, PIPE_LATE_WORDS));
+  for (int c = 0; c < 2000 && pipe_tx_seen[PIPE_LATE_EARLY][early_vc] < 0; c++) @(negedge clk);
+  last_out = pipe_tx_seen[PIPE_LATE_EARLY][early_vc];
+
+  // the late credits, sampled delay cycles after the early word
+  while (longint'(tb_cycle) + 1 < last_out + delay) @(negedge clk);
+  late_ctl.depth[late_vc] = late_ctl.depth[late_vc] + 2;
+  credit = longint'(tb_cycle) + 1;
+
+  repeat (PIPE_LATE_LIMIT + 3 * TMO_BOUND) @(posedge clk);
+  if (tmo_eeps[PIPE_LATE_EARLY][early_vc] == early_eeps)
+    sb.error($sformatf("%s: no EEP on <%0d,%0d> %0d cycles after the last word", what,
+                       PIPE_LATE_EARLY, early_vc, PIPE_LATE_LIMIT + 3 * TMO_BOUND));
+  else if (tmo_eep_cycle[PIPE_LATE_EARLY][early_vc] - last_out >
+           longint'(PIPE_LATE_LIMIT + TMO_BOUND))
+    sb.error($sformatf("%s: EEP on <%0d,%0d> %0d cycles after the last word, bound %0d", what,
+                       PIPE_LATE_EARLY, early_vc,
+                       tmo_eep_cycle[PIPE_LATE_EARLY][early_vc] - last_out,
+                       PIPE_LATE_LIMIT + TMO_BOUND));
+  if (tmo_eeps[PIPE_LATE_LATE][late_vc] != late_eeps &&
+      tmo_eep_cycle[PIPE_LATE_LATE][late_vc] - last_out > longint'(PIPE_LATE_LIMIT + TMO_BOUND))
+    sb.error($sformatf("%s: EEP on <%0d,%0d> %0d cycles after the last word, bound %0d", what,
+                       PIPE_LATE_LATE, late_vc,
+                       tmo_eep_cycle[PIPE_LATE_LATE][late_vc] - last_out,
+                       PIPE_LATE_LIMIT + TMO_BOUND));
+  $display("%s: credit %0d cycles after the last word, EEPs %0d and %0d cycles after it", what,
+           credit - last_out, tmo_eep_cycle[PIPE_LATE_EARLY][early_vc] - last_out,
+           tmo_eep_cycle[PIPE_LATE_LATE][late_vc] - last_out);
+
+  // the rest is spilled, and the next packet must pass whole
+  tmo_unclog(PIPE_LATE_LATE);
+  send(PIPE_LATE_SRC, PIPE_LATE_VC, tmo_piece(pkt, PIPE_LATE_WORDS,
+                                              pkt.words.size() - PIPE_LATE_WORDS));
+  send(PIPE_LATE_SRC, PIPE_LATE_VC, new_packet(PIPE_LA_LATE, 37));
+  expect_quiet(what);
+  early_ctl.log_rx = 1'b0;
+  late_ctl.log_rx = 1'b0;
+  pipe_check_ends(what);
+
+  tmo_check_cuts(what, cuts, 2);
+  pipe_check_eep_count(what, PIPE_LATE_EARLY, early_vc, early_eeps, 1);
+  pipe_check_eep_count(what, PIPE_LATE_LATE, late_vc, late_eeps, 1);
+  pipe_check_cut(what, PIPE_LATE_EARLY, early_vc, pkt, 1'b0, PIPE_LATE_WORDS);
+endtask
+
+task automatic test_pipe_source_late_branch();
+  cfg_route(PIPE_LA_LATE, (1 << PIPE_LATE_EARLY) | (1 << PIPE_LATE_LATE), MODE_MCAST, 0);
+  tmo_set(PIPE_LATE_SRC, PIPE_LATE_LIMIT, 0);
+  cfg_commit();
+  port_ctl(PIPE_LATE_SRC).pace = 1'b0;
+
+  for (int delay = 0; delay <= PIPE_LATE_LIMIT; delay += 4)
+    pipe_late_round(delay, $sformatf("pipe_source_late_branch, late credit after %0d cycles",
+                                     delay));
+
+  tmo_set(PIPE_LATE_SRC, 0, 0);
+  cfg_commit();
+  port_ctl(PIPE_LATE_SRC).pace = 1'b1;
+  codec_restart(PIPE_LATE_LATE, 32);
+  tmo_check_spills("pipe_source_late_branch");
+  fault_counters("pipe_source_late_branch");
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_pipe_dv_test(input string name, output bit handled);
@@ -942,6 +1076,7 @@ task automatic run_pipe_dv_test(input string name, output bit handled);
     "pipe_cut_pending_disable": pipe_cut_pending(PIPE_CUT_DISABLE);
     "pipe_cut_pending_close":   pipe_cut_pending(PIPE_CUT_CLOSE);
     "pipe_cut_alternate":       test_pipe_cut_alternate();
+    "pipe_source_late_branch":  test_pipe_source_late_branch();
     default:                    handled = 1'b0;
   endcase
 endtask
