@@ -1002,6 +1002,10 @@ task automatic pipe_late_round(input int delay, input string what);
   send(PIPE_LATE_SRC, PIPE_LATE_VC, tmo_piece(pkt, 0, PIPE_LATE_WORDS));
   for (int c = 0; c < 2000 && pipe_tx_seen[PIPE_LATE_EARLY][early_vc] < 0; c++) @(negedge clk);
   last_out = pipe_tx_seen[PIPE_LATE_EARLY][early_vc];
+  if (last_out < 0) begin
+    sb.error($sformatf("%s: the fourth word never left on port %0d", what, PIPE_LATE_EARLY));
+    return;
+  end
 
   // the late credits, sampled delay cycles after the early word
   while (longint'(tb_cycle) + 1 < last_out + delay) @(negedge clk);
