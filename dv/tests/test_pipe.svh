@@ -1304,12 +1304,12 @@ task automatic pipe_edge_limits(input int words, input bit starved, input string
   end
   // a sweep cut throughout says nothing of its edge
   foreach (edges[i])
-    if (edges[i] != PIPE_EDGE_NONE && edges[i] != edges[limits.size() - 1])
+    if (edges[i] != PIPE_EDGE_NONE && edges[i] != edges[$size(limits) - 1])
       sb.error($sformatf("%s: cut from %0d cycles past limit %0d but from %0d past limit %0d",
-                         label, edges[i], limits[i], edges[limits.size() - 1],
-                         limits[limits.size() - 1]));
+                         label, edges[i], limits[i], edges[$size(limits) - 1],
+                         limits[$size(limits) - 1]));
   $display("PIPE SOURCE EDGE %s: cut from %0d cycles past the limit", label,
-           edges[limits.size() - 1]);
+           edges[$size(limits) - 1]);
   tmo_set(PIPE_EDGE_SRC, 0, 0);
   cfg_commit();
 endtask

@@ -1052,7 +1052,7 @@ task automatic test_pipe_source_late_branch();
   cfg_route(PIPE_LA_LATE, (1 << PIPE_LATE_EARLY) | (1 << PIPE_LATE_LATE), MODE_MCAST, 0);
   tmo_set(PIPE_LATE_SRC, PIPE_LATE_LIMIT, 0);
   cfg_commit();
-  port_ctl(PIPE_LATE_SRC).pace = 1'b0;
+  port_ctl_h[PIPE_LATE_SRC].pace = 1'b0;
 
   for (int delay = 0; delay <= PIPE_LATE_LIMIT; delay += 4)
     pipe_late_round(delay, $sformatf("pipe_source_late_branch, late credit after %0d cycles",
@@ -1060,7 +1060,7 @@ task automatic test_pipe_source_late_branch();
 
   tmo_set(PIPE_LATE_SRC, 0, 0);
   cfg_commit();
-  port_ctl(PIPE_LATE_SRC).pace = 1'b1;
+  port_ctl_h[PIPE_LATE_SRC].pace = 1'b1;
   codec_restart(PIPE_LATE_LATE, 32);
   tmo_check_spills("pipe_source_late_branch");
   fault_counters("pipe_source_late_branch");
