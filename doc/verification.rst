@@ -1585,7 +1585,9 @@ that cycle on, so a next word sampled within the limit of the credit of a
 held word must not cut either. Between these bounds the edge of the cut may
 lie anywhere within the latency of a word through the switch, so a fault
 that moves the edge by one cycle is caught only where the edge meets one of
-the bounds or where it moves differently for different limits.
+the bounds or where it moves differently for different limits. The edge
+sweeps of ``pipe_source_limit`` and ``pipe_source_run`` and the test
+``pipe_source_late_branch`` have not yet been run on the RTL.
 
 The tests of the source timer were strengthened after the runs of P03 and
 have not been run against it since. ``pipe_source_limit``
