@@ -88,11 +88,6 @@ The weaknesses below are known in the checking itself.
        36 to 114 legal orders in 3,000, and it accepted a few more
        deliberately reordered or duplicated equal words than the matching
        before it.
-   * - Words in the cycle a port falls
-     - The codec model accepts ``tx_valid`` in the first cycle a port is
-       down for either cause, ``link_up`` or ``port_ready``, so a word sent
-       in the cycle the router lowers ``port_ready`` is seen only through
-       the packets-sent counters.
    * - Register model order
      - The model executes in-band commands in the order they are sent, so
        commands that are sent together must not read what another writes.

@@ -33,11 +33,16 @@ model marks every branch of the packet at its first loss. The part of a
 branch that a codec model held when its link fell is reported to the model,
 which counts its packet as spilled, only in tests that ask for it, because
 the model cannot tell in general which packets a link loss cut before any
-of their words arrived. An end
-word on the transmit pins in the cycle in which ``link_up`` or ``port_ready``
-falls is void at the codec. The codec model reports it to the model, which
-leaves it out of the sent counters and does not count its packet as spilled
-for it.
+of their words arrived.
+
+A codec model takes a word from the transmit pins only while ``link_up`` and
+``port_ready`` are both high. A word in a cycle with ``port_ready`` low is an
+error, because the switch drives both pins in the same cycle. The switch
+samples ``link_up`` at the clock edge, so a word on the pins in the first
+cycle in which ``link_up`` is low is void at the codec, and a word in any
+later cycle with ``link_up`` low is an error. The void word must still have a
+credit. A void end word is reported to the model, which leaves it out of the
+sent counters and does not count its packet as spilled for it.
 
 The model routes a packet when its first word is accepted. Two cases need
 help from the test, because the model does not see when a connection is
@@ -622,6 +627,28 @@ The top-level tests are listed in the following table.
        close must leave the stream's grants to the second port unsent
        behind the killed ones, every stream packet must arrive whole and in
        order, and the rival's branch must be the only one cut.
+   * - ``port_fall_sweep``
+     - Two packets of one word, and then two of four words, sent back to
+       back on one VC to a port that falls by its link and, in separate
+       sweeps, by a ``PORT_CTRL`` disable, at every cycle from three cycles
+       before the first word out to two after the last. Each fall must be
+       seen before the first word, with each count of words received and,
+       for the link, on an end word. After each fall the packets-sent, EEP,
+       spill and routing-error counters are compared with the packets that
+       arrived whole (a packet that lost only an end word void at the codec
+       is not spilled) and with the model, and packets from the same input
+       VC and from another input then arrive whole on the same output VC.
+   * - ``abort_at_end``
+     - A packet and the next packet of its input VC, which passes straight
+       onto the same output VC, with an abort swept across the cycle of the
+       first packet's end. The abort is the source timer of the input VC as
+       the end word comes in after a pause, the sink timer of the first
+       packet's other multicast branch as its last credit returns, or the
+       link of that branch's port as the end word is sent there. The sweeps
+       must reach both sides of the end, and the next packet must arrive
+       whole and behind the first, checked by the scoreboard and the
+       received log. Spill and all other counters are compared with the
+       model.
    * - ``equal_words``
      - The address-only packet of one input follows the address-only packet
        and a longer packet of another input on one deleting output VC, so

@@ -225,20 +225,29 @@ module grm_codec_bfm
       sent_valid = 1'b0;
     end
 
+    // The router keeps tx_valid low in every cycle port_ready is low. It
+    // samples link_up at the clock edge, so a word already on the pins in
+    // the first cycle link_up is low is void here and is not an error.
     if (tx_valid === 1'b1) begin
       if (rst_n !== 1'b1) sb.error($sformatf("port %0d: tx_valid in reset", PORT));
-      else if (!up && down_cycles > 0)
-        sb.error($sformatf("port %0d: tx_valid while the port is down (link_up %b port_ready %b)",
-                           PORT, link_up, port_ready));
+      else if (port_ready !== 1'b1)
+        sb.error($sformatf("port %0d: tx_valid with port_ready low (link_up %b, cycle %0d of the port down)",
+                           PORT, link_up, down_cycles + 1));
+      else if (!up && !was_up)
+        sb.error($sformatf("port %0d: tx_valid with link_up low past its first cycle (cycle %0d of the port down)",
+                           PORT, down_cycles + 1));
       else if (!up) begin
         ctl.words_ignored++;
+        if (given[tx_vc] == 0)
+          sb.error($sformatf("port %0d VC %0d: word without credit in the cycle link_up fell",
+                             PORT, tx_vc));
         for (int k = 0; k < BYTES_W; k++)
           if (tx_flag[k]) begin
             model_void_tail(PORT, int'(tx_vc), int'(tx_data[8*k+:8]));
             end_void[tx_vc] = 1'b1;
             if (rx_trace)
-              $display("RX <%0d,%0d> cycle %0d: end word void, link_up %b port_ready %b", PORT,
-                       tx_vc, longint'(tb_cycle) - 1, link_up, port_ready);
+              $display("RX <%0d,%0d> cycle %0d: end word void, link_up fell", PORT, tx_vc,
+                       longint'(tb_cycle) - 1);
             break;
           end
       end
