@@ -54,9 +54,10 @@ The gaps that remain are listed in the following table.
        port up, and ``port_ready`` falls one cycle later, so ``tx_valid``
        can be high in the first cycle of a disable or a flush, while the
        Link state section of the interface specification keeps it low while
-       the port is down. The codec voids the word. The word is counted
-       neither as sent nor as spilled, and a packet that loses only its end
-       word this way is not counted as spilled.
+       the port is down. A codec voids the word, and the codec model of the
+       testbench reports it as an error. The word is counted neither as
+       sent nor as spilled, and a packet that loses only its end word this
+       way is not counted as spilled.
    * - Abort in the cycle of a packet's end
      - Reading the allocator shows that an abort that arrives in the cycle a
        VC's end is registered still releases the output VCs of the packet

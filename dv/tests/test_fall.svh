@@ -162,7 +162,7 @@ task automatic fall_attempt(input bit by_disable, input int unsigned nbytes, inp
   pipe_log(1 << FALL_SINK, 1'b1);
   if (by_disable) tmo_port_enable(FALL_SINK, 1'b0);
   model_set_uncertain(FALL_SINK, 1);
-  port_ctl(FALL_SINK).report_lost = 1'b1;
+  port_ctl_h[FALL_SINK].report_lost = 1'b1;
 
   // Stream handed to the codec at a falling edge and the fall timed from
   // there. A trigger that must come first holds the stream back.
@@ -186,7 +186,7 @@ task automatic fall_attempt(input bit by_disable, input int unsigned nbytes, inp
   fall_restore(FALL_SINK, by_disable);
   wait_quiet(20000);
   model_set_uncertain(FALL_SINK, 0);
-  port_ctl(FALL_SINK).report_lost = 1'b0;
+  port_ctl_h[FALL_SINK].report_lost = 1'b0;
 
   if (fall_cycle < 0) begin
     sb.error($sformatf("%s: port %0d never went down", what, FALL_SINK));
@@ -294,9 +294,9 @@ task automatic test_port_fall_sweep();
 
   cfg_route(FALL_LA, 1 << FALL_SINK, MODE_SINGLE, 0);
   cfg_commit();
-  port_ctl(FALL_SRC).pace = 1'b0;
-  port_ctl(FALL_RIVAL).pace = 1'b0;
-  port_ctl(FALL_SINK).loosen_on_down = 1'b1;
+  port_ctl_h[FALL_SRC].pace = 1'b0;
+  port_ctl_h[FALL_RIVAL].pace = 1'b0;
+  port_ctl_h[FALL_SINK].loosen_on_down = 1'b1;
 
   fall_delay(FALL_SINK, 1'b0, link_delay);
   fall_delay(FALL_SINK, 1'b1, disable_delay);
@@ -308,7 +308,7 @@ task automatic test_port_fall_sweep();
   fall_sweep(1'b1, 5, disable_delay);
   fall_sweep(1'b1, 28, disable_delay);
 
-  port_ctl(FALL_SINK).loosen_on_down = 1'b0;
+  port_ctl_h[FALL_SINK].loosen_on_down = 1'b0;
   set_pacing(1'b1);
   fault_counters("port_fall_sweep");
 endtask
@@ -442,7 +442,7 @@ task automatic abort_down(output int on_end, output int early, output int late);
 
   out_vc = model_out_vc(ABORT_SRC, ABORT_VC, ABORT_SINK);
   other_vc = model_out_vc(ABORT_SRC, ABORT_VC, ABORT_OTHER);
-  port_ctl(ABORT_OTHER).loosen_on_down = 1'b1;
+  port_ctl_h[ABORT_OTHER].loosen_on_down = 1'b1;
   fall_delay(ABORT_OTHER, 1'b0, delay);
 
   // the pair alone, for the cycle of A's end word on the other port
@@ -469,7 +469,7 @@ task automatic abort_down(output int on_end, output int early, output int late);
     first = new_packet(ABORT_LA_FORK, 40);
     next = new_packet(ABORT_LA_ONE, 30);
     model_set_uncertain(ABORT_OTHER, 1);
-    port_ctl(ABORT_OTHER).report_lost = 1'b1;
+    port_ctl_h[ABORT_OTHER].report_lost = 1'b1;
     fall_arm(ABORT_OTHER, other_vc);
     @(negedge clk);
     base = longint'(tb_cycle);
@@ -482,7 +482,7 @@ task automatic abort_down(output int on_end, output int early, output int late);
     fall_restore(ABORT_OTHER, 1'b0);
     wait_quiet(20000);
     model_set_uncertain(ABORT_OTHER, 0);
-    port_ctl(ABORT_OTHER).report_lost = 1'b0;
+    port_ctl_h[ABORT_OTHER].report_lost = 1'b0;
     expect_quiet(what);
     pipe_check_ends(what);
     abort_check_next(what, out_vc, next);
@@ -492,7 +492,7 @@ task automatic abort_down(output int on_end, output int early, output int late);
     else if (fall_words < first.words.size()) early++;
     else late++;
   end
-  port_ctl(ABORT_OTHER).loosen_on_down = 1'b0;
+  port_ctl_h[ABORT_OTHER].loosen_on_down = 1'b0;
 endtask
 
 task automatic test_abort_at_end();
@@ -501,7 +501,7 @@ task automatic test_abort_at_end();
   cfg_route(ABORT_LA_ONE, 1 << ABORT_SINK, MODE_SINGLE, 0);
   cfg_route(ABORT_LA_FORK, (1 << ABORT_SINK) | (1 << ABORT_OTHER), MODE_MCAST, 0);
   cfg_commit();
-  port_ctl(ABORT_SRC).pace = 1'b0;
+  port_ctl_h[ABORT_SRC].pace = 1'b0;
 
   abort_source(whole, cut);
   $display("ABORT AT END source: %0d rounds whole, %0d cut", whole, cut);
@@ -522,7 +522,7 @@ task automatic test_abort_at_end();
     sb.error($sformatf("abort_at_end, link: %0d falls before the end word, %0d on it and %0d after it, expected each",
                        early, on_end, late));
 
-  port_ctl(ABORT_SRC).pace = 1'b1;
+  port_ctl_h[ABORT_SRC].pace = 1'b1;
   fault_counters("abort_at_end");
 endtask
 
