@@ -63,7 +63,9 @@ The gaps that remain are listed in the following table.
        VC's end is registered still releases the output VCs of the packet
        that just ended. If the VC's next packet has passed straight onto the
        same output VC, its ownership could be dropped. The matcher owes no
-       EEP in that cycle. No test produces this.
+       EEP in that cycle. ``abort_at_end`` sweeps a source abort, a sink
+       close and a link loss of another branch across such an end, and has
+       not yet been run on this release.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
