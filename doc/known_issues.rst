@@ -75,11 +75,6 @@ The weaknesses below are known in the checking itself.
        36 to 114 legal orders in 3,000, and it accepted a few more
        deliberately reordered or duplicated equal words than the matching
        before it.
-   * - Words in the cycle a port falls
-     - The codec model accepts ``tx_valid`` in the first cycle a port is
-       down for either cause, ``link_up`` or ``port_ready``. A word on the
-       pins while ``port_ready`` is low is caught only by the assertion
-       ``a_pins_port_ready`` of the transmit port's checker.
    * - Register model order
      - The model executes in-band commands in the order they are sent, so
        commands that are sent together must not read what another writes.
