@@ -48,8 +48,13 @@ The gaps that remain are listed in the following table.
        branch that was waiting for credit restarts the source timer. A
        source that stops while such a branch waits more than about twelve
        cycles for credit could then be released later than its timeout plus
-       16 cycles. ``pipe_source_late_branch`` stages this case but has not
-       yet been run, so it is not yet in the test list.
+       16 cycles. ``pipe_source_late_branch`` fails on this (see the
+       failing tests).
+   * - Abort at a multicast tail
+     - Reading the matcher shows that an abort arriving in the cycle in
+       which one branch of a multicast tail is released, but not yet the
+       last, may leave an owed EEP on the released branch after its tail has
+       left. No test produces this.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
@@ -102,17 +107,11 @@ list stays current. A name without a seed covers every seed of the test.
        output word of a deleted tail is paid through the whole matcher
        pipeline before the next head may use the output VC. From four words
        on, packets without such a tail reach one word per cycle.
-   * - ``known-fail:fault_mix:33``
-     - Before the change to the spill count of the input buffer, the SPILL
-       counter of <6,6> read 2 at cycle 31197 in round 3, where the model
-       allows 0 to 1. A multicast word of <6,6> was dropped at port 4 as the
-       port was disabled, and the allocator's cut of that branch reached the
-       input buffer in the cycle after the packet's tail left, so it marked
-       the next packet and one packet counted twice. The cut now marks the
-       packet that was open in the cycle before. The ``unit_ibuf`` case of
-       the same timing passes with the change and fails without it, but the
-       test itself has not been run on the changed RTL. The entry is to be
-       removed once it passes.
+   * - ``known-fail:pipe_source_late_branch``
+     - On seed 1 the EEP of the late branch leaves 58 cycles after the last
+       word, against the bound of 56 (the limit of 40 plus 16), with the
+       late credit given 8 cycles after that word. This is the open design
+       gap "Source timer after a late branch".
 
 Cover Points Never Hit
 ======================
@@ -244,7 +243,7 @@ table. The figures that were measured are given in the README.
        ``make synth`` lists them apart for the hold repair of the layout
        flow, and ``make pnr`` checks them after layout.
    * - Layout
-     - ``grm_rxp`` passes ``make pnr``. ``grm_ibuf`` fails it after two
+     - ``grm_rxp`` and ``grm_txp`` pass ``make pnr``. ``grm_ibuf`` fails it after two
        attempts. The flow's macro placer left an overflow of 3,514 in global
        routing. With the floorplan of this release, global routing ends with
        no overflow at 14.4 % use, but setup fails by -1.11 ns (total
@@ -254,8 +253,7 @@ table. The figures that were measured are given in the README.
        when the unit is laid out alone, and by -0.40 ns from the count of a
        descriptor queue to ``spill_wait_q``. Its detailed routing was
        stopped unfinished. The detailed routing of ``grm_xbar`` did not
-       finish in two runs, and ``grm_txp`` was stopped during global
-       routing (figures in the README).
+       finish in two runs (figures in the README). ``grm_txp`` passes.
    * - Units with many inputs
      - OpenSTA gives every input delay a path tag of its own, so the timing
        script on a unit with about 10,000 input bits (``grm_hdr``,
@@ -271,16 +269,17 @@ release P04 is caught by ``pipe_cut_alternate`` and P20 by
 ``pipe_cut_pending_close``, where P17 cannot be seen. P21 survives
 ``pipe_abort_inflight`` and ``pipe_flush_waiting``, and P30 and P31 survive
 ``pipe_source_limit`` and ``pipe_source_run``, so these three tests are not
-yet shown to fail on a fault of their own logic. P22 is caught by
-``pipe_inflight_cut``. P23 to P25, written for ``pipe_down_inflight``,
-``pipe_spill_forgotten`` and ``pipe_short_contention``, have not been run,
-and neither have P01 to P03, P05, P07 to P10 and P12 to P14 on this RTL. P03 cannot be caught at the
+yet shown to fail on a fault of their own logic. P22, P23 and P24 are
+caught by ``pipe_inflight_cut``, ``pipe_down_inflight`` and
+``pipe_spill_forgotten``. P25, written for ``pipe_short_contention``, has
+not been run, P30 and P31 have not been run against the edge sweeps of the
+source tests, and neither have P01 to P03, P05, P07 to P10 and P12 to P14 on this RTL. P03 cannot be caught at the
 ports within the specification's bounds.
 
 ``make pnr``, ``make gates``, ``make synth`` and the performance figures run
 outside CI. The Verilator lint of the build with the bound checkers is not
 part of ``make lint``, because it takes several minutes more. The checkers
-are compiled with every simulation and checked there by slang. A machine
-with two cores has not been timed. The clean-clone run of the test command
-took 56 min on eight cores shared with other runs (31 min on an idle machine
-for an earlier release), over the half-hour aim.
+are compiled with every simulation and checked there by slang. The
+clean-clone run of the test command took 15 min on eight idle cores, within
+the half-hour aim. A machine with two cores has not been timed, so the run
+time there is not known.

@@ -623,7 +623,7 @@ The top-level tests are listed in the following table.
        the EEP, 0 to 40 cycles after the fourth word left on the first
        branch. Both branches must be cut, the first after exactly four
        words, and both EEPs must leave within the limit plus 16 cycles of
-       that word. Not yet in the test list (see the known-issues list).
+       that word. It fails on this release (see the known-issues list).
    * - ``pipe_stress``
      - Eight rounds of 160 random packets, each round with a new VN map
        (all 64 VNs over the rounds) and new random routes, under random
@@ -768,13 +768,11 @@ the testbench, which are fixed (section Environment), and both stay in
 stalls, and it stays in ``make test`` as well.
 
 The four tests were then run on the new seeds 21 to 40, again outside CI,
-with the binary of ``make top`` for the RTL and testbench at commit 2333fe2
-as ``build/top/Vtb +test=NAME +seed=N +no_perf_mon``, two runs at a time on
-a shared machine with a limit of 20 minutes. A run took about 40 s for
-``random_traffic``, 2 to 4 min for ``mixed_all_vns``, 3.5 to 7.5 min for
-``fault_mix`` and 12.5 to 15.5 min for ``pipe_stress``, so only
-``random_traffic`` covered all 20 seeds in the time given to the run.
-The runs that were made are given in the following table.
+with the coverage build of ``make test`` for the RTL and testbench at commit
+5d698c0 as ``build/top/Vtb +test=NAME +seed=N +no_perf_mon``. A run took
+about 4 s for ``random_traffic``, 16 s for ``mixed_all_vns``, 31 s for
+``fault_mix`` and 75 s for ``pipe_stress``. The results are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -789,34 +787,32 @@ The runs that were made are given in the following table.
      - none
      - none
    * - ``mixed_all_vns``
-     - 21 to 26
+     - 21 to 40
      - none
-     - 27 to 40
+     - none
    * - ``fault_mix``
-     - 21, 22, 24, 25
-     - 23, 26
-     - 27 to 40
-   * - ``pipe_stress``
-     - 21, 22
+     - 21 to 32, 34 to 40
+     - 33
      - none
-     - 23 to 40
+   * - ``pipe_stress``
+     - 21 to 40
+     - none
+     - none
 
-Of the 34 runs, 32 passed. ``fault_mix:23`` and ``fault_mix:26`` each
-read one packet more on a packets-sent counter of port 9 than the model
-after that port is disabled, with every delivery matching. This is the
-symptom of ``pipe_cut_pending_disable``, whose transmit port counted an
-end word on the pins in the cycle ``port_ready`` fell, which the codec
-voids. The transmit port of this release drops such a word before the pins
-and reports it as spilled, both seeds pass on it, and both are in
-``make test``. The seeds were not run again on the matcher of this release
-beyond those in ``make test``.
+Of the 80 runs, 79 passed. ``fault_mix:33`` read one spilled packet more
+on <6,6> than the model allows, at cycle 31,197 after port 4 is disabled.
+A multicast word of <6,6> was dropped at port 4 as the port went down, and
+the allocator's cut of that branch reached the input buffer in the cycle
+after the packet's tail left, so the cut marked the next packet and one
+packet counted twice. The input buffer now marks a cut at the packet that
+was open in the cycle before, and the seed passes on the RTL of this
+release. It is in ``make test``.
 
-``fault_mix:33``, run later on the RTL of this release, read one spilled
-packet more on <6,6> than the model allows after port 4 is disabled. The
-cause is a cut of a branch counted for the next packet, which the input
-buffer now counts for the packet that was cut. The seed is in
-``make test`` and is listed as a known failure (Grommet-RSW Known Issues,
-section Failing Tests) until it is run on the changed input buffer.
+``fault_mix:23`` and ``fault_mix:26``, which failed on earlier RTL, read one
+packet more on a packets-sent counter of port 9 than the model, for an end
+word on the pins in the cycle ``port_ready`` fell. The transmit port of this
+release drops such a word before the pins and reports it as spilled. Both
+seeds are in ``make test``.
 
 Coverage
 ========
@@ -1610,6 +1606,15 @@ are given in the following table.
        packet of 40 bytes + EEP on <4,6> differs from packet 26 of <1,6>
        at byte 39, cycle 3,794)
      - none
+   * - P23
+     - ``pipe_down_inflight``, by the assertion ``a_drop_per_lost_word``
+       of the transmit port's checker (a lost slot word of port 5 with no
+       drop report, at 16,327 ns)
+     - none
+   * - P24
+     - ``pipe_spill_forgotten``, by its counter check (spill counter of
+       <1,5> reads 1, expected 2, cycle 1,496)
+     - none
    * - P30
      - none
      - ``pipe_source_limit``, ``pipe_source_run``
@@ -1642,10 +1647,13 @@ specification's bounds can catch it.
 P22 to P25 give ``pipe_inflight_cut``, ``pipe_down_inflight``,
 ``pipe_spill_forgotten`` and ``pipe_short_contention`` a fault of their own
 logic, because no earlier row is known to be caught by these tests. P22 is
-caught by its test. P23 (a slot taken as ``link_up`` falls), P24 (peers
-found among the forgotten packets of the same number) and P25 (the request
-that follows a done and a tail in flight) are each placed in the step that
-their test sweeps, and have not been run.
+caught by its test. P23 (a slot taken as ``link_up`` falls) and P24 (peers
+found among the forgotten packets of the same number) were run on the RTL
+and tests of commit 583aa1d, which adds the transmit port's drop before a
+``port_ready`` fall and the input buffer's cut mark to 5d698c0, and each is
+caught by its test. P25 (the request that follows a done and a tail in
+flight) has not been run. P30 and P31 were run only against the source
+tests of 5d698c0, before their edge sweeps.
 
 The specification defines the source timer by its run condition, whose
 first cycle lies inside the switch. At the pins it forbids a cut while no
@@ -1656,9 +1664,14 @@ that cycle on, so a next word sampled within the limit of the credit of a
 held word must not cut either. Between these bounds the edge of the cut may
 lie anywhere within the latency of a word through the switch, so a fault
 that moves the edge by one cycle is caught only where the edge meets one of
-the bounds or where it moves differently for different limits. The edge
-sweeps of ``pipe_source_limit`` and ``pipe_source_run`` and the test
-``pipe_source_late_branch`` have not yet been run on the RTL.
+the bounds or where it moves differently for different limits. On the RTL
+of this release ``pipe_source_limit`` finds the cut from 6 cycles past the
+limit under each of its six limits, for a pause after the head and after
+three words, and ``pipe_source_run`` finds it from 2 cycles past the limit
+when the last word before the pause waits for credit. Both pass. A held
+case of ``pipe_source_run`` sends more words than the codec holds credits
+for and checks that its last word left after the credit release, so that
+words really wait in the buffer through the pause.
 
 ``pipe_source_limit`` also runs a source limit of one cycle with packets sent back to back, where
 any cut is an error. The source sweep of ``pipe_inflight_cut`` requires a

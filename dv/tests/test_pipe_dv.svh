@@ -11,6 +11,7 @@ localparam int PIPE_LA_RUN   = 146;
 
 localparam int unsigned PIPE_STRESS_ROUNDS  = 8;
 localparam int unsigned PIPE_STRESS_PACKETS = 160;
+localparam int unsigned PIPE_RUN_DEPTH      = 8;
 
 // ============================================================================
 // Helpers
@@ -371,10 +372,12 @@ task automatic pipe_run_gap(input int unsigned limit, input int words, input bit
   localparam int SINK = 3;
   grm_packet pkt;
   int out_vc, cuts, eeps;
+  longint released;
 
   out_vc = model_out_vc(SRC, VC, SINK);
   cuts = model_cut_count();
   eeps = tmo_eeps[SINK][out_vc];
+  released = 0;
   port_ctl_h[SINK].rx_log.delete();
   port_ctl_h[SINK].log_rx = 1'b1;
 
@@ -390,8 +393,15 @@ task automatic pipe_run_gap(input int unsigned limit, input int words, input bit
   if (held) begin
     repeat (2 * limit + 20) @(posedge clk);
     port_ctl_h[SINK].starve[out_vc] = 1'b0;
+    released = longint'(tb_cycle);
   end
   pipe_wait_eep(what, SINK, out_vc, eeps, 1000);
+
+  // A held case needs more words than the codec credits on hand, or the
+  // EEP and not a word is the one that waits for the starve.
+  if (held && tmo_eeps[SINK][out_vc] != eeps && tmo_eep_after[SINK][out_vc] < released)
+    sb.error($sformatf("%s: last word on the pins in cycle %0d, before the credit release in cycle %0d, so no word was held in the buffer",
+                       what, tmo_eep_after[SINK][out_vc], released));
   if (tmo_eeps[SINK][out_vc] != eeps &&
       tmo_eep_cycle[SINK][out_vc] - tmo_eep_after[SINK][out_vc] > longint'(limit + TMO_BOUND))
     sb.error($sformatf("%s: EEP %0d cycles after the last word, bound %0d", what,
@@ -411,7 +421,7 @@ endtask
 task automatic test_pipe_source_run();
   cfg_route(PIPE_LA_RUN, 1 << 3, MODE_SINGLE, 0);
   cfg_commit();
-  codec_restart(3, 8);
+  codec_restart(3, PIPE_RUN_DEPTH);
   port_ctl(1).pace = 1'b1;
 
   for (int unsigned limit = 2; limit <= 4; limit++) begin
@@ -426,20 +436,23 @@ task automatic test_pipe_source_run();
       words = 4 + 4 * i + $urandom_range(3);
       pipe_run_gap(limit, words, 1'b0, i % 2 != 0,
                    $sformatf("%s, gap after %0d words", label, words));
-      pipe_run_gap(limit, words + 4, 1'b1, i % 2 == 0,
-                   $sformatf("%s, gap after %0d words held in the buffer", label, words + 4));
+      pipe_run_gap(limit, words + int'(PIPE_RUN_DEPTH), 1'b1, i % 2 == 0,
+                   $sformatf("%s, gap after %0d words held in the buffer", label,
+                             words + int'(PIPE_RUN_DEPTH)));
     end
   end
 
   // Limit 1 with the words before the gap sent back to back, because a gap
-  // of two cycles at line rate may already cut. They stay within the quota.
+  // of two cycles at line rate may already cut. They stay within the quota,
+  // and a held case still sends more words than the codec credits.
   tmo_set(1, 1, 0);
   cfg_commit();
   port_ctl(1).pace = 1'b0;
   for (int i = 0; i < 4; i++) begin
     int words;
     string label;
-    words = 2 + 3 * i + $urandom_range(2);
+    words = i % 2 != 0 ? int'(PIPE_RUN_DEPTH) + 3 + i + $urandom_range(2)
+                       : 2 + 3 * i + $urandom_range(2);
     label = $sformatf("pipe_source_run, limit 1, gap after %0d words%s", words,
                       i % 2 != 0 ? " held in the buffer" : "");
     pipe_run_gap(1, words, i % 2 != 0, i % 2 == 0, label);

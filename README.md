@@ -144,7 +144,10 @@ The input buffer of this release, timed alone by
 the slow corner (-0.096 ns as synthesized) and holds with 0.025 ns at the
 fast corner, with 49,261 cells as synthesized and 43,135 after buffering.
 Its worst paths run from the output of the link RAM into the count of a
-descriptor queue.
+descriptor queue. The transmit port of this release, timed alone by
+`make synth SYN_TOP=grm_txp`, meets setup after buffering with 3.291 ns at
+the slow corner and 3.817 ns at the fast corner, and holds with 0.190 ns and
+0.025 ns.
 
 A full `make synth` of an earlier RTL, before the input buffer's bank rule,
 the matcher's early requests and the status-bit copies, mapped the split units in the
@@ -192,10 +195,11 @@ The state of each unit is given in the following table.
 | `grm_rxp` | passes | setup 0.538 ns (slow) and 4.432 ns (fast), hold 0.244 ns (slow) and 0.177 ns (fast) on the extracted layout, 8,207 instances, 45.7 % utilization, no router DRC violation |
 | `grm_xbar` | not finished | global routing with no overflow at 21.2 % use, setup slack +0.09 ns and hold slack 0.43 ns after global routing, 149,995 µm² of cells at 38 %, detailed routing stopped unfinished in two runs, the second after 1 h 35 min with about 19,500 violations left in its first pass |
 | `grm_ibuf` | fails, detailed routing stopped unfinished | with the floorplan of this release: global routing with no overflow at 14.4 % use, setup slack -1.11 ns (input `txp_ibuf_second_spill` to output `ibuf_txp_seq`) and -0.40 ns between flops after global routing, 1,021,242 µm² of cells at 37 %. The flow's macro placer had left an overflow of 3,514 |
-| `grm_txp` | not finished | stopped during global routing |
+| `grm_txp` | passes | setup 0.388 ns (slow) and 3.163 ns (fast), hold 0.536 ns (slow) and 0.190 ns (fast) on the extracted layout, 114,403 instances, 464,581 µm² of cells at 40.2 % of a 1,236,700 µm² die, 42,798 signal nets, no unrouted net, no router DRC violation, run time 3 h 34 min |
 
-The figures of `grm_rxp` were taken on an earlier RTL, before its status
-bits moved into copy registers of their own.
+The figures of `grm_txp` were taken on the RTL of commit 5d698c0, and those
+of `grm_rxp` on an earlier RTL, before its status bits moved into copy
+registers of their own.
 
 `make gates` runs the unit test of the synthesized `grm_ibuf` netlist in
 Verilator with the kit's cell and SRAM models, and its reset from X in
@@ -214,13 +218,11 @@ testbench is built once, with coverage, and `make coverage` merges the data
 that the runs of `make test` wrote. Verilator keeps every file of its split
 C++ an object of its own (`--output-groups 0`), because by default it joins
 them into one file per build job, and each such file of the top level took
-over 20 minutes to compile. A run of `.ci/run` in a clean clone of this release, with only the list of
-never-hit cover points changed since, took 56 min 40 s on eight cores
-shared with performance runs, of which the top-level build took 24 min. It
+over 20 minutes to compile. A run of `.ci/run` in a clean clone of commit 5d698c0 took 15 min 11 s
+on eight idle cores, of which the top-level build took about 9 min. It
 passed lint, elaboration, 126 tests with 1 known failure, 30 of 30 mutants
-killed or waived, 6 of 6 proofs, and coverage of 885 of 888 lines (99.7 %)
-and 878 of 886 branches (99.1 %), and failed only because
-`c_second_iteration_port0`, then listed as never hit, was hit.
+killed or waived, 6 of 6 proofs and the coverage check. A machine with two
+cores has not been timed.
 
 | Target | Function |
 |---|---|
