@@ -205,26 +205,27 @@ table. The figures that were measured are given in the README.
    * - Point
      - State
    * - Full block
-     - Not timed in this release. ``make synth`` mapped the split units of
-       the RTL of this release (figures in the README) and was stopped
-       during the top-level run's mapping of the port units after 2 h 37 min,
-       when the machine ran out of memory. Earlier full runs never reached
-       the timing after buffering. The allocator and the matcher, with
-       576,067 and 438,386 cells, are far above what one mapping run handles
-       in reasonable time.
+     - Not timed in this release. ``make synth`` mapped every split unit
+       (figures in the README), but its top-level run, which maps the port
+       units, was stopped by the machine running out of memory in three
+       runs, once after 2 h 37 min and twice, after 31 and 15 min, beside
+       other builds.
+       No full run has reached the timing after buffering. The allocator
+       and the matcher, with 576,067 and 584,774 cells, take over an hour
+       each to map.
    * - Matcher request stage
      - The requests and the first iteration of ``grm_xsch``, early
        requests of pending VCs included, take 34 Yosys generic levels (the
        unit flattened, ``synth -noabc``), against about 35 for one cycle at
        96 MHz. The second iteration takes 32, the read launch 30 and the
        commit 34. The mapped matcher has not been timed after buffering.
-       Its last mapping, of an earlier matcher, took 1 h 08 min, and a
-       mapping of this matcher was started too late to finish with the
-       release.
+       Its mapping takes 1 h 19 min, and its timing after buffering was
+       stopped unfinished after 20 minutes.
    * - Allocator
      - The longest path of ``grm_conn`` is 34 to 36 Yosys generic levels.
-       Its mapped netlist has not been timed after buffering, because ABC
-       takes 1 h 51 min to map it and no run reached the timing. The unit's
+       Its mapped netlist has not been timed after buffering. ABC takes
+       1 h 29 min to map it, and its timing was stopped unfinished after 20
+       minutes. The unit's
        size comes from its terms of 80 input VCs by 80 output VCs, not from
        its flops: the release and cut tests of each branch against the
        release and close sets of every output port, the solo test of the

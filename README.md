@@ -149,23 +149,25 @@ descriptor queue. The transmit port of this release, timed alone by
 the slow corner and 3.817 ns at the fast corner, and holds with 0.190 ns and
 0.025 ns.
 
-A full `make synth` of an earlier RTL, before the input buffer's bank rule,
-the matcher's early requests and the status-bit copies, mapped the split units in the
-times given in the following table on eight cores shared with other builds.
-Its top-level run was stopped during the mapping of the port units, so the
-block has no timing figure in this release (see the known-issues list).
+The last full `make synth` mapped the split units of the RTL of commit
+5d698c0, whose split units are those of this release, in the times given in
+the following table, on eight cores shared with other builds. Its top-level
+run, which maps the port units, was stopped when the machine ran out of
+memory, and the matcher's and the allocator's netlists were not timed
+before the run was stopped, so the block has no timing figure in this
+release (see the known-issues list).
 
 | Unit | Cells | Area (mm²) | Mapping run time |
 |---|---|---|---|
-| `grm_conn` | 576,067 | 5.18 | 1 h 51 min |
-| `grm_xsch` | 438,386 | 4.02 | 1 h 08 min |
-| `grm_cfg` | 322,138 | 3.46 | 7 min 41 s |
-| `grm_hdr` | 98,290 | 1.14 | 11 min 16 s |
-| `grm_stat` | 48,355 | 0.78 | 2 min 06 s |
-| `grm_tmo` | 47,791 | 0.62 | 2 min 11 s |
-| `grm_bcst` | 18,450 | 0.28 | 43 s |
-| `grm_xbar` | 13,645 | 0.16 | 35 s |
-| `grm_ibuf` (one port, alone) | 49,060 | 0.96 | about 3.5 min |
+| `grm_xsch` | 584,774 | 5.30 | 1 h 19 min |
+| `grm_conn` | 576,067 | 5.18 | 1 h 29 min |
+| `grm_cfg` | 321,448 | 3.46 | 3 min 33 s |
+| `grm_hdr` | 98,290 | 1.14 | 3 min 38 s |
+| `grm_stat` | 48,355 | 0.78 | 40 s |
+| `grm_tmo` | 47,674 | 0.63 | 50 s |
+| `grm_bcst` | 18,450 | 0.28 | 13 s |
+| `grm_xbar` | 13,645 | 0.16 | 20 s |
+| `grm_ibuf` (one port, alone, earlier run) | 49,060 | 0.96 | about 3.5 min |
 
 The cell counts include the buffers that ABC inserts on nets of high
 fanout, which the flow removes at floorplan.
