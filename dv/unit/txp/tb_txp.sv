@@ -825,6 +825,18 @@ module tb_txp;
     codec_credit = '0;
   endtask
 
+  // Report of a word lost from the packet being sent
+  function automatic second_spill_t live_report(int in_port, int in_vc, pkt_seq_t seq);
+    second_spill_t report;
+    report         = '0;
+    report.valid   = 1'b1;
+    report.in_port = PORT_W'(in_port);
+    report.in_vc   = VC_W'(in_vc);
+    report.seq     = seq;
+    report.age     = PKT_LIVE;
+    return report;
+  endfunction
+
   // A packet of the given words on one VC, with port_ready falling in the
   // cycle of its slot 'cut' and port_up in the next. The slots from 'cut'
   // on, up to two more grants in flight, are lost. The words before 'cut'
@@ -867,12 +879,7 @@ module tb_txp;
       if (t == cut + 1) begin
         port_up = 1'b0;
         if (cut == words) begin
-          report         = '0;
-          report.valid   = 1'b1;
-          report.in_port = PORT_W'(in_port);
-          report.in_vc   = VC_W'(in_vc);
-          report.seq     = seq;
-          report.age     = PKT_LIVE;
+          report = live_report(in_port, in_vc, seq);
           spill_due.push_back(report);
           spill_due_cycle.push_back(cycle + 1);
           spill_due_vc.push_back(v);
@@ -898,12 +905,7 @@ module tb_txp;
         slot.grant = grant;
 
         if (t >= cut && grant.kind == SLOT_WORD) begin
-          report         = '0;
-          report.valid   = 1'b1;
-          report.in_port = PORT_W'(in_port);
-          report.in_vc   = VC_W'(in_vc);
-          report.seq     = seq;
-          report.age     = PKT_LIVE;
+          report = live_report(in_port, in_vc, seq);
           drop_due.push_back(report);
           drop_due_cycle.push_back(cycle + 1);
           num_cut_lost++;
