@@ -555,7 +555,8 @@ at most one per input port. A free output VC grants its requesters by round
 robin over input ports, so packets compete per <port,VC> within the VN. The
 round-robin pointer moves past an input only when that input accepts. An
 output VC passes straight to the next packet of the same input VC only when no
-other input waits for it. Words of different output VCs share their output
+other input waits for it as that packet is granted, which can be as soon as
+its lookup result arrives. Words of different output VCs share their output
 port one word per cycle, and words of different VCs of one input port share
 that port's buffer read one word per cycle. The order between VCs on a port is
 free, and the order within one VC is kept.
@@ -791,8 +792,9 @@ APB4 access
 The APB4 slave has 32-bit registers at byte addresses on a 16-bit ``paddr``.
 ``pprot`` is ignored, and ``pstrb`` is ignored on reads. An access completes in
 its access phase with ``pready`` high and no wait state, except accesses to
-the counters and to ``IRQ_STATUS`` and ``IRQ_MASK``, which insert wait states
-until the statistics unit answers. An in-band access to them that is already
+the counter window 0x2000 to 0x2FFF, its unmapped addresses included, and to
+``IRQ_STATUS`` and ``IRQ_MASK``, which insert wait states until the
+statistics unit answers. An in-band access to them that is already
 waiting for an answer is served first. ``pslverr`` is valid with ``pready``.
 ``pready`` is high whenever ``psel`` is low and the block is out of reset.
 Only word-aligned addresses are mapped, so an access with ``paddr[1:0]`` other
@@ -1392,12 +1394,12 @@ the free lists and tables hold their initial values after release,
 ``port_ready`` is low and no ``rx_credit`` pulse, ``tx_valid``,
 ``bc_rx_ready``, ``bc_tx_valid`` or ``pready`` is driven. No APB transfer is
 accepted while ``pready`` is low, and the first access after reset ends
-completes normally. An access phase held through reset completes in the
-second cycle after release. A reset with ``link_up`` high is seen by the codec through
-``port_ready`` falling and is handled as in section `Link state`_. Reset is
-the only way to return the configuration to its reset values. Link down,
-disable and flush act on the datapath of one port and leave the configuration
-unchanged.
+completes normally. An access phase held through reset completes, with
+``pready`` high, in the third cycle after the one in which ``rst_n`` rises. A
+reset with ``link_up`` high is seen by the codec through ``port_ready``
+falling and is handled as in section `Link state`_. Reset is the only way to
+return the configuration to its reset values. Link down, disable and flush act
+on the datapath of one port and leave the configuration unchanged.
 
 Error Cases
 ===========
