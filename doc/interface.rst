@@ -369,9 +369,9 @@ and both sides act as given in the following table.
    * - Router receive
      - Ends every open packet of the port's input VCs with a word holding EEP
        at byte 0, written into the VC's reserve word after the words already
-       accepted. Ignores the receive pins. Drops every credit it has issued.
-       Buffered words, including these EEP-ended packets, are still
-       forwarded.
+       accepted. A discard after a framing or credit error ends. Ignores the
+       receive pins. Drops every credit it has issued. Buffered words,
+       including these EEP-ended packets, are still forwarded.
    * - Router transmit
      - Clears its credit counters and keeps ``tx_valid`` low, as given
        below. Closes every branch to the port without an EEP and discards
@@ -398,7 +398,8 @@ codec's pulses before it transmits.
 Broadcast messages use their own ``valid``/``ready`` handshake on each port
 and no credits. A message is transferred in a cycle in which ``valid`` and
 ``ready`` are both high, and an offered message stays stable until then. A
-port that is down neither offers nor takes broadcast messages.
+port that is down neither offers nor takes broadcast messages. A codec keeps
+an offered message through the cycle in which ``link_up`` falls.
 
 Routing
 =======
@@ -589,7 +590,8 @@ of its lookup result, so its first word leaves at most W cycles later than
 the unloaded latency of section `Latency`_. With the reset value of 64 and
 unstalled packets of at most 2,048 bytes (257 words), W = 64 + 10 x 259 =
 2,654 cycles. A multicast leaves on all branches in the same cycle when their
-outputs are idle.
+outputs are idle. Each branch takes the packet's words in order, and a word
+leaves the input VC only when every branch has taken it.
 
 Timeouts and Spilling
 =====================
@@ -622,7 +624,10 @@ count is at least the live limit. The timers are given in the following table.
      - The output VC's owner has a word for it, or the output VC owes the
        second word of a deleted tail, and the output VC holds no credit.
      - That branch alone is closed. The input VC continues with its other
-       branches and spills the rest of the packet when none remains.
+       branches and spills the rest of the packet when none remains. When the
+       output VC owes the second word of a deleted tail, that tail's branch
+       alone is closed, and the new owner keeps the output VC with its timer
+       started again.
 
 A closed branch releases its output VC at once and owes an EEP. The owed EEP
 is a word holding EEP at byte 0 and FILL after it, and bytes held back on that
@@ -724,11 +729,11 @@ that applies decides the outcome.
    the channel's state, and it is forwarded once to every other port in the
    mask that is up.
 
-A channel forgets its last sequence when ``BC_QUIET`` x 64 cycles pass
-without an accepted message on it, so a restarted source is accepted.
-``BC_QUIET`` = 0 never forgets. After reset no channel has a last sequence
-and no last accepted message, so the first message of every channel passes
-the rate check.
+A message arriving ``BC_QUIET`` x 64 cycles or more after the channel's last
+accepted message finds its sequence forgotten, so a restarted source is
+accepted. ``BC_QUIET`` = 0 never forgets. After reset no channel has a last
+sequence and no last accepted message, so the first message of every channel
+passes the rate check.
 
 A message is handled with the ``BCAST`` entry, ``BC_QUIET`` and
 ``TIME_CHAN`` in force in its arrival cycle. A commit or register write that
@@ -1203,10 +1208,9 @@ rejected and leaves both copies unchanged.
    * - ``PORT_CTRL``
      - A share limit above 112 is illegal.
    * - ``ROUTE``
-     - Mode 3 is illegal. Single mode with a port set of other than exactly
-       one port is illegal. A deletion bit outside the port set is illegal.
-       A port set of zero in modes 0 to 2 is legal and leaves the entry
-       invalid.
+     - Mode 3 is illegal. Single mode with two or more ports is illegal. A
+       deletion bit outside the port set is illegal. A port set of zero in
+       modes 0 to 2 is legal and leaves the entry invalid.
    * - ``VN_MAP``
      - A write of <p,v> with valid 1 and VN n is rejected when another VC of
        port p is valid in VN n in the shadow table. Rewriting an entry with
