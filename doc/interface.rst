@@ -1341,11 +1341,12 @@ port, v the VC).
      - Broadcast messages dropped for a full output buffer of port p (0 for
        port 0)
 
-A packet is received when its end marker is written into the buffer, so packets
-that the router ends itself with EEP are counted as received and as EEP, and a
-discarded empty packet is not. A packet is sent when its end marker leaves on
-the output VC, an owed EEP included. An end marker on the transmit pins in the
-cycle ``link_up`` falls is void at the codec and is not counted.
+A packet is received when its end marker is accepted, spilled packets
+included. Packets that the router ends itself with EEP are counted as received
+and as EEP, and a discarded empty packet is not. A packet is sent when its end
+marker leaves on the output VC, an owed EEP included. An end marker on the
+transmit pins in the cycle ``link_up`` falls is void at the codec and is not
+counted.
 
 A counter read returns every event up to the first cycle of its access phase,
 with ``PREADY`` low for four cycles. After reset the counters are cleared by a
@@ -1453,7 +1454,7 @@ credits and are not checked for framing.
      - Single mode or path, spilled. Multicast, that branch dropped and the
        packet spilled when no branch is left. Group adaptive, the port is
        skipped, and the packet is spilled when no port is left.
-     - Routing, spill
+     - Routing, spill, except a multicast that keeps a branch: none
    * - Source-stall or sink-stall timeout
      - Branches closed with an owed EEP, rest spilled (section `Timers`_)
      - Spill
@@ -1471,7 +1472,7 @@ credits and are not checked for framing.
      - Restored or cleared, ``ERROR.SCRUB``, ``SCRUB_INFO``
      - ``SCRUB_INFO.count``
    * - In-band packet that ends with EEP, exceeds 64 words, has N above 16,
-       ends inside its reply path or ends in a partial command
+       ends before or inside its reply path or ends in a partial command
      - Nothing executed, no reply, ``ERROR.INBAND``
      - In-band
    * - APB access to an unmapped address, or write to a read-only register
