@@ -49,7 +49,10 @@ The shipped build has ``NUM_PORTS`` = 10, ``NUM_VCS`` = 8, ``NUM_VNS`` = 64
 and 512 buffer words per input port. Reduced builds for formal proofs and
 layout change these sizes through the macros ``GRM_NUM_PORTS``,
 ``GRM_NUM_VCS``, ``GRM_NUM_VNS`` and ``GRM_BUF_WORDS``. All numbers below are
-for the shipped build.
+for the shipped build. A reduced build keeps the shipped register addresses,
+and its counter indices are those of section `Counters`_ with ``NUM_VCS`` for
+8, ``NUM_PORTS`` x ``NUM_VCS`` for 80 and ``NUM_PORTS`` for 10, where the bases
+160 to 400 are 2 to 5 times 80 and 460 is 5 x 80 + 6 x 10.
 
 Signals
 =======
