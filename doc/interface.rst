@@ -809,10 +809,10 @@ Only word-aligned addresses are mapped, so an access with ``paddr[1:0]`` other
 than 0 is rejected as unmapped.
 
 A rejected access completes with ``pslverr`` high and has no effect except
-that it sets its ``ERROR`` bit and loads ``ERROR_ADDR`` with its address. The
-rejections are listed in section `Error cases`_. Writes to plain control
-registers honour the ``pstrb`` byte lanes. Bits not listed read 0 and are
-ignored on write, and write-only registers read 0.
+that, from the next cycle, its ``ERROR`` bit is set and ``ERROR_ADDR`` holds
+its address. The rejections are listed in section `Error cases`_. Writes to
+plain control registers honour the ``pstrb`` byte lanes. Bits not listed read
+0 and are ignored on write, and write-only registers read 0.
 
 Register map
 ------------
@@ -1013,15 +1013,18 @@ table.
    * - ``ERROR``
      - [4]
      - SCRUB
-     - Scrubber found a live entry with bad parity
+     - Scrubber found a live entry with bad parity, set in the cycle in which
+       ``SCRUB_INFO`` is loaded
    * - ``ERROR``
      - [5]
      - INTEGRITY
-     - Buffer integrity error on any port
+     - Buffer integrity error on any port, set in the first cycle in which the
+       flush holds ``port_ready`` low
    * - ``ERROR``
      - [6]
      - INBAND
-     - In-band command packet refused
+     - In-band command packet refused, set in the cycle after the in-band
+       error is counted
    * - ``ERROR_ADDR``
      - [15:0]
      - addr
@@ -1351,46 +1354,62 @@ marker leaves on the output VC, an owed EEP included. An end marker on the
 transmit pins in the cycle ``link_up`` falls is void at the codec and is not
 counted.
 
-A counter read returns every event up to the first cycle of its access phase,
-with ``PREADY`` low for four cycles. After reset the counters are cleared by a
-walk of 480 cycles, during which a counter read waits with ``PREADY`` low.
+A counter read that completes in cycle r returns every event counted in cycle
+r-4 or earlier. It holds ``pready`` low for four cycles, or for up to eight
+when an in-band access is already waiting for an answer from the statistics
+unit. After reset the counters are cleared by a walk of 480 cycles, during
+which a counter read waits with ``pready`` low.
 
 Interrupts
 ----------
 
-``irq`` is high while any ``IRQ_STATUS`` bit is set whose ``IRQ_MASK`` bit is
-also set. A status bit is set by its event whatever the mask, as given in the
+``irq`` is high in every cycle that follows one in which an ``IRQ_STATUS``
+bit and its ``IRQ_MASK`` bit are both set. A status bit is set by its event
+whatever the mask, and it holds 1 from the cycle after the one given in the
 following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 72
+   :widths: 8 12 44 36
 
    * - Bit
      - Name
      - Set when
+     - Holds 1 from the cycle after
    * - 0
      - error
      - An ``ERROR`` bit goes from 0 to 1, or the scrubber repairs an entry,
        or an in-band packet is refused
+     - The ``ERROR`` bit is set, or set again by a repair or refusal
    * - 1
      - babble
      - A ``BABBLE`` bit is set
+     - The ``BABBLE`` bit is set
    * - 2
      - ecc
      - An ECC error is corrected or found uncorrectable
+     - The error is counted
    * - 3
      - route
      - A routing error is counted
+     - The error is counted
    * - 4
      - spill
      - A packet is counted as spilled
+     - The spill is counted
    * - 5
      - time
      - A time message is latched
+     - ``time_strobe`` is high
    * - 6
      - bc_rx
      - A broadcast message is delivered to port 0
+     - ``BC_RX0`` to ``BC_RX2`` are loaded
+
+A broadcast message that arrives in cycle t (section `Forwarding`_) therefore
+sets the babble bit from cycle t+3 and the time and bc_rx bits from cycle t+4.
+A read of ``IRQ_STATUS`` or ``IRQ_MASK`` returns the value held in the cycle
+before the read completes.
 
 Reset
 =====
