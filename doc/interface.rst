@@ -49,7 +49,10 @@ The shipped build has ``NUM_PORTS`` = 10, ``NUM_VCS`` = 8, ``NUM_VNS`` = 64
 and 512 buffer words per input port. Reduced builds for formal proofs and
 layout change these sizes through the macros ``GRM_NUM_PORTS``,
 ``GRM_NUM_VCS``, ``GRM_NUM_VNS`` and ``GRM_BUF_WORDS``. All numbers below are
-for the shipped build.
+for the shipped build. A reduced build keeps the shipped register addresses,
+and its counter indices are those of section `Counters`_ with ``NUM_VCS`` for
+8, ``NUM_PORTS`` x ``NUM_VCS`` for 80 and ``NUM_PORTS`` for 10, where the bases
+160 to 400 are 2 to 5 times 80 and 460 is 5 x 80 + 6 x 10.
 
 Signals
 =======
@@ -369,9 +372,9 @@ and both sides act as given in the following table.
    * - Router receive
      - Ends every open packet of the port's input VCs with a word holding EEP
        at byte 0, written into the VC's reserve word after the words already
-       accepted. Ignores the receive pins. Drops every credit it has issued.
-       Buffered words, including these EEP-ended packets, are still
-       forwarded.
+       accepted. A discard after a framing or credit error ends. Ignores the
+       receive pins. Drops every credit it has issued. Buffered words,
+       including these EEP-ended packets, are still forwarded.
    * - Router transmit
      - Clears its credit counters and keeps ``tx_valid`` low, as given
        below. Closes every branch to the port without an EEP and discards
@@ -398,7 +401,8 @@ codec's pulses before it transmits.
 Broadcast messages use their own ``valid``/``ready`` handshake on each port
 and no credits. A message is transferred in a cycle in which ``valid`` and
 ``ready`` are both high, and an offered message stays stable until then. A
-port that is down neither offers nor takes broadcast messages.
+port that is down neither offers nor takes broadcast messages. A codec keeps
+an offered message through the cycle in which ``link_up`` falls.
 
 Routing
 =======
@@ -555,7 +559,8 @@ at most one per input port. A free output VC grants its requesters by round
 robin over input ports, so packets compete per <port,VC> within the VN. The
 round-robin pointer moves past an input only when that input accepts. An
 output VC passes straight to the next packet of the same input VC only when no
-other input waits for it. Words of different output VCs share their output
+other input waits for it as that packet is granted, which can be as soon as
+its lookup result arrives. Words of different output VCs share their output
 port one word per cycle, and words of different VCs of one input port share
 that port's buffer read one word per cycle. The order between VCs on a port is
 free, and the order within one VC is kept.
@@ -588,7 +593,8 @@ of its lookup result, so its first word leaves at most W cycles later than
 the unloaded latency of section `Latency`_. With the reset value of 64 and
 unstalled packets of at most 2,048 bytes (257 words), W = 64 + 10 x 259 =
 2,654 cycles. A multicast leaves on all branches in the same cycle when their
-outputs are idle.
+outputs are idle. Each branch takes the packet's words in order, and a word
+leaves the input VC only when every branch has taken it.
 
 Timeouts and Spilling
 =====================
@@ -621,7 +627,10 @@ count is at least the live limit. The timers are given in the following table.
      - The output VC's owner has a word for it, or the output VC owes the
        second word of a deleted tail, and the output VC holds no credit.
      - That branch alone is closed. The input VC continues with its other
-       branches and spills the rest of the packet when none remains.
+       branches and spills the rest of the packet when none remains. When the
+       output VC owes the second word of a deleted tail, that tail's branch
+       alone is closed, and the new owner keeps the output VC with its timer
+       started again.
 
 A closed branch releases its output VC at once and owes an EEP. The owed EEP
 is a word holding EEP at byte 0 and FILL after it, and bytes held back on that
@@ -723,11 +732,11 @@ that applies decides the outcome.
    the channel's state, and it is forwarded once to every other port in the
    mask that is up.
 
-A channel forgets its last sequence when ``BC_QUIET`` x 64 cycles pass
-without an accepted message on it, so a restarted source is accepted.
-``BC_QUIET`` = 0 never forgets. After reset no channel has a last sequence
-and no last accepted message, so the first message of every channel passes
-the rate check.
+A message arriving ``BC_QUIET`` x 64 cycles or more after the channel's last
+accepted message finds its sequence forgotten, so a restarted source is
+accepted. ``BC_QUIET`` = 0 never forgets. After reset no channel has a last
+sequence and no last accepted message, so the first message of every channel
+passes the rate check.
 
 A message is handled with the ``BCAST`` entry, ``BC_QUIET`` and
 ``TIME_CHAN`` in force in its arrival cycle. A commit or register write that
@@ -791,18 +800,19 @@ APB4 access
 The APB4 slave has 32-bit registers at byte addresses on a 16-bit ``paddr``.
 ``pprot`` is ignored, and ``pstrb`` is ignored on reads. An access completes in
 its access phase with ``pready`` high and no wait state, except accesses to
-the counters and to ``IRQ_STATUS`` and ``IRQ_MASK``, which insert wait states
-until the statistics unit answers. An in-band access to them that is already
+the counter window 0x2000 to 0x2FFF, its unmapped addresses included, and to
+``IRQ_STATUS`` and ``IRQ_MASK``, which insert wait states until the
+statistics unit answers. An in-band access to them that is already
 waiting for an answer is served first. ``pslverr`` is valid with ``pready``.
 ``pready`` is high whenever ``psel`` is low and the block is out of reset.
 Only word-aligned addresses are mapped, so an access with ``paddr[1:0]`` other
 than 0 is rejected as unmapped.
 
 A rejected access completes with ``pslverr`` high and has no effect except
-that it sets its ``ERROR`` bit and loads ``ERROR_ADDR`` with its address. The
-rejections are listed in section `Error cases`_. Writes to plain control
-registers honour the ``pstrb`` byte lanes. Bits not listed read 0 and are
-ignored on write, and write-only registers read 0.
+that, from the next cycle, its ``ERROR`` bit is set and ``ERROR_ADDR`` holds
+its address. The rejections are listed in section `Error cases`_. Writes to
+plain control registers honour the ``pstrb`` byte lanes. Bits not listed read
+0 and are ignored on write, and write-only registers read 0.
 
 Register map
 ------------
@@ -1003,15 +1013,18 @@ table.
    * - ``ERROR``
      - [4]
      - SCRUB
-     - Scrubber found a live entry with bad parity
+     - Scrubber found a live entry with bad parity, set in the cycle in which
+       ``SCRUB_INFO`` is loaded
    * - ``ERROR``
      - [5]
      - INTEGRITY
-     - Buffer integrity error on any port
+     - Buffer integrity error on any port, set in the first cycle in which the
+       flush holds ``port_ready`` low
    * - ``ERROR``
      - [6]
      - INBAND
-     - In-band command packet refused
+     - In-band command packet refused, set in the cycle after the in-band
+       error is counted
    * - ``ERROR_ADDR``
      - [15:0]
      - addr
@@ -1201,10 +1214,9 @@ rejected and leaves both copies unchanged.
    * - ``PORT_CTRL``
      - A share limit above 112 is illegal.
    * - ``ROUTE``
-     - Mode 3 is illegal. Single mode with a port set of other than exactly
-       one port is illegal. A deletion bit outside the port set is illegal.
-       A port set of zero in modes 0 to 2 is legal and leaves the entry
-       invalid.
+     - Mode 3 is illegal. Single mode with two or more ports is illegal. A
+       deletion bit outside the port set is illegal. A port set of zero in
+       modes 0 to 2 is legal and leaves the entry invalid.
    * - ``VN_MAP``
      - A write of <p,v> with valid 1 and VN n is rejected when another VC of
        port p is valid in VN n in the shadow table. Rewriting an entry with
@@ -1335,52 +1347,69 @@ port, v the VC).
      - Broadcast messages dropped for a full output buffer of port p (0 for
        port 0)
 
-A packet is received when its end marker is written into the buffer, so packets
-that the router ends itself with EEP are counted as received and as EEP, and a
-discarded empty packet is not. A packet is sent when its end marker leaves on
-the output VC, an owed EEP included. An end marker on the transmit pins in the
-cycle ``link_up`` falls is void at the codec and is not counted.
+A packet is received when its end marker is accepted, spilled packets
+included. Packets that the router ends itself with EEP are counted as received
+and as EEP, and a discarded empty packet is not. A packet is sent when its end
+marker leaves on the output VC, an owed EEP included. An end marker on the
+transmit pins in the cycle ``link_up`` falls is void at the codec and is not
+counted.
 
-A counter read returns every event up to the first cycle of its access phase,
-with ``PREADY`` low for four cycles. After reset the counters are cleared by a
-walk of 480 cycles, during which a counter read waits with ``PREADY`` low.
+A counter read that completes in cycle r returns every event counted in cycle
+r-4 or earlier. It holds ``pready`` low for four cycles, or for up to eight
+when an in-band access is already waiting for an answer from the statistics
+unit. After reset the counters are cleared by a walk of 480 cycles, during
+which a counter read waits with ``pready`` low.
 
 Interrupts
 ----------
 
-``irq`` is high while any ``IRQ_STATUS`` bit is set whose ``IRQ_MASK`` bit is
-also set. A status bit is set by its event whatever the mask, as given in the
+``irq`` is high in every cycle that follows one in which an ``IRQ_STATUS``
+bit and its ``IRQ_MASK`` bit are both set. A status bit is set by its event
+whatever the mask, and it holds 1 from the cycle after the one given in the
 following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 72
+   :widths: 8 12 44 36
 
    * - Bit
      - Name
      - Set when
+     - Holds 1 from the cycle after
    * - 0
      - error
      - An ``ERROR`` bit goes from 0 to 1, or the scrubber repairs an entry,
        or an in-band packet is refused
+     - The ``ERROR`` bit is set, or set again by a repair or refusal
    * - 1
      - babble
      - A ``BABBLE`` bit is set
+     - The ``BABBLE`` bit is set
    * - 2
      - ecc
      - An ECC error is corrected or found uncorrectable
+     - The error is counted
    * - 3
      - route
      - A routing error is counted
+     - The error is counted
    * - 4
      - spill
      - A packet is counted as spilled
+     - The spill is counted
    * - 5
      - time
      - A time message is latched
+     - ``time_strobe`` is high
    * - 6
      - bc_rx
      - A broadcast message is delivered to port 0
+     - ``BC_RX0`` to ``BC_RX2`` are loaded
+
+A broadcast message that arrives in cycle t (section `Forwarding`_) therefore
+sets the babble bit from cycle t+3 and the time and bc_rx bits from cycle t+4.
+A read of ``IRQ_STATUS`` or ``IRQ_MASK`` returns the value held in the cycle
+before the read completes.
 
 Reset
 =====
@@ -1392,12 +1421,12 @@ the free lists and tables hold their initial values after release,
 ``port_ready`` is low and no ``rx_credit`` pulse, ``tx_valid``,
 ``bc_rx_ready``, ``bc_tx_valid`` or ``pready`` is driven. No APB transfer is
 accepted while ``pready`` is low, and the first access after reset ends
-completes normally. An access phase held through reset completes in the
-second cycle after release. A reset with ``link_up`` high is seen by the codec through
-``port_ready`` falling and is handled as in section `Link state`_. Reset is
-the only way to return the configuration to its reset values. Link down,
-disable and flush act on the datapath of one port and leave the configuration
-unchanged.
+completes normally. An access phase held through reset completes, with
+``pready`` high, in the third cycle after the one in which ``rst_n`` rises. A
+reset with ``link_up`` high is seen by the codec through ``port_ready``
+falling and is handled as in section `Link state`_. Reset is the only way to
+return the configuration to its reset values. Link down, disable and flush act
+on the datapath of one port and leave the configuration unchanged.
 
 Error Cases
 ===========
@@ -1447,7 +1476,7 @@ credits and are not checked for framing.
      - Single mode or path, spilled. Multicast, that branch dropped and the
        packet spilled when no branch is left. Group adaptive, the port is
        skipped, and the packet is spilled when no port is left.
-     - Routing, spill
+     - Routing, spill, except a multicast that keeps a branch: none
    * - Source-stall or sink-stall timeout
      - Branches closed with an owed EEP, rest spilled (section `Timers`_)
      - Spill
@@ -1465,7 +1494,7 @@ credits and are not checked for framing.
      - Restored or cleared, ``ERROR.SCRUB``, ``SCRUB_INFO``
      - ``SCRUB_INFO.count``
    * - In-band packet that ends with EEP, exceeds 64 words, has N above 16,
-       ends inside its reply path or ends in a partial command
+       ends before or inside its reply path or ends in a partial command
      - Nothing executed, no reply, ``ERROR.INBAND``
      - In-band
    * - APB access to an unmapped address, or write to a read-only register
