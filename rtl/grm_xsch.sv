@@ -621,7 +621,6 @@ module grm_xsch
   // Timer run conditions
   // ==========================================================================
   logic [NUM_VCS-1:0] sink_run_d[NUM_PORTS];
-  logic [NUM_VCS-1:0] src_run_d [NUM_PORTS];
 
   // A credit arriving now can send the word in the match after next, ahead
   // of the close that this run would bring, so the run stops here and no EEP
@@ -634,12 +633,6 @@ module grm_xsch
         sink_run_d[j][w] = (second_starved[j][w] || column != '0) && port_up[j] &&
                            !codec_xsch_credit[j][w] && !txp_xsch_credit_return[j][w];
       end
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      logic [NUM_VCS-1:0] popped;
-      popped = '0;
-      popped[pop_vc[i]] = pop_valid[i];
-      src_run_d[i] = src_run[i] & ~popped & ~acc1[i];
     end
   end
 
@@ -694,7 +687,7 @@ module grm_xsch
         xsch_conn_release_s7[i] <= release_d[i];
         xsch_conn_done_s7[i]    <= done_d[i];
         xsch_conn_eep_full[i]   <= eep_full[i];
-        xsch_tmo_src_run[i]     <= src_run_d[i];
+        xsch_tmo_src_run[i]     <= src_run[i];
         xsch_tmo_sink_run[i]    <= sink_run_d[i];
       end
     end

@@ -256,8 +256,11 @@ module grm_xsch_req
   // credit are gathered per output VC for the sink timers. A word held back
   // behind an owed word runs the timer even when it takes no credit itself
   // (a deleted head), because the owed word ahead of it waits for one. The
-  // source timer runs while an open packet has no grant in flight and no
-  // word that no branch has received, in the window or behind it.
+  // source timer runs while an open packet has no word that no branch has
+  // received, in the window, in flight or behind it. A grant or pop of a
+  // word that a branch already holds leaves it running, because it serves a
+  // late branch. The accepts and pops being formed now need no term, since
+  // a VC whose timer runs has no other word to grant.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
@@ -269,8 +272,9 @@ module grm_xsch_req
       end
     end
     for (int v = 0; v < NUM_VCS; v++) begin
-      src_run[v] = open[v] && cur[v].valid && !done[v] && !first_hit[v] && !final_hit[v] &&
-                   !(win[v][0].valid && served[v] == '0) && !win[v][1].valid && !more[v];
+      logic fresh;
+      fresh      = served[v] == '0 && (win[v][0].valid || first_hit[v] || final_hit[v]);
+      src_run[v] = open[v] && cur[v].valid && !done[v] && !fresh && !win[v][1].valid && !more[v];
     end
   end
 
