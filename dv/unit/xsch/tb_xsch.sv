@@ -25,6 +25,9 @@ module tb_xsch;
   // Cycles after a cut in which a late done of the cut packet is accepted
   localparam int DONE_REACH = 4;
 
+  // Cycles the source run may lag the model's view of the buffered words
+  localparam int SRC_SETTLE = 4;
+
   // ==========================================================================
   // Design under test
   // ==========================================================================
@@ -116,6 +119,7 @@ module tb_xsch;
     bit                   committed;
     longint               commit_cycle;
     longint               window_cycle;
+    longint               buffer_cycle;
   } word_rec_t;
 
   typedef struct {
@@ -193,6 +197,8 @@ module tb_xsch;
   bit          sink_pending  [NUM_PORTS][NUM_VCS];
   int          src_count     [NUM_PORTS][NUM_VCS];
   bit          src_pending   [NUM_PORTS][NUM_VCS];
+  int          src_stall     [NUM_PORTS][NUM_VCS];
+  int          src_stall_packet[NUM_PORTS][NUM_VCS];
   int          cap           [NUM_PORTS][NUM_VCS];
   int          starve_left   [NUM_PORTS][NUM_VCS];
   bit          hold          [NUM_PORTS][NUM_VCS];
@@ -278,6 +284,8 @@ module tb_xsch;
   int          count_late_pairs;
   int          count_done_aborts;
   int          count_late_words;
+  int          count_src_stalls;
+  int          count_src_late;
   int          slots_used         [NUM_PORTS];
 
   // First and last events per port since the marks were cleared
@@ -348,6 +356,7 @@ module tb_xsch;
       word.committed    = 1'b0;
       word.commit_cycle = -1;
       word.window_cycle = -1;
+      word.buffer_cycle = -1;
       words[num_words++] = word;
     end
     future_q[port][vc].push_back(id);
@@ -508,6 +517,7 @@ module tb_xsch;
     last_slot_at[port]   = cycle;
 
     if (words[id].delivered != '0) count_partial++;
+    if (words[id].delivered != '0 && xsch_tmo_src_run[in_port][in_vc]) count_src_late++;
     words[id].delivered[port] = 1'b1;
     sent[packet][port]++;
     count_words++;
@@ -1034,6 +1044,7 @@ module tb_xsch;
           words[id].addr = free_addr[port][pick];
           free_addr[port].delete(pick);
           buffer_q[port][vc].push_back(id);
+          words[id].buffer_cycle = cycle;
           if (words[id].head) live_q[port][vc].push_back(packet);
         end
         packets[packet].arrived++;
@@ -1048,6 +1059,52 @@ module tb_xsch;
       for (int vc = 0; vc < vc_count; vc++) begin
         if (codec_xsch_credit[port][vc]) credits[port][vc]++;
         if (txp_xsch_credit_return[port][vc]) credits[port][vc]++;
+      end
+    end
+  endtask
+
+  // Source run against the buffered words. The run must hold once the open
+  // packet of the VC has had no buffered word that no branch has received
+  // for SRC_SETTLE cycles, and must not hold while such a word has been
+  // buffered that long. The cycles after a cut of the VC are left out.
+  task automatic check_source_run();
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        int packet;
+        bit fresh;
+        bit fresh_settled;
+        bit stalled;
+        packet        = current[port][vc];
+        fresh         = 1'b0;
+        fresh_settled = 1'b0;
+        foreach (buffer_q[port][vc][k]) begin
+          int id;
+          id = buffer_q[port][vc][k];
+          if (words[id].delivered == '0) begin
+            fresh = 1'b1;
+            if (words[id].buffer_cycle <= cycle - SRC_SETTLE) fresh_settled = 1'b1;
+          end
+        end
+        stalled = packet >= 0 && !packets[packet].spill && !packets[packet].finished &&
+                  words[packets[packet].first].delivered != '0 && !fresh &&
+                  last_cut[port][vc] < cycle - SRC_SETTLE;
+
+        if (!stalled) src_stall[port][vc] = 0;
+        else if (src_stall_packet[port][vc] == packet) src_stall[port][vc]++;
+        else src_stall[port][vc] = 1;
+        src_stall_packet[port][vc] = stalled ? packet : -1;
+
+        if (xsch_tmo_src_run[port][vc] && fresh_settled) begin
+          fail($sformatf("source timer of (%0d,%0d) runs with a word buffered that no branch has received",
+                         port, vc));
+        end
+        if (src_stall[port][vc] > SRC_SETTLE) begin
+          count_src_stalls++;
+          if (!xsch_tmo_src_run[port][vc]) begin
+            fail($sformatf("source timer of (%0d,%0d) stopped %0d cycles into a stall of packet %0d",
+                           port, vc, src_stall[port][vc], packet));
+          end
+        end
       end
     end
   endtask
@@ -1355,6 +1412,7 @@ module tb_xsch;
     count_credits();
     veto_prev = ibuf_xsch_bank_veto;
     choose_stimulus();
+    check_source_run();
     run_timers();
     strike();
     strike_pending();
@@ -1650,6 +1708,71 @@ module tb_xsch;
   endtask
 
   // --------------------------------------------------------------------------
+  // Late branch of a stalled multicast
+  // --------------------------------------------------------------------------
+  // Input VC (3,1) multicasts to ports 5 and 6 and stops with one word more
+  // than output VC (6,2) has credits for, so port 5 takes every word and
+  // port 6 waits for the last one. The credit is given a number of cycles
+  // later. The run condition holds from the last word on port 5 until the
+  // source sends again, across the late grant and the commit it brings.
+  task automatic directed_late_branch(input int delay);
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    int     packet;
+    int     stop_at;
+    int     last_id;
+    int     late_before;
+    longint early_at;
+    longint late_at;
+    longint run_from;
+    set_defaults("late_branch");
+    cap[5][2] = 8;
+    cap[6][2] = 3;
+    repeat (4) step();
+    hold[6][2] = 1'b1;
+    repeat (3) step();
+    out_vc    = '0;
+    out_vc[5] = VC_W'(2);
+    out_vc[6] = VC_W'(2);
+    stop_at = credits[6][2] + 1;
+    packet  = new_packet(3, 1, stop_at + 4, NUM_PORTS'((1 << 5) | (1 << 6)), out_vc, '0, -1);
+    last_id = packets[packet].first + stop_at - 1;
+    late_before = count_src_late;
+    while (packets[packet].arrived < stop_at) step();
+    pause_left[3][1] = 1 << 20;
+
+    for (int n = 0; !words[last_id].delivered[5]; n++) begin
+      if (n > 200) fail("late branch: port 5 never took the last word");
+      step();
+    end
+    early_at = cycle - 1;
+    repeat (delay) step();
+    if (words[last_id].delivered[6]) fail("late branch: port 6 took the last word without credit");
+    hold[6][2] = 1'b0;
+    for (int n = 0; !words[last_id].delivered[6]; n++) begin
+      if (n > 200) fail("late branch: port 6 never took the last word");
+      step();
+    end
+    late_at = cycle - 1;
+    repeat (20) step();
+
+    // The run holds from at most SRC_SETTLE cycles after the early word
+    run_from = cycle - longint'(src_count[3][1]);
+    $display("tb_xsch: late branch after %0d cycles: early word %0d, late word %0d, run from %0d",
+             delay, early_at, late_at, run_from);
+    if (run_from > early_at + SRC_SETTLE) begin
+      fail($sformatf("late branch: source run held only from cycle %0d, early word in %0d",
+                     run_from, early_at));
+    end
+    if (count_src_late == late_before) fail("late branch: no late grant while the run held");
+
+    pause_left[3][1] = 0;
+    drain();
+    if (!packets[packet].finished || packets[packet].discard) begin
+      fail("late branch: packet did not pass whole");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Throughput: eight inputs to eight outputs, credits always there
   // --------------------------------------------------------------------------
   task automatic measure_throughput(input int cycles, output real used);
@@ -1731,6 +1854,8 @@ module tb_xsch;
     count_late_pairs = 0;
     count_done_aborts = 0;
     count_late_words = 0;
+    count_src_stalls = 0;
+    count_src_late = 0;
     for (int port = 0; port < port_count; port++) begin
       slots_used[port]   = 0;
       commit_check[port] = -1;
@@ -1764,6 +1889,8 @@ module tb_xsch;
         sink_pending[port][vc]  = 1'b0;
         src_count[port][vc]     = 0;
         src_pending[port][vc]   = 1'b0;
+        src_stall[port][vc]     = 0;
+        src_stall_packet[port][vc] = -1;
         starve_left[port][vc]   = 0;
         pause_left[port][vc]    = 0;
       end
@@ -1839,6 +1966,8 @@ module tb_xsch;
     if (count_seconds == 0 || count_del_heads == 0) fail("deletion: no second word granted");
 
     directed_owed_eep();
+
+    for (int delay = 0; delay <= 24; delay += 6) directed_late_branch(delay);
 
     measure_throughput(4000, used);
     if (used < 95.0) fail("throughput below 95 % of slots");
@@ -1925,6 +2054,9 @@ module tb_xsch;
              count_strikes[4], count_strikes[5], count_strikes[6], count_strike_meets);
     $display("tb_xsch: one VC rates %0.3f, %0.3f, %0.3f; throughput %0.2f %%", rate_long,
              rate_same, rate_alternate, used);
+    $display("tb_xsch: %0d cycles of source run checked in a stall, %0d late grants in a run",
+             count_src_stalls, count_src_late);
+    if (count_src_stalls == 0) fail("no stall of an open packet was checked");
     if (count_stray_cancel > 0) begin
       fail($sformatf("%0d reads cancelled with no cut near them", count_stray_cancel));
     end
