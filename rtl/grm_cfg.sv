@@ -578,17 +578,12 @@ module grm_cfg
   assign cfg_bcst_send     = bc_tx2_write_q;
   assign cfg_bcst_send_msg = {bc_tx2, bc_tx1, bc_tx0};
 
-  // BABBLE bits clear by writing 1. The clear reaches the broadcast unit a
-  // cycle after the write, which is before any later access can read BABBLE.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_bcst_babble_clear <= '0;
-    end else if (babble_write_q) begin
-      cfg_bcst_babble_clear <= reg_wdata[NUM_PORTS-1:0] & lane_mask[NUM_PORTS-1:0];
-    end else begin
-      cfg_bcst_babble_clear <= '0;
-    end
-  end
+  // BABBLE bits clear by writing 1. The clear is driven in the cycle the
+  // write completes, so that a babble found in that cycle meets it in the
+  // broadcast unit and keeps its bit. It is a gate past the write strobe and
+  // the data flops.
+  assign cfg_bcst_babble_clear = babble_write_q ?
+                                 reg_wdata[NUM_PORTS-1:0] & lane_mask[NUM_PORTS-1:0] : '0;
 
   // ==========================================================================
   // Error status

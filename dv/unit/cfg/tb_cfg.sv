@@ -46,6 +46,10 @@ module tb_cfg;
   logic           [ BC_PAYLOAD_W-1:0]              bcst_cfg_time;
   bc_msg_t                                         bcst_cfg_rx_msg;
   logic           [    NUM_PORTS-1:0]              ibuf_cfg_integrity_err;
+  logic           [    NUM_PORTS-1:0]              integrity_pulse;
+  logic           [    NUM_PORTS-1:0]              integrity_race;
+  logic           [    NUM_PORTS-1:0]              babble_random;
+  logic           [    NUM_PORTS-1:0]              babble_flag_q;
 
   logic                                            cfg_stat_req;
   logic                                            cfg_stat_write;
@@ -163,6 +167,47 @@ module tb_cfg;
       stat_wdata_held <= cfg_stat_wdata;
       stat_wait  = 0;
       stat_delay = $urandom_range(0, stat_slow ? 12 : 3);
+    end
+  end
+
+  // ==========================================================================
+  // Flag stand-ins for the clear races
+  // ==========================================================================
+  // A race case places a babble detection or an integrity error in one cycle
+  // of an APB write that clears the flag: the cycle in which the write
+  // completes, or its setup cycle, after which the flag reads 1 when the
+  // write completes. The BABBLE stand-in keeps a detection that meets a
+  // clear, as the broadcast unit does.
+  typedef enum logic [1:0] {
+    RACE_OFF,
+    RACE_SETUP,
+    RACE_DONE
+  } race_e;
+
+  race_e                babble_race = RACE_OFF;
+  race_e                error_race = RACE_OFF;
+  logic [NUM_PORTS-1:0] babble_race_mask = '0;
+  logic                 error_race_cycle;
+
+  assign error_race_cycle = psel && pwrite && {paddr[15:2], 2'b00} == 16'h0010 &&
+                            ((error_race == RACE_SETUP && !penable) ||
+                             (error_race == RACE_DONE && penable && pready));
+  assign integrity_race = error_race_cycle ? 10'h040 : '0;
+  assign ibuf_cfg_integrity_err = integrity_pulse | integrity_race;
+  assign bcst_cfg_babble = (babble_race != RACE_OFF) ? babble_flag_q : babble_random;
+
+  always @(posedge clk) begin
+    logic                 race_cycle;
+    logic [NUM_PORTS-1:0] set;
+
+    race_cycle = psel && pwrite && {paddr[15:2], 2'b00} == 16'h0034 &&
+                 ((babble_race == RACE_SETUP && !penable) ||
+                  (babble_race == RACE_DONE && penable && pready));
+    set        = race_cycle ? babble_race_mask : '0;
+    if (babble_race == RACE_OFF) begin
+      babble_flag_q <= '0;
+    end else begin
+      babble_flag_q <= (babble_flag_q & ~cfg_bcst_babble_clear) | set;
     end
   end
 
@@ -642,17 +687,16 @@ module tb_cfg;
 
   // Send and flag-clear pulses of the broadcast registers. The send pulse is
   // expected only in the last cycle of a write to BC_TX2 that completes
-  // without error, and the clear pulse in the cycle after such a write to
-  // BABBLE. In-band commands use the register port only outside APB access
-  // phases, so pulses there are not checked here.
+  // without error, and the clear pulse only in the last cycle of such a write
+  // to BABBLE, so that it meets a detection of that cycle. In-band commands
+  // use the register port only outside APB access phases, so pulses there
+  // are not checked here.
   bit          [15:0] cur_addr;
   bit                 cur_write;
   bit          [31:0] cur_wdata;
   bit          [ 3:0] cur_strb;
   int unsigned        sends_seen = 0;
   int unsigned        clears_seen = 0;
-  bit                 access_before = 1'b0;
-  bit [NUM_PORTS-1:0] exp_clear_before = '0;
 
   always @(negedge clk) begin
     bit                 done;
@@ -667,12 +711,10 @@ module tb_cfg;
       $fatal(1, "BC_TX send pulse %b, expected %b (address %h)", cfg_bcst_send, exp_send,
              cur_addr);
     end
-    if (rst_n && access_before && cfg_bcst_babble_clear !== exp_clear_before) begin
-      $fatal(1, "BABBLE clear %b, expected %b (address %h)", cfg_bcst_babble_clear,
-             exp_clear_before, cur_addr);
+    if (rst_n && psel && penable && cfg_bcst_babble_clear !== exp_clear) begin
+      $fatal(1, "BABBLE clear %b, expected %b (address %h)", cfg_bcst_babble_clear, exp_clear,
+             cur_addr);
     end
-    access_before    = rst_n && psel && penable;
-    exp_clear_before = exp_clear;
     if (exp_send) sends_seen++;
     if (exp_clear != '0) clears_seen++;
   end
@@ -734,7 +776,7 @@ module tb_cfg;
     int unsigned        waited = 0;
 
     // Broadcast unit stand-in, stable for the access
-    bcst_cfg_babble = NUM_PORTS'($urandom());
+    babble_random   = NUM_PORTS'($urandom());
     bcst_cfg_time   = {$urandom(), $urandom()};
     bcst_cfg_rx_msg = {16'($urandom()), $urandom(), $urandom()};
     cur_addr        = addr;
@@ -1348,9 +1390,9 @@ module tb_cfg;
 
   task automatic test_integrity();
     @(posedge clk);
-    ibuf_cfg_integrity_err <= 10'h040;
+    integrity_pulse <= 10'h040;
     @(posedge clk);
-    ibuf_cfg_integrity_err <= '0;
+    integrity_pulse <= '0;
     m_error[5] = 1'b1;
     apb_read_expect(A_ERROR, m_error);
     apb_write(A_ERROR, 32'h20, 1'b0);
@@ -1971,6 +2013,42 @@ module tb_cfg;
     $display("broadcast sends %0d, BABBLE clears %0d", sends_seen, clears_seen);
   endtask
 
+  // A flag set in the cycle in which a clearing write completes stays set,
+  // and a flag that already reads 1 in that cycle is cleared. The race
+  // setting changes at a falling edge, away from the edge at which the
+  // access before it completes.
+  task automatic set_babble_race(race_e race);
+    @(negedge clk);
+    babble_race = race;
+  endtask
+
+  task automatic set_error_race(race_e race);
+    @(negedge clk);
+    error_race = race;
+  endtask
+
+  task automatic test_clear_race();
+    babble_race_mask = 10'h004;
+    set_babble_race(RACE_DONE);
+    apb_write(16'h0034, 32'h0000_03FF, 1'b0);
+    apb_read_expect(16'h0034, 32'h0000_0004);
+    set_babble_race(RACE_SETUP);
+    apb_write(16'h0034, 32'h0000_03FF, 1'b0);
+    apb_read_expect(16'h0034, 32'h0000_0000);
+    set_babble_race(RACE_OFF);
+
+    apb_write(A_ERROR, 32'h7F, 1'b0);
+    set_error_race(RACE_DONE);
+    apb_write(A_ERROR, 32'h7F, 1'b0);
+    set_error_race(RACE_OFF);
+    m_error[5] = 1'b1;
+    apb_read_expect(A_ERROR, 32'h20);
+    set_error_race(RACE_SETUP);
+    apb_write(A_ERROR, 32'h7F, 1'b0);
+    set_error_race(RACE_OFF);
+    apb_read_expect(A_ERROR, 32'h00);
+  endtask
+
   task automatic test_random();
     for (int op = 0; op < RANDOM_OPS; op++) begin
       int unsigned        kind = $urandom_range(0, 99);
@@ -2047,7 +2125,8 @@ module tb_cfg;
     pwdata                 = '0;
     pstrb                  = '0;
     pprot                  = '0;
-    ibuf_cfg_integrity_err = '0;
+    integrity_pulse        = '0;
+    babble_random          = '0;
     model_reset();
 
     repeat (3) @(posedge clk);
@@ -2072,6 +2151,7 @@ module tb_cfg;
     test_reset_in_access();
     test_random();
     test_broadcast_regs();
+    test_clear_race();
 
     if (refused_events != refused_expected) begin
       $fatal(1, "%0d refused packets counted, expected %0d", refused_events, refused_expected);
