@@ -182,6 +182,12 @@ module grm_bcst_chk
         babble_s1 && in_port_s1 == PORT_W'(p)
     ))
     else $error("port %0d flagged as babbling without a detection", p);
+
+    // No clear, however it meets the detection, keeps the bit from setting
+    a_babble_set_wins :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      babble_s1 && in_port_s1 == PORT_W'(p) |=> babble_q[p])
+    else $error("port %0d babble detection lost to a clear", p);
   end
 
   /* verilator lint_on SYNCASYNCNET */

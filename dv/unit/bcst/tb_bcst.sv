@@ -529,6 +529,46 @@ module tb_bcst;
     end
   endtask
 
+  // A message found babbling in cycle t+1 sets its flag, which reads 1 from
+  // cycle t+2. A clear in t+1 meets the detection and leaves the flag set,
+  // and a clear in t+2 takes it.
+  task automatic offer_on(int unsigned port, int unsigned chan);
+    bc_fields_t fields;
+    fields.chan      = 8'(chan);
+    net_seq[chan]    = net_seq[chan] + 8'd1;
+    fields.seq       = net_seq[chan];
+    fields.payload   = {$urandom(), $urandom()};
+    rx_valid[port] <= 1'b1;
+    rx_msg[port]   <= bc_msg_t'(fields);
+    do @(posedge clk); while (!(rx_valid[port] && rx_ready[port]));
+  endtask
+
+  task automatic clear_race();
+    settle();
+    table_cfg[21] <= '{rate: 8'd4, port_mask: '1, enable: 1'b1};
+    clear_flags('1);
+    wait_cycles(2);
+
+    offer_on(3, 21);
+    wait_cycles(10);
+    offer_on(5, 21);
+    clear_flags('1);
+    @(negedge clk);
+    if (babble !== NP'(1) << 5) begin
+      fail($sformatf("clear meeting a detection left BABBLE %b, expected port 5", babble));
+    end
+
+    clear_flags('1);
+    wait_cycles(10);
+    offer_on(6, 21);
+    @(posedge clk);
+    clear_flags(NP'(1) << 6);
+    @(negedge clk);
+    if (babble !== '0) begin
+      fail($sformatf("clear a cycle after a detection left BABBLE %b, expected 0", babble));
+    end
+  endtask
+
   // A stalled codec fills its buffer and loses messages, the others do not
   task automatic stalled_codec();
     settle();
@@ -603,6 +643,7 @@ module tb_bcst;
 
     two_links();
     babbler();
+    clear_race();
     stalled_codec();
 
     // Reset in mid-traffic, then traffic in the first cycle after it
