@@ -15,7 +15,7 @@ module tb_bcst;
   // Clock, reset and the unit
   // ==========================================================================
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -610,6 +610,9 @@ module tb_bcst;
     for (int c = 0; c < NC; c++) net_seq[c] = 8'($urandom());
     for (int p = 0; p < NP; p++) down_left[p] = 0;
 
+    // Reset falls after time 0, so that every asynchronous reset sees an edge
+    // whatever the initial values
+    #1 rst_n = 1'b0;
     wait_cycles(3);
     rst_n <= 1'b1;
     wait_cycles(2);

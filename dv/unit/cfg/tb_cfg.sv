@@ -2117,7 +2117,7 @@ module tb_cfg;
     void'($urandom(seed));
 
     clk                    = 1'b0;
-    rst_n                  = 1'b0;
+    rst_n                  = 1'b1;
     psel                   = 1'b0;
     penable                = 1'b0;
     pwrite                 = 1'b0;
@@ -2129,6 +2129,9 @@ module tb_cfg;
     babble_random          = '0;
     model_reset();
 
+    // Reset falls after time 0, so that every asynchronous reset sees an edge
+    // whatever the initial values
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     if (pready !== 1'b0) $fatal(1, "PREADY high in reset");
     #1 rst_n = 1'b1;
