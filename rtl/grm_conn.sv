@@ -30,7 +30,7 @@ module grm_conn
     input  conn_done_t [NUM_PORTS-1:0]              xsch_conn_done_s7,
     input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_eep_full,
 
-    input close_branch_t [NUM_PORTS-1:0] tmo_conn_close,
+    input sink_close_t   [NUM_PORTS-1:0] tmo_conn_close,
     input src_abort_t    [NUM_PORTS-1:0] tmo_conn_abort,
 
     output logic         [NUM_PORTS-1:0][NUM_VCS-1:0] conn_ibuf_cut,

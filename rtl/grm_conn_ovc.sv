@@ -17,7 +17,7 @@ module grm_conn_ovc
     input logic          [  NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4,
     input conn_t         [  NUM_PORTS-1:0][NUM_VCS-1:0] cur_q,
     input release_t      [  NUM_PORTS-1:0]              xsch_conn_release_s7,
-    input close_branch_t [  NUM_PORTS-1:0]              tmo_conn_close,
+    input sink_close_t   [  NUM_PORTS-1:0]              tmo_conn_close,
     input src_abort_t    [  NUM_PORTS-1:0]              tmo_conn_abort,
 
     output ovc_set_t                                             release_set,
@@ -36,11 +36,15 @@ module grm_conn_ovc
   ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0]                owner_d;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio_d;
 
+  // A close of an owed second word ends a packet that has released its
+  // output VC already, so only a close of the owner's own word is taken
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
+      logic owner_closed;
+      owner_closed   = tmo_conn_close[q].valid && !tmo_conn_close[q].second;
       release_set[q] = xsch_conn_release_s7[q].valid ? vc_onehot(xsch_conn_release_s7[q].out_vc) :
                        '0;
-      close_set[q]   = tmo_conn_close[q].valid ? vc_onehot(tmo_conn_close[q].out_vc) : '0;
+      close_set[q]   = owner_closed ? vc_onehot(tmo_conn_close[q].out_vc) : '0;
     end
 
     // An aborted input VC ends every branch of its current packet. An abort
@@ -61,8 +65,9 @@ module grm_conn_ovc
   // ==========================================================================
   // Next owner of every output VC
   // ==========================================================================
-  // A tail release, a sink-stall close or a source abort ends the current
-  // use of an output VC, and a port going down ends every use.
+  // A tail release, a sink-stall close of the owner's word or a source
+  // abort ends the current use of an output VC, and a port going down ends
+  // every use.
   //
   // A hand-over at the lookup result takes an output VC that its port
   // already owns, and an acceptance takes one granted to its port, so the

@@ -23,6 +23,17 @@ package grm_sched_pkg;
   typedef logic [CHARGE_W-1:0] charge_t;
 
   // --------------------------------------------------------------------------
+  // Sink-stall close of one output port
+  // --------------------------------------------------------------------------
+  // second: the output VC owed the second word of a deleted tail, so only
+  // that tail's branch is closed and the owner keeps the output VC
+  typedef struct packed {
+    logic            valid;
+    logic            second;
+    logic [VC_W-1:0] out_vc;
+  } sink_close_t;
+
+  // --------------------------------------------------------------------------
   // Connection state
   // --------------------------------------------------------------------------
   // Lookup result waiting for output VCs, or granted and waiting for the

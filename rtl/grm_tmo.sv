@@ -4,6 +4,7 @@
 
 module grm_tmo
   import grm_pkg::*;
+  import grm_sched_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -13,20 +14,22 @@ module grm_tmo
     // Run conditions, per input VC and per output VC
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_second,
 
     // Input buffers being flushed after an integrity error
     input logic [NUM_PORTS-1:0] ibuf_tmo_flush,
 
     // Sink-stall closes per output port, source-stall aborts per input port
-    output close_branch_t [NUM_PORTS-1:0] tmo_xsch_close,
-    output close_branch_t [NUM_PORTS-1:0] tmo_conn_close,
-    output src_abort_t    [NUM_PORTS-1:0] tmo_xsch_abort,
-    output src_abort_t    [NUM_PORTS-1:0] tmo_conn_abort
+    output sink_close_t [NUM_PORTS-1:0] tmo_xsch_close,
+    output sink_close_t [NUM_PORTS-1:0] tmo_conn_close,
+    output src_abort_t  [NUM_PORTS-1:0] tmo_xsch_abort,
+    output src_abort_t  [NUM_PORTS-1:0] tmo_conn_abort
 );
 
   typedef logic [TIMEOUT_W-1:0] limit_t;
 
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] src_want;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_live;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_want;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] src_fire;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] src_served;
@@ -54,7 +57,14 @@ module grm_tmo
     // ========================================================================
     // Timers
     // ========================================================================
+    // A close of an owed second word leaves the output VC to its owner, whose
+    // wait is timed from the start again. The run of the close's own cycle
+    // was formed before the matcher dropped the word, so it is not counted.
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      assign sink_live[p][v] = xsch_tmo_sink_run[p][v] &&
+                               !(tmo_xsch_close[p].valid && tmo_xsch_close[p].second &&
+                                 tmo_xsch_close[p].out_vc == VC_W'(v));
+
       grm_tmo_timer u_src_timer (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -68,7 +78,7 @@ module grm_tmo
       grm_tmo_timer u_sink_timer (
           .clk      (clk),
           .rst_n    (rst_n),
-          .run      (xsch_tmo_sink_run[p][v]),
+          .run      (sink_live[p][v]),
           .enable   (sink_enable),
           .threshold(sink_threshold),
           .served   (sink_fire[p][v]),
@@ -146,13 +156,14 @@ module grm_tmo
     // The allocator takes the closes and aborts from a copy of the matcher's
     // flops. The copy sits in a module of its own so that synthesis does not
     // merge it back into one driver.
-    close_branch_t close_d;
-    src_abort_t    abort_d;
+    sink_close_t close_d;
+    src_abort_t  abort_d;
 
     always_comb begin
       close_d        = '0;
       abort_d        = '0;
       close_d.valid  = sink_want[p] != '0;
+      close_d.second = (sink_fire[p] & xsch_tmo_sink_second[p]) != '0;
       close_d.out_vc = sink_fire_vc[p];
       abort_d.valid  = ibuf_tmo_flush[p] || src_want[p] != '0;
       abort_d.vc     = ibuf_tmo_flush[p] ? flush_vc_q : src_fire_vc[p];
@@ -169,7 +180,7 @@ module grm_tmo
     end
 
     grm_copy_reg #(
-        .WIDTH($bits(close_branch_t) + $bits(src_abort_t))
+        .WIDTH($bits(sink_close_t) + $bits(src_abort_t))
     ) u_conn_copy (
         .clk        (clk),
         .rst_n      (rst_n),

@@ -4,6 +4,7 @@
 
 module grm_top
   import grm_pkg::*;
+  import grm_sched_pkg::*;
 (
   input  logic                                   clk,
   input  logic                                   rst_n,
@@ -318,24 +319,26 @@ module grm_top
   // ==========================================================================
   // Stall timers
   // ==========================================================================
-  logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run;
-  logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run;
-  close_branch_t [NUM_PORTS-1:0]              tmo_conn_close;
-  close_branch_t [NUM_PORTS-1:0]              tmo_xsch_close;
-  src_abort_t    [NUM_PORTS-1:0]              tmo_conn_abort;
-  src_abort_t    [NUM_PORTS-1:0]              tmo_xsch_abort;
+  logic        [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run;
+  logic        [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run;
+  logic        [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_second;
+  sink_close_t [NUM_PORTS-1:0]              tmo_conn_close;
+  sink_close_t [NUM_PORTS-1:0]              tmo_xsch_close;
+  src_abort_t  [NUM_PORTS-1:0]              tmo_conn_abort;
+  src_abort_t  [NUM_PORTS-1:0]              tmo_xsch_abort;
 
   grm_tmo u_tmo (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .cfg_tmo_timeout  (cfg_timeout),
-      .xsch_tmo_src_run (xsch_tmo_src_run),
-      .xsch_tmo_sink_run(xsch_tmo_sink_run),
-      .ibuf_tmo_flush   (ibuf_tmo_flush),
-      .tmo_xsch_close   (tmo_xsch_close),
-      .tmo_conn_close   (tmo_conn_close),
-      .tmo_xsch_abort   (tmo_xsch_abort),
-      .tmo_conn_abort   (tmo_conn_abort)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .cfg_tmo_timeout     (cfg_timeout),
+      .xsch_tmo_src_run    (xsch_tmo_src_run),
+      .xsch_tmo_sink_run   (xsch_tmo_sink_run),
+      .xsch_tmo_sink_second(xsch_tmo_sink_second),
+      .ibuf_tmo_flush      (ibuf_tmo_flush),
+      .tmo_xsch_close      (tmo_xsch_close),
+      .tmo_conn_close      (tmo_conn_close),
+      .tmo_xsch_abort      (tmo_xsch_abort),
+      .tmo_conn_abort      (tmo_conn_abort)
   );
 
   port_events_t [NUM_PORTS-1:0] conn_stat_events;
@@ -404,7 +407,8 @@ module grm_top
     .xsch_conn_eep_full  (xsch_conn_eep_full),
     .xsch_xbar_grant_s7  (xsch_xbar_grant_s7),
     .xsch_tmo_src_run    (xsch_tmo_src_run),
-    .xsch_tmo_sink_run   (xsch_tmo_sink_run)
+    .xsch_tmo_sink_run   (xsch_tmo_sink_run),
+    .xsch_tmo_sink_second(xsch_tmo_sink_second)
   );
 
   grm_xbar u_xbar (

@@ -17,7 +17,7 @@ module grm_xsch
     input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                codec_xsch_credit,
     input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                txp_xsch_credit_return,
     input logic          [NUM_PORTS-1:0]                               port_up,
-    input close_branch_t [NUM_PORTS-1:0]                               tmo_xsch_close,
+    input sink_close_t   [NUM_PORTS-1:0]                               tmo_xsch_close,
     input src_abort_t    [NUM_PORTS-1:0]                               tmo_xsch_abort,
 
     output rd_launch_t [NUM_PORTS-1:0]              xsch_ibuf_rd_s6,
@@ -27,7 +27,8 @@ module grm_xsch
     output logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_eep_full,
     output out_grant_t [NUM_PORTS-1:0]              xsch_xbar_grant_s7,
     output logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run,
-    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run
+    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run,
+    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_second
 );
 
   // ==========================================================================
@@ -127,7 +128,7 @@ module grm_xsch
   logic       [NUM_PORTS-1:0] paid_valid;
   logic       [  NUM_VCS-1:0] close_vc      [NUM_PORTS];
   logic       [  NUM_VCS-1:0] sink_close    [NUM_PORTS];
-  logic       [  NUM_VCS-1:0] named         [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] sink_second_d [NUM_PORTS];
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_credit
     grm_xsch_credit u_credit (
@@ -145,7 +146,6 @@ module grm_xsch
         .paid_vc       (pay_final_q[j].out_vc),
         .close_vc      (close_vc[j]),
         .sink_close_vc (sink_close[j]),
-        .owner_named   (named[j]),
         .ovc_ge1       (ovc_ge1[j]),
         .ovc_ge2       (ovc_ge2[j]),
         .ovc_ge3       (ovc_ge3[j]),
@@ -157,15 +157,19 @@ module grm_xsch
   end
 
   // Closes owe EEPs: a sink close on its output VC, an abort on every branch
-  // of the input VC's packet that is still up. Both terms of each output VC
-  // are reduced as trees, because they gather over every input port and VC.
-  // In the cycle of its VC's done the connection still names the packet that
+  // of the input VC's packet that is still up. The abort term of each output
+  // VC is reduced as a tree, because it gathers over every input port. In
+  // the cycle of its VC's done the connection still names the packet that
   // has just ended, whose branches are all released, so an abort then owes
   // nothing. A flush aborts its VCs in turn and can land there.
+  //
+  // A sink close of an owed second word ends only the packet of that word,
+  // which has released the output VC already, so it leaves the owner alone.
+  // The word stops running the timer in the cycle of its close.
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_close
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
-      logic [          NUM_PORTS-1:0] aborts;
-      logic [NUM_PORTS*NUM_VCS-1:0] owners;
+      logic [NUM_PORTS-1:0] aborts;
+      logic                 second_close;
 
       always_comb begin
         for (int i = 0; i < NUM_PORTS; i++) begin
@@ -175,16 +179,13 @@ module grm_xsch
           aborted   = conn[i][tmo_xsch_abort[i].vc];
           aborts[i] = (tmo_xsch_abort[i].valid && !done_vc[i][tmo_xsch_abort[i].vc]) &&
                       aborted.valid && aborted.branches[j] && aborted.out_vc[j] == VC_W'(w);
-          for (int v = 0; v < NUM_VCS; v++) begin
-            owners[i*NUM_VCS+v] = conn[i][v].valid && conn[i][v].branches[j] &&
-                                  conn[i][v].out_vc[j] == VC_W'(w);
-          end
         end
       end
 
-      assign sink_close[j][w] = tmo_xsch_close[j].valid && tmo_xsch_close[j].out_vc == VC_W'(w);
-      assign close_vc[j][w]   = sink_close[j][w] || (port_up[j] && aborts != '0);
-      assign named[j][w]      = owners != '0;
+      assign sink_close[j][w]    = tmo_xsch_close[j].valid && tmo_xsch_close[j].out_vc == VC_W'(w);
+      assign second_close        = sink_close[j][w] && tmo_xsch_close[j].second;
+      assign close_vc[j][w]      = sink_close[j][w] || (port_up[j] && aborts != '0);
+      assign sink_second_d[j][w] = second_starved[j][w] && !second_close;
     end
   end
 
@@ -631,7 +632,7 @@ module grm_xsch
       for (int w = 0; w < NUM_VCS; w++) begin
         logic [NUM_PORTS-1:0] column;
         for (int i = 0; i < NUM_PORTS; i++) column[i] = starved[i][j][w];
-        sink_run_d[j][w] = (second_starved[j][w] || column != '0) && port_up[j] &&
+        sink_run_d[j][w] = (sink_second_d[j][w] || column != '0) && port_up[j] &&
                            !codec_xsch_credit[j][w] && !txp_xsch_credit_return[j][w];
       end
     end
@@ -672,6 +673,7 @@ module grm_xsch
         xsch_conn_eep_full[i]   <= '0;
         xsch_tmo_src_run[i]     <= '0;
         xsch_tmo_sink_run[i]    <= '0;
+        xsch_tmo_sink_second[i] <= '0;
       end
     end else begin
       served_q    <= served_d;
@@ -696,6 +698,7 @@ module grm_xsch
         xsch_conn_eep_full[i]   <= eep_full[i];
         xsch_tmo_src_run[i]     <= src_run_d[i];
         xsch_tmo_sink_run[i]    <= sink_run_d[i];
+        xsch_tmo_sink_second[i] <= sink_second_d[i];
       end
     end
   end

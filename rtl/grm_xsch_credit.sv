@@ -25,7 +25,6 @@ module grm_xsch_credit
     // Closes of this cycle
     input logic [NUM_VCS-1:0] close_vc,
     input logic [NUM_VCS-1:0] sink_close_vc,
-    input logic [NUM_VCS-1:0] owner_named,
 
     output logic [NUM_VCS-1:0] ovc_ge1,
     output logic [NUM_VCS-1:0] ovc_ge2,
@@ -103,8 +102,7 @@ module grm_xsch_credit
   // ==========================================================================
   // Every close owes an EEP, which takes a credit when it is paid. A sink
   // close that meets a second word owed drops it and ends that packet with
-  // its EEP, and owes one more when it also cuts the new owner of the
-  // output VC.
+  // its EEP, and the new owner of the output VC keeps it.
   //
   // The count moves by at most two either way in a cycle. The moved counts
   // and the thresholds are prepared from the register, and the commit only
@@ -141,8 +139,7 @@ module grm_xsch_credit
         endcase
       end
 
-      eep_count_d[w] = eep_count_q[w] + eep_cnt_t'(close_vc[w]) +
-                       eep_cnt_t'(dropping && owner_named[w]) -
+      eep_count_d[w] = eep_count_q[w] + eep_cnt_t'(close_vc[w]) -
                        eep_cnt_t'(paying && !paid_second);
 
       second_owed_d[w] = second_owed_q[w];

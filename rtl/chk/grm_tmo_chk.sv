@@ -4,20 +4,21 @@
 
 module grm_tmo_chk
   import grm_pkg::*;
+  import grm_sched_pkg::*;
 (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run,
-    input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run,
-    input logic          [NUM_PORTS-1:0]              ibuf_tmo_flush,
-    input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] src_want,
-    input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] sink_want,
-    input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] src_fire,
-    input logic          [NUM_PORTS-1:0][NUM_VCS-1:0] sink_fire,
-    input close_branch_t [NUM_PORTS-1:0]              tmo_xsch_close,
-    input close_branch_t [NUM_PORTS-1:0]              tmo_conn_close,
-    input src_abort_t    [NUM_PORTS-1:0]              tmo_xsch_abort,
-    input src_abort_t    [NUM_PORTS-1:0]              tmo_conn_abort
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic        [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run,
+    input logic        [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run,
+    input logic        [NUM_PORTS-1:0]              ibuf_tmo_flush,
+    input logic        [NUM_PORTS-1:0][NUM_VCS-1:0] src_want,
+    input logic        [NUM_PORTS-1:0][NUM_VCS-1:0] sink_want,
+    input logic        [NUM_PORTS-1:0][NUM_VCS-1:0] src_fire,
+    input logic        [NUM_PORTS-1:0][NUM_VCS-1:0] sink_fire,
+    input sink_close_t [NUM_PORTS-1:0]              tmo_xsch_close,
+    input sink_close_t [NUM_PORTS-1:0]              tmo_conn_close,
+    input src_abort_t  [NUM_PORTS-1:0]              tmo_xsch_abort,
+    input src_abort_t  [NUM_PORTS-1:0]              tmo_conn_abort
 );
 
   localparam int unsigned WAIT_W = $clog2(NUM_VCS + 1);
@@ -94,6 +95,7 @@ module grm_tmo_chk
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       logic              close_now;
+      logic              second_now;
       logic              abort_now;
       logic              closed_q;
       logic              aborted_q;
@@ -101,11 +103,13 @@ module grm_tmo_chk
       logic [WAIT_W-1:0] sink_wait_q;
 
       assign close_now = tmo_xsch_close[p].valid && tmo_xsch_close[p].out_vc == VC_W'(v);
+      assign second_now = close_now && tmo_xsch_close[p].second;
       assign abort_now = tmo_xsch_abort[p].valid && tmo_xsch_abort[p].vc == VC_W'(v) &&
           !flush_q[p];
 
       // A timer fires at most once per run, and its expiry waits at most
-      // one turn of the port's round robin
+      // one turn of the port's round robin. A close of an owed second word
+      // starts the timer again for the output VC's owner.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           closed_q    <= 1'b0;
@@ -113,7 +117,7 @@ module grm_tmo_chk
           src_wait_q  <= '0;
           sink_wait_q <= '0;
         end else begin
-          closed_q    <= (closed_q || close_now) && xsch_tmo_sink_run[p][v];
+          closed_q    <= (closed_q || close_now) && !second_now && xsch_tmo_sink_run[p][v];
           aborted_q   <= (aborted_q || abort_now) && xsch_tmo_src_run[p][v];
           src_wait_q  <= src_want[p][v] ? src_wait_q + WAIT_W'(1) : '0;
           sink_wait_q <= sink_want[p][v] ? sink_wait_q + WAIT_W'(1) : '0;
@@ -127,6 +131,10 @@ module grm_tmo_chk
       a_abort_while_running :
       assert property (@(posedge clk) disable iff (!active_q) abort_now |-> src_run_q[p][v])
       else $error("port %0d: abort of input VC %0d whose timer was not running", p, v);
+
+      a_second_restart :
+      assert property (@(posedge clk) disable iff (!active_q) second_now |-> !sink_want[p][v])
+      else $error("port %0d: output VC %0d expired in the cycle of its second-word close", p, v);
 
       a_close_once :
       assert property (@(posedge clk) disable iff (!active_q) close_now |-> !closed_q)

@@ -21,7 +21,7 @@ module grm_xsch_chk
     input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                codec_xsch_credit,
     input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                txp_xsch_credit_return,
     input logic          [NUM_PORTS-1:0]                               port_up,
-    input close_branch_t [NUM_PORTS-1:0]                               tmo_xsch_close,
+    input sink_close_t   [NUM_PORTS-1:0]                               tmo_xsch_close,
     input rd_launch_t    [NUM_PORTS-1:0]                               xsch_ibuf_rd_s6,
     input rd_commit_t    [NUM_PORTS-1:0]                               xsch_ibuf_commit_s7,
     input release_t      [NUM_PORTS-1:0]                               xsch_conn_release_s7,

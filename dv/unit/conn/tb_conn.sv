@@ -29,7 +29,7 @@ module tb_conn;
   conn_done_t    [P-1:0]                  done_s7;
   logic          [P-1:0][V-1:0]           eep_full;
   logic          [P-1:0]                  flush;
-  close_branch_t [P-1:0]                  close;
+  sink_close_t   [P-1:0]                  close;
   src_abort_t    [P-1:0]                  abort;
   port_events_t  [P-1:0]                  events;
   vn_inv_entry_t [P-1:0][NUM_VNS-1:0]     vn_inv;
@@ -517,6 +517,7 @@ module tb_conn;
             if (cur_id[p][v] != -1 && !done_sent[p][v] && !expect_spill[p][v] &&
                 cur_active[p][v][q]) begin
               close[q].valid  = 1'b1;
+              close[q].second = 1'b0;
               close[q].out_vc = VC_W'(inv[q][vn_of[p][v]]);
               cut_branch(p, v, q);
             end

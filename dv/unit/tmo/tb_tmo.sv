@@ -4,6 +4,7 @@
 
 module tb_tmo;
   import grm_pkg::*;
+  import grm_sched_pkg::*;
 
   localparam int unsigned RANDOM_CYCLES = 300_000;
   localparam int unsigned NUM_KINDS = 2;
@@ -26,23 +27,25 @@ module tb_tmo;
   timeout_entry_t [NUM_PORTS-1:0]        cfg_tmo_timeout;
   logic           [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run;
   logic           [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run;
+  logic           [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_second;
   logic           [NUM_PORTS-1:0]        ibuf_tmo_flush;
-  close_branch_t  [NUM_PORTS-1:0]        tmo_xsch_close;
-  close_branch_t  [NUM_PORTS-1:0]        tmo_conn_close;
+  sink_close_t    [NUM_PORTS-1:0]        tmo_xsch_close;
+  sink_close_t    [NUM_PORTS-1:0]        tmo_conn_close;
   src_abort_t     [NUM_PORTS-1:0]        tmo_xsch_abort;
   src_abort_t     [NUM_PORTS-1:0]        tmo_conn_abort;
 
   grm_tmo u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_tmo_timeout  (cfg_tmo_timeout),
-      .xsch_tmo_src_run (xsch_tmo_src_run),
-      .xsch_tmo_sink_run(xsch_tmo_sink_run),
-      .ibuf_tmo_flush   (ibuf_tmo_flush),
-      .tmo_xsch_close   (tmo_xsch_close),
-      .tmo_conn_close   (tmo_conn_close),
-      .tmo_xsch_abort   (tmo_xsch_abort),
-      .tmo_conn_abort   (tmo_conn_abort)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_tmo_timeout     (cfg_tmo_timeout),
+      .xsch_tmo_src_run    (xsch_tmo_src_run),
+      .xsch_tmo_sink_run   (xsch_tmo_sink_run),
+      .xsch_tmo_sink_second(xsch_tmo_sink_second),
+      .ibuf_tmo_flush      (ibuf_tmo_flush),
+      .tmo_xsch_close      (tmo_xsch_close),
+      .tmo_conn_close      (tmo_conn_close),
+      .tmo_xsch_abort      (tmo_xsch_abort),
+      .tmo_conn_abort      (tmo_conn_abort)
   );
 
   initial clk = 1'b0;
@@ -54,9 +57,13 @@ module tb_tmo;
   // A timer counts the consecutive cycles in which it runs, this one
   // included, and expires once in a run when that count reaches its live
   // limit. Its expiry must leave the port within NUM_VCS cycles unless the
-  // run ends first, and nothing leaves that has not expired.
+  // run ends first, and nothing leaves that has not expired. A sink close
+  // tells whether its output VC owed a second word in the cycle it left,
+  // and such a close starts the timer again from the cycle after it.
   int unsigned limit      [NUM_KINDS][NUM_PORTS];
   bit          run        [NUM_KINDS][NUM_PORTS][NUM_VCS];
+  bit          second     [NUM_PORTS][NUM_VCS];
+  bit          restart    [NUM_PORTS][NUM_VCS];
   longint      count      [NUM_KINDS][NUM_PORTS][NUM_VCS];
   bit          fired      [NUM_KINDS][NUM_PORTS][NUM_VCS];
   bit          pending    [NUM_KINDS][NUM_PORTS][NUM_VCS];
@@ -82,6 +89,7 @@ module tb_tmo;
   int unsigned count_resets;
   int unsigned count_flushes;
   int unsigned count_flush_served;
+  int unsigned count_second;
   int unsigned latency_hist   [NUM_VCS+1];
 
   task automatic fail(input string message);
@@ -121,12 +129,30 @@ module tb_tmo;
     count_served++;
   endtask
 
+  // The matcher drops an owed second word at its close, and the output VC's
+  // owner may go on waiting
+  task automatic check_second(input int unsigned p);
+    int unsigned v;
+    if (!tmo_xsch_close[p].valid) return;
+    v = tmo_xsch_close[p].out_vc;
+    if (tmo_xsch_close[p].second != xsch_tmo_sink_second[p][v]) begin
+      fail($sformatf("port %0d: close of VC %0d marked second %0d, expected %0d", p, v,
+                     tmo_xsch_close[p].second, xsch_tmo_sink_second[p][v]));
+    end
+    if (tmo_xsch_close[p].second) begin
+      restart[p][v] = 1'b1;
+      second[p][v]  = 1'b0;
+      count_second++;
+    end
+  endtask
+
   task automatic check_outputs();
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (tmo_conn_close[p] !== tmo_xsch_close[p]) fail("the two close outputs differ");
       if (tmo_conn_abort[p] !== tmo_xsch_abort[p]) fail("the two abort outputs differ");
       if ($isunknown({tmo_xsch_close[p], tmo_xsch_abort[p]})) fail("unknown output");
       check_output(KIND_SINK, p, tmo_xsch_close[p].valid, tmo_xsch_close[p].out_vc);
+      check_second(p);
       if (flush_out[p]) begin
         if (!tmo_xsch_abort[p].valid || int'(tmo_xsch_abort[p].vc) != flush_vc[p]) begin
           fail($sformatf("port %0d: flush abort %p, expected VC %0d", p, tmo_xsch_abort[p],
@@ -153,7 +179,7 @@ module tb_tmo;
     for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         for (int unsigned v = 0; v < NUM_VCS; v++) begin
-          if (run[kind][p][v]) begin
+          if (run[kind][p][v] && !(kind == KIND_SINK && restart[p][v])) begin
             count[kind][p][v]++;
             if (!fired[kind][p][v] && limit[kind][p] != 0 && count[kind][p][v] >= limit[kind][p])
             begin
@@ -170,6 +196,9 @@ module tb_tmo;
           end
         end
       end
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) restart[p][v] = 1'b0;
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       flush_out[p] = flush_left[p] > 0;
@@ -214,10 +243,15 @@ module tb_tmo;
           end else if (run[kind][p][v]) begin
             run[kind][p][v]     = 1'b0;
             stretch[kind][p][v] = $urandom_range(3) == 0 ? 0 : $urandom_range(6);
+            if (kind == KIND_SINK) second[p][v] = 1'b0;
           end else begin
             run[kind][p][v]     = 1'b1;
             stretch[kind][p][v] = $urandom_range(span + 12, span > 3 ? span - 3 : 0);
             if ($urandom_range(7) == 0) stretch[kind][p][v] = $urandom_range(4 * span);
+
+            // A third of the sink runs are for an owed second word, and the
+            // run may go on for the owner once the close has dropped it
+            if (kind == KIND_SINK) second[p][v] = $urandom_range(2) == 0;
           end
         end
       end
@@ -256,6 +290,7 @@ module tb_tmo;
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
         xsch_tmo_src_run[p][v]  = run[KIND_SRC][p][v];
         xsch_tmo_sink_run[p][v] = run[KIND_SINK][p][v];
+        xsch_tmo_sink_second[p][v] = second[p][v];
       end
     end
   endtask
@@ -360,6 +395,27 @@ module tb_tmo;
     repeat (NUM_VCS + 2) step();
   endtask
 
+  // A close of an owed second word leaves the output VC to an owner that
+  // goes on waiting. The timer starts again and closes the owner's word one
+  // limit later, after which it stays quiet for the rest of the run.
+  task automatic directed_second();
+    int unsigned served_before;
+    int unsigned second_before;
+    all_idle();
+    limit[KIND_SINK][2]  = 5;
+    run[KIND_SINK][2][4] = 1'b1;
+    second[2][4]         = 1'b1;
+    served_before = count_served;
+    second_before = count_second;
+    repeat (200) step();
+    if (count_served - served_before != 2 || count_second - second_before != 1) begin
+      fail($sformatf("second word: %0d closes, %0d of them second, expected 2 and 1",
+                     count_served - served_before, count_second - second_before));
+    end
+    all_idle();
+    repeat (NUM_VCS + 2) step();
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -378,6 +434,7 @@ module tb_tmo;
     count_resets = 0;
     count_flushes = 0;
     count_flush_served = 0;
+    count_second = 0;
     latency_hist = '{default: 0};
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       flush_left[p] = 0;
@@ -398,6 +455,7 @@ module tb_tmo;
 
     directed_edges();
     directed_saturation();
+    directed_second();
 
     random_on = 1'b1;
     while (cycle < SATURATE_CYCLES + RANDOM_CYCLES) begin
@@ -414,13 +472,15 @@ module tb_tmo;
              count_commits, count_resets, seed);
     $display("tb_tmo: %0d flushes, %0d source expiries served by a flush", count_flushes,
              count_flush_served);
+    $display("tb_tmo: %0d closes of an owed second word", count_second);
     for (int unsigned latency = 1; latency <= NUM_VCS; latency++) begin
       $display("tb_tmo: latency %0d cycles: %0d", latency, latency_hist[latency]);
     end
     if (count_served + count_dropped + count_flush_served != count_expired)
       fail("expiries unaccounted for");
     if (count_storms == 0 || count_dropped == 0 || count_commits == 0 || count_resets == 0 ||
-        latency_hist[NUM_VCS] == 0 || count_flushes == 0 || count_flush_served == 0) begin
+        latency_hist[NUM_VCS] == 0 || count_flushes == 0 || count_flush_served == 0 ||
+        count_second == 0) begin
       fail("a case was never exercised");
     end
     $display("TEST PASSED");

@@ -38,7 +38,7 @@ module tb_xsch;
   logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                codec_xsch_credit;
   logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                txp_xsch_credit_return;
   logic          [NUM_PORTS-1:0]                               port_up;
-  close_branch_t [NUM_PORTS-1:0]                               tmo_xsch_close;
+  sink_close_t   [NUM_PORTS-1:0]                               tmo_xsch_close;
   src_abort_t    [NUM_PORTS-1:0]                               tmo_xsch_abort;
   rd_launch_t    [NUM_PORTS-1:0]                               xsch_ibuf_rd_s6;
   rd_commit_t    [NUM_PORTS-1:0]                               xsch_ibuf_commit_s7;
@@ -48,6 +48,7 @@ module tb_xsch;
   out_grant_t    [NUM_PORTS-1:0]                               xsch_xbar_grant_s7;
   logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                xsch_tmo_src_run;
   logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                xsch_tmo_sink_run;
+  logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                xsch_tmo_sink_second;
 
   grm_xsch u_dut (
       .clk                   (clk),
@@ -69,7 +70,8 @@ module tb_xsch;
       .xsch_conn_eep_full    (xsch_conn_eep_full),
       .xsch_xbar_grant_s7    (xsch_xbar_grant_s7),
       .xsch_tmo_src_run      (xsch_tmo_src_run),
-      .xsch_tmo_sink_run     (xsch_tmo_sink_run)
+      .xsch_tmo_sink_run     (xsch_tmo_sink_run),
+      .xsch_tmo_sink_second  (xsch_tmo_sink_second)
   );
 
   initial clk = 1'b0;
@@ -85,7 +87,7 @@ module tb_xsch;
   logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                credit_d;
   logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                return_d;
   logic          [NUM_PORTS-1:0]                               port_up_d;
-  close_branch_t [NUM_PORTS-1:0]                               close_d;
+  sink_close_t   [NUM_PORTS-1:0]                               close_d;
   src_abort_t    [NUM_PORTS-1:0]                               abort_d;
 
   always @(posedge clk) begin
@@ -170,7 +172,6 @@ module tb_xsch;
   int          stream_source [NUM_PORTS][NUM_VCS];
   int          second_owed   [NUM_PORTS][NUM_VCS];
   int          eep_owed      [NUM_PORTS][NUM_VCS];
-  int          eep_optional  [NUM_PORTS][NUM_VCS];
 
   // Read launches and commits of the last cycles, by cycle modulo four
   rd_launch_t  read_hist     [4][NUM_PORTS];
@@ -266,7 +267,6 @@ module tb_xsch;
   int          count_returns;
   int          count_late_done;
   int          count_second_drop;
-  int          count_optional_eeps;
   int          count_close_free;
   int          count_straight;
   int          count_del_tail     [3];
@@ -485,7 +485,6 @@ module tb_xsch;
       end
       stream_open[port][out_vc]   = 1'b1;
       stream_source[port][out_vc] = source;
-      eep_optional[port][out_vc]  = 0;
     end else if (!stream_open[port][out_vc] || stream_source[port][out_vc] != source) begin
       fail($sformatf("word %0d of (%0d,%0d) on output VC (%0d,%0d) interleaves another packet",
                      index, in_port, in_vc, port, out_vc));
@@ -563,18 +562,13 @@ module tb_xsch;
           count_seconds++;
         end
         SLOT_EEP: begin
-          if (eep_owed[port][out_vc] == 0 && eep_optional[port][out_vc] == 0) begin
+          if (eep_owed[port][out_vc] == 0) begin
             fail($sformatf("EEP on output VC (%0d,%0d), none owed", port, out_vc));
           end
           if (second_owed[port][out_vc] > 0) begin
             fail($sformatf("EEP on output VC (%0d,%0d) ahead of a second word", port, out_vc));
           end
-          if (eep_owed[port][out_vc] > 0) begin
-            eep_owed[port][out_vc]--;
-          end else begin
-            eep_optional[port][out_vc]--;
-            count_optional_eeps++;
-          end
+          eep_owed[port][out_vc]--;
           stream_open[port][out_vc] = 1'b0;
           take_credit(port, out_vc, 1, "EEP");
           count_eeps++;
@@ -822,15 +816,23 @@ module tb_xsch;
         $display("%0d close of (%0d,%0d) owned by %0d", cycle, port, out_vc, holder);
       end
 
-      // The output drops the residue of a deleted tail when its VC closes,
-      // so an owed second word is discarded and the close's EEP ends its
-      // packet. The matcher sends one more EEP in some of these cases, so a
-      // second EEP is accepted until the next owner's head. A close owes
-      // its EEP whether or not the VC has an owner.
-      if (second_owed[port][out_vc] > 0) begin
+      // A close of an owed second word discards it, and the close's EEP ends
+      // its packet. The output VC's owner keeps it, and its words follow the
+      // EEP. A close of the owner's word never meets an owed second word. A
+      // close owes its EEP whether or not the VC has an owner.
+      if (tmo_xsch_close[port].second) begin
+        if (second_owed[port][out_vc] == 0) begin
+          fail($sformatf("close of an owed second word on output VC (%0d,%0d), none owed", port,
+                         out_vc));
+        end
         second_owed[port][out_vc] = 0;
-        eep_optional[port][out_vc]++;
+        eep_owed[port][out_vc]++;
         count_second_drop++;
+        continue;
+      end
+      if (second_owed[port][out_vc] > 0) begin
+        fail($sformatf("close of the owner's word on output VC (%0d,%0d) owing a second word",
+                       port, out_vc));
       end
       if (holder < 0) begin
         eep_owed[port][out_vc]++;
@@ -901,7 +903,6 @@ module tb_xsch;
         stream_open[port][vc]   = 1'b0;
         second_owed[port][vc]   = 0;
         eep_owed[port][vc]      = 0;
-        eep_optional[port][vc]  = 0;
         returnable[port][vc]    = 0;
       end
     end
@@ -1059,7 +1060,11 @@ module tb_xsch;
       close_d[port] = '0;
       abort_d[port] = '0;
       for (int vc = 0; vc < vc_count; vc++) begin
-        if (xsch_tmo_sink_run[port][vc] && port_up[port]) begin
+        logic restart;
+        // A close of an owed second word starts the timer again
+        restart = tmo_xsch_close[port].valid && tmo_xsch_close[port].second &&
+                  int'(tmo_xsch_close[port].out_vc) == vc;
+        if (xsch_tmo_sink_run[port][vc] && port_up[port] && !restart) begin
           sink_count[port][vc]++;
           if (sink_limit > 0 && sink_count[port][vc] == sink_limit) sink_pending[port][vc] = 1;
         end else begin
@@ -1076,7 +1081,8 @@ module tb_xsch;
       end
       for (int vc = 0; vc < vc_count; vc++) begin
         if (sink_pending[port][vc] && !close_d[port].valid) begin
-          close_d[port]          = '{valid: 1'b1, out_vc: VC_W'(vc)};
+          close_d[port]          = '{valid: 1'b1, second: xsch_tmo_sink_second[port][vc],
+                                     out_vc: VC_W'(vc)};
           sink_pending[port][vc] = 1'b0;
         end
         if (src_pending[port][vc] && !abort_d[port].valid) begin
@@ -1122,7 +1128,7 @@ module tb_xsch;
       unique case (kind)
         0: begin
           if (close_d[out].valid) continue;
-          close_d[out] = '{valid: 1'b1, out_vc: grant.out_vc[out]};
+          close_d[out] = '{valid: 1'b1, second: 1'b0, out_vc: grant.out_vc[out]};
         end
         1: begin
           if (abort_d[in_port].valid) continue;
@@ -1183,7 +1189,7 @@ module tb_xsch;
       unique case (kind)
         0: begin
           if (close_d[out].valid) continue;
-          close_d[out] = '{valid: 1'b1, out_vc: rec.out_vc[out]};
+          close_d[out] = '{valid: 1'b1, second: 1'b0, out_vc: rec.out_vc[out]};
         end
         1: begin
           if (abort_d[in_port].valid) continue;
@@ -1517,7 +1523,6 @@ module tb_xsch;
     end
     for (int port = 0; port < port_count; port++) begin
       for (int vc = 0; vc < vc_count; vc++) begin
-        eep_optional[port][vc] = 0;
         if (current[port][vc] >= 0 || upcoming[port][vc] >= 0 || owner[port][vc] >= 0) begin
           fail($sformatf("connection or owner left after the drain at (%0d,%0d)", port, vc));
         end
@@ -1711,7 +1716,6 @@ module tb_xsch;
     count_cancelled = 0;
     count_port_cancel = 0;
     count_stray_cancel = 0;
-    count_optional_eeps = 0;
     count_second_drop = 0;
     count_closes = 0;
     count_aborts = 0;
@@ -1759,7 +1763,6 @@ module tb_xsch;
         stream_source[port][vc] = -1;
         second_owed[port][vc]   = 0;
         eep_owed[port][vc]      = 0;
-        eep_optional[port][vc]  = 0;
         sink_count[port][vc]    = 0;
         sink_pending[port][vc]  = 1'b0;
         src_count[port][vc]     = 0;
@@ -1909,8 +1912,7 @@ module tb_xsch;
              count_closes, count_close_free, count_aborts, count_drops);
     $display("tb_xsch: %0d cancelled reads, %0d more by a late cut or a cut of another VC",
              count_cancelled, count_port_cancel);
-    $display("tb_xsch: %0d reads cancelled with no cut near them, %0d second EEPs after a close",
-             count_stray_cancel, count_optional_eeps);
+    $display("tb_xsch: %0d reads cancelled with no cut near them", count_stray_cancel);
     $display("tb_xsch: %0d late dones, %0d words spilled, %0d second words discarded by a close",
              count_late_done, count_spilled, count_second_drop);
     $display("tb_xsch: %0d reads under a veto, %0d credits returned, seed %0d", count_vetoed,
