@@ -18,8 +18,10 @@ module grm_conn_chk
     input logic       [NUM_PORTS-1:0]                                 commit_now,
     input logic       [NUM_PORTS-1:0]                                 commit_q,
     input logic       [NUM_PORTS-1:0]                                 ibuf_conn_flush,
+    input logic       [NUM_PORTS-1:0]                                 port_up,
     input logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]                  xsch_conn_eep_full,
     input conn_done_t [NUM_PORTS-1:0]                                 xsch_conn_done_s7,
+    input sink_close_t [NUM_PORTS-1:0]                                tmo_conn_close,
     input src_abort_t [NUM_PORTS-1:0]                                 tmo_conn_abort,
     input ovc_set_t                                                   release_set,
     input logic       [NUM_LOOKUPS-1:0]                               res_pass,
@@ -67,6 +69,7 @@ module grm_conn_chk
   logic err_flush_kept;
   logic err_flush_relookup;
   logic err_abort_at_end;
+  logic err_second_owner;
 
   // ==========================================================================
   // Owed EEPs, commit and flush
@@ -152,6 +155,52 @@ module grm_conn_chk
         cover_abort_at_end = 1'b1;
         if ((ovc_decode(ended.branches, ended.out_vc) & ~release_set) != '0) begin
           err_abort_at_end = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sink-stall close of an owed second word
+  // ==========================================================================
+  // The word's packet released the output VC before its close, so the close
+  // leaves the owner in place, whether the owner holds the output VC by its
+  // current or by its next connection. A release, an abort of the owner's
+  // port or the output port going down in that cycle may still end it.
+  ovc_set_t                                          second_kept;
+  ovc_set_t                                          second_kept_q;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0][PORT_W-1:0] second_owner_q;
+
+  always_comb begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        second_kept[q][w] = tmo_conn_close[q].valid && tmo_conn_close[q].second &&
+                            tmo_conn_close[q].out_vc == VC_W'(w) && owner_q[q][w].valid &&
+                            port_up[q] && !release_set[q][w] &&
+                            !tmo_conn_abort[owner_q[q][w].port].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_kept_q  <= '0;
+      second_owner_q <= '0;
+    end else begin
+      second_kept_q <= second_kept;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        for (int w = 0; w < NUM_VCS; w++) second_owner_q[q][w] <= owner_q[q][w].port;
+      end
+    end
+  end
+
+  always_comb begin
+    err_second_owner = 1'b0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        if (second_kept_q[q][w] &&
+            (!owner_q[q][w].valid || owner_q[q][w].port != second_owner_q[q][w])) begin
+          err_second_owner = 1'b1;
         end
       end
     end
@@ -351,6 +400,9 @@ module grm_conn_chk
   a_abort_at_end :
   assert property (@(posedge clk) disable iff (!rst_n) !err_abort_at_end)
   else $error("abort in the done cycle ends an output VC that the tail does not release");
+  a_second_keeps_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_second_owner)
+  else $error("close of an owed second word ends the output VC's owner");
   a_count_room :
   assert property (@(posedge clk) disable iff (!rst_n) !err_count_full)
   else $error("statistics event count full");

@@ -153,6 +153,11 @@ module tb_conn;
   longint      watch_due;
   int          fast_handovers;
 
+  // Sink-stall close of an owed second word to be sent in the next cycle
+  int          second_close_q;
+  int          second_close_w;
+  int          second_closes;
+
   // Abort in the cycle of a packet's end: the VC, its next packet when that
   // is looked up in the same cycle, and the cycle it happened
   int          end_abort_p;
@@ -442,6 +447,16 @@ module tb_conn;
     in_sent    = '0;
     start      = $urandom % V;
 
+    // The packet of an owed second word has released its output VC, so its
+    // close ends nothing the allocator holds
+    if (second_close_q >= 0) begin
+      close[second_close_q].valid  = 1'b1;
+      close[second_close_q].second = 1'b1;
+      close[second_close_q].out_vc = VC_W'(second_close_w);
+      second_close_q = -1;
+      second_closes++;
+    end
+
     for (int p = 0; p < np; p++) begin
       if ($urandom % 4 == 0 || flush[p]) continue;
       for (int i = 0; i < nv; i++) begin
@@ -523,6 +538,18 @@ module tb_conn;
             end
           end
         end
+      end
+    end
+
+    // Sink-stall close of an owed second word, on any output VC
+    if ($urandom % 150 == 0) begin
+      int q;
+      q = $urandom % P;
+      if (!close[q].valid) begin
+        close[q].valid  = 1'b1;
+        close[q].second = 1'b1;
+        close[q].out_vc = VC_W'($urandom % V);
+        second_closes++;
       end
     end
 
@@ -1225,6 +1252,89 @@ module tb_conn;
     if (obs_cut[pb][vb] != cuts_b) fail("abort at end: the waiting packet lost a branch");
   endtask
 
+  // The deleted tail of a packet of <pd,vd> releases output VC <qo,w> and
+  // owes its second word, and the packet of <pn,vn> takes the output VC,
+  // by its current connection or, with a packet of its own still open to
+  // port qh, by a granted next one. The sink-stall close of the second word
+  // closes the deleted tail's branch alone, so the owner keeps the output
+  // VC and loses no branch, and a later packet of <pd,vd> for the output VC
+  // waits until the owner's packet has gone.
+  task automatic case_second_close(bit owner_next);
+    int     n;
+    int     pd, vd, pn, vn;
+    int     qh, qo, w;
+    int     cuts;
+    int     id_owner;
+    int     id_later;
+    string  what;
+    longint t0;
+    n    = 1;
+    pd   = 3;
+    pn   = 4;
+    qh   = 5;
+    qo   = 6;
+    vd   = vc_of(pd, n);
+    vn   = vc_of(pn, n);
+    w    = inv[qo][n];
+    cuts = exp_cut[pn][vn];
+    what = owner_next ? "second close, next owner" : "second close, current owner";
+
+    // Open packet of the owner's input VC
+    hold[pn][vn] = 1'b1;
+    if (owner_next) begin
+      add(pn, n, MODE_SINGLE, P'(1) << qh, 20);
+      wait_connected(pn, vn, 20, what);
+    end
+
+    // The deleted packet holds the output VC while the owner's packet asks
+    // for it, then leaves
+    hold[pd][vd] = 1'b1;
+    add(pd, n, MODE_SINGLE, P'(1) << qo, 2);
+    wait_connected(pd, vd, 20, what);
+    id_owner = next_pkt_id;
+    add(pn, n, MODE_SINGLE, P'(1) << qo, 4);
+    repeat (10) step();
+    hold[pd][vd] = 1'b0;
+    t0 = cycle;
+    while ((owner_next ? next_id[pn][vn] : cur_id[pn][vn]) != id_owner) begin
+      step();
+      if (cycle - t0 > 40) begin
+        fail($sformatf("%s: packet %0d did not take output VC %0d.%0d", what, id_owner, qo, w));
+        break;
+      end
+    end
+
+    // The close of the second word arrives a few cycles later
+    repeat (4) step();
+    second_close_q = qo;
+    second_close_w = w;
+    repeat (3) step();
+    if (holder[qo][w] != pn * V + vn) begin
+      fail($sformatf("%s: model lost the owner of %0d.%0d", what, qo, w));
+    end
+    if ((owner_next ? next_id[pn][vn] : cur_id[pn][vn]) != id_owner) begin
+      fail($sformatf("%s: %0d.%0d lost packet %0d", what, pn, vn, id_owner));
+    end
+
+    // A later packet for the output VC waits for the owner
+    id_later = next_pkt_id;
+    add(pd, n, MODE_SINGLE, P'(1) << qo, 6);
+    repeat (30) step();
+    if (cur_id[pd][vd] == id_later || next_id[pd][vd] == id_later) begin
+      fail($sformatf("%s: packet %0d took output VC %0d.%0d from its owner", what, id_later, qo,
+                     w));
+    end
+
+    hold[pn][vn] = 1'b0;
+    run_until_idle(1000, what);
+    if (exp_cut[pn][vn] != cuts || obs_cut[pn][vn] != cuts) begin
+      fail($sformatf("%s: %0d.%0d counted %0d lost branches, expected none", what, pn, vn,
+                     obs_cut[pn][vn] - cuts));
+    end
+    $display("%s: packet %0d kept output VC %0d.%0d, packet %0d waited for it", what, id_owner,
+             qo, w, id_later);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1284,6 +1394,9 @@ module tb_conn;
     random_faults  = 1'b0;
     end_abort_p    = -1;
     end_abort_v    = -1;
+    second_close_q = -1;
+    second_close_w = 0;
+    second_closes  = 0;
     cycle          = 0;
     errors         = 0;
 
@@ -1316,6 +1429,8 @@ module tb_conn;
     case_abort_at_end(4, 6, 1, MODE_SINGLE, 10'b0000100000, 1'b1);
     case_abort_at_end(2, 7, 3, MODE_MCAST, 10'b0011000000, 1'b0);
     case_abort_at_end(2, 7, 3, MODE_MCAST, 10'b0011000000, 1'b1);
+    case_second_close(1'b1);
+    case_second_close(1'b0);
     case_random(3000);
 
     // Event counts drain one per port and cycle
@@ -1335,6 +1450,7 @@ module tb_conn;
 
     $display("connected %0d, spilled %0d, flushed %0d, commits %0d, hand-overs %0d (%0d at the lookup result), cycles %0d",
              connected, spilled, flushed, commits, handovers, fast_handovers, cycle);
+    $display("closes of an owed second word %0d", second_closes);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
