@@ -6,6 +6,7 @@
 #include <stdlib.h>
 #include <string.h>
 #include <stdint.h>
+#include <limits.h>
 
 /* Built as C++ by the simulator, so every entry point keeps C linkage */
 #ifdef __cplusplus
@@ -17,6 +18,7 @@ extern "C" {
 #define BC_BUFFER     2
 #define BC_QUEUE      4096
 #define BC_QUIET_UNIT 64
+#define BC_CLEARS     16
 
 #define BC_ACCEPTED 0
 #define BC_DROPPED  1
@@ -64,6 +66,7 @@ static int pending_quiet;
 static long long quiet_cycle;
 
 static int babble;
+static long long babble_cycle[BC_PORTS];
 static int quiet;
 static int time_enable;
 static int time_chan;
@@ -77,6 +80,16 @@ static int time_head, time_count;
 static uint64_t last_time;
 static msg_t rx_last;
 static char message[512];
+
+/* BABBLE writes seen on the pins, not yet in force */
+static int clear_mask[BC_CLEARS];
+static long long clear_cycle[BC_CLEARS];
+static int clear_count;
+
+/* Drops of the counters, by source port at steps 1 and 3 and by
+ * destination port for a full buffer */
+static long drops[BC_PORTS];
+static long full_drops[BC_PORTS];
 
 /* ============================================================================
  * Helpers
@@ -121,6 +134,10 @@ void bc_model_reset(void) {
   commit_pending = 0;
   quiet_pending = 0;
   babble = 0;
+  memset(babble_cycle, 0, sizeof babble_cycle);
+  clear_count = 0;
+  memset(drops, 0, sizeof drops);
+  memset(full_drops, 0, sizeof full_drops);
   quiet = 0;
   time_enable = 0;
   time_chan = 0;
@@ -196,7 +213,44 @@ void bc_model_set_stalled(int port, int value) {
 
 void bc_model_clear_babble(int mask) { babble &= ~mask; }
 
-int bc_model_babble(void) { return babble; }
+/* A BABBLE write that completes in cycle w is in force from w+1. A message
+ * that arrived in cycle t sets its bit in t+1, when its steps are applied,
+ * so a write completing in t+1 meets the set in one cycle and the bit stays
+ * set. Writes are applied to the arrivals after their cycle. */
+void bc_model_clear_babble_at(int mask, long long cycle) {
+  if (clear_count == BC_CLEARS) {
+    fprintf(stderr, "grm_bc_model: too many BABBLE writes pending\n");
+    exit(1);
+  }
+  clear_mask[clear_count] = mask & ((1 << BC_PORTS) - 1);
+  clear_cycle[clear_count] = cycle;
+  clear_count++;
+}
+
+static void apply_clears(long long arrival) {
+  int i, p, kept = 0;
+  for (i = 0; i < clear_count; i++) {
+    if (clear_cycle[i] >= arrival) {
+      clear_mask[kept] = clear_mask[i];
+      clear_cycle[kept++] = clear_cycle[i];
+      continue;
+    }
+    for (p = 0; p < BC_PORTS; p++)
+      if ((clear_mask[i] & babble & (1 << p)) && babble_cycle[p] + 1 < clear_cycle[i])
+        babble &= ~(1 << p);
+  }
+  clear_count = kept;
+}
+
+/* Read after every write seen so far has completed */
+int bc_model_babble(void) {
+  apply_clears(LLONG_MAX);
+  return babble;
+}
+
+int bc_model_drop_count(int port) { return port_ok(port) ? (int)drops[port] : 0; }
+
+int bc_model_full_count(int port) { return port_ok(port) ? (int)full_drops[port] : 0; }
 
 int bc_model_irq(void) { return irq; }
 
@@ -211,15 +265,22 @@ int bc_model_arrive(int port, uint64_t low, int high, long long cycle) {
   int c, q, behind;
 
   apply_pending(cycle);
+  apply_clears(cycle);
   m.low = low;
   m.high = high & 0xffff;
   c = chan_of(m);
   if (!port_ok(port)) return BC_DROPPED;
 
   /* channel, enable, mask and babbling source */
-  if (c >= BC_CHANS) return BC_DROPPED;
+  if (c >= BC_CHANS) {
+    drops[port]++;
+    return BC_DROPPED;
+  }
   b = &live[c];
-  if (!b->enable || !(b->mask & (1 << port)) || (babble & (1 << port))) return BC_DROPPED;
+  if (!b->enable || !(b->mask & (1 << port)) || (babble & (1 << port))) {
+    drops[port]++;
+    return BC_DROPPED;
+  }
 
   /* a quiet channel forgets its last sequence */
   if (has_last[c] && quiet != 0 && cycle - last_cycle[c] >= (long long)quiet * BC_QUIET_UNIT)
@@ -234,6 +295,8 @@ int bc_model_arrive(int port, uint64_t low, int high, long long cycle) {
   /* rate */
   if (b->rate != 0 && has_last[c] && cycle - last_cycle[c] < (long long)b->rate * BC_QUIET_UNIT) {
     babble |= 1 << port;
+    babble_cycle[port] = cycle;
+    drops[port]++;
     irq |= IRQ_BABBLE;
     return BC_BABBLE;
   }
@@ -249,7 +312,10 @@ int bc_model_arrive(int port, uint64_t low, int high, long long cycle) {
       irq |= IRQ_BC_RX;
       continue;
     }
-    if (stalled[q] && expected[q].count >= BC_BUFFER) continue;
+    if (stalled[q] && expected[q].count >= BC_BUFFER) {
+      full_drops[q]++;
+      continue;
+    }
     push(&expected[q], m);
   }
 

@@ -20,6 +20,9 @@ package grm_bc_pkg;
   import "DPI-C" function void bc_model_set_stalled(int port, int stalled);
   import "DPI-C" function void bc_model_clear_babble(int mask);
   import "DPI-C" function int bc_model_babble();
+  import "DPI-C" function void bc_model_clear_babble_at(int mask, longint cycle);
+  import "DPI-C" function int bc_model_drop_count(int port);
+  import "DPI-C" function int bc_model_full_count(int port);
   import "DPI-C" function int bc_model_arrive(int port, longint unsigned low, int high,
                                               longint cycle);
   import "DPI-C" function int bc_model_check_output(int port, longint unsigned low, int high);
