@@ -346,6 +346,16 @@ The top-level tests are listed in the following table.
      - A ``BCAST`` commit and a ``BC_QUIET`` write completing while every
        link port offers back to back, with a message taken in the cycle of
        the access and in the cycle after it
+   * - ``bcst_babble_clear_race``
+     - A message accepted on a channel with a rate of 4, then a new message
+       from another port 10 cycles later that babbles, with a ``BABBLE``
+       write of 0x3FF completing in the cycle after its arrival and, in a
+       second phase, two cycles after it. The bit must stay set in the
+       first phase, where the set and the clear meet in one cycle, and clear
+       in the second. The next message of the port, sent past the rate
+       window, must be dropped in the first phase and forwarded in the
+       second, and the broadcast drop counters are compared with the model.
+       The arrival and the completing write are taken from the pins.
    * - ``stat_counters``
      - Every counter against the model after one-word packets on every port
        cycling through every VC (DR-12) and after mixed lengths, EEP ends and

@@ -587,17 +587,150 @@ task automatic test_bcst_commit();
 endtask
 
 // ============================================================================
+// bcst_babble_clear_race
+// ============================================================================
+// A message on channel 6 is accepted from port 3, and 10 cycles later a new
+// message from port 5 arrives in cycle t and babbles. A BABBLE write of 0x3FF
+// completes in t+1 in the first phase, where the set and the clear meet in
+// one cycle and the bit must stay set, and in t+2 in the second, where it
+// must clear. The next message of port 5, past the rate window, is then
+// dropped at step 1 or forwarded.
+localparam int BC_RACE_CHAN   = 6;
+localparam int BC_RACE_RATE   = 4;
+localparam int BC_RACE_FIRST  = 3;
+localparam int BC_RACE_SECOND = 5;
+localparam int BC_RACE_GAP    = 10;
+
+// Completed BABBLE writes go to the model with their cycle
+bit     bc_exact_babble = 1'b0;
+longint bc_babble_done  = -1;
+
+always @(posedge clk)
+  if (rst_n && bc_exact_babble && apb.psel && apb.penable && apb.pready === 1'b1 && apb.pwrite &&
+      apb.paddr == REG_BABBLE && apb.pslverr !== 1'b1) begin
+    bc_babble_done = longint'(tb_cycle);
+    bc_model_clear_babble_at(int'(apb.pwdata[NUM_PORTS-1:0]), bc_babble_done);
+  end
+
+// Drop counters of every port against the model
+task automatic bc_check_drops(input string what);
+  logic [31:0] data;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    apb_read(WIN_COUNTERS + 16'(4 * (460 + 2 * p)), data);
+    if (data !== 32'(bc_model_drop_count(p)))
+      sb.error($sformatf("%s: broadcast drop counter of port %0d reads %0d, expected %0d", what,
+                         p, data, bc_model_drop_count(p)));
+    apb_read(WIN_COUNTERS + 16'(4 * (461 + 2 * p)), data);
+    if (data !== 32'(bc_model_full_count(p)))
+      sb.error($sformatf("%s: broadcast full counter of port %0d reads %0d, expected %0d", what,
+                         p, data, bc_model_full_count(p)));
+  end
+endtask
+
+function automatic int bc_received_count(input bc_msg_t msg);
+  int n;
+  n = 0;
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    grm_bc_ctl ctl;
+    ctl = bc_ctl(p);
+    foreach (ctl.received[i]) if (ctl.received[i].msg === msg) n++;
+  end
+  return n;
+endfunction
+
+task automatic bc_clear_race(input int lag, input int seq);
+  grm_bc_ctl second;
+  bc_msg_t msg;
+  longint accepted, arrival;
+  int taken, received;
+  logic [31:0] data;
+  bit stays;
+  string what;
+
+  what = $sformatf("bcst_babble_clear_race, clear in t+%0d", lag);
+  second = bc_ctl(BC_RACE_SECOND);
+  stays = lag == 1;
+
+  // accepted message, then the babbling one
+  bc_send(BC_RACE_FIRST, bc_make(BC_RACE_CHAN, seq, bc_payload()));
+  accepted = bc_ctl(BC_RACE_FIRST).taken[$].cycle;
+  taken = second.taken.size();
+  second.send(bc_make(BC_RACE_CHAN, seq + 1, bc_payload()), accepted + BC_RACE_GAP - 2);
+
+  // The transfer is seen at the falling edge of its cycle, where the setup
+  // phase of the write still fits into the same cycle.
+  arrival = -1;
+  for (int c = 0; c < BC_TAKE_WAIT && arrival < 0; c++) begin
+    @(negedge clk);
+    if (bc_rx_valid[BC_RACE_SECOND] === 1'b1 && bc_rx_ready[BC_RACE_SECOND] === 1'b1)
+      arrival = longint'(tb_cycle);
+  end
+  if (lag > 1) repeat (lag - 1) @(negedge clk);
+  bc_babble_done = -1;
+  apb_write(REG_BABBLE, 32'h3FF);
+  $display("BC RACE %s: accepted in cycle %0d, babbling message in %0d, write complete in %0d",
+           what, accepted, arrival, bc_babble_done);
+
+  // the case as staged
+  if (arrival < 0 || second.taken.size() != taken + 1 || second.taken[$].cycle != arrival)
+    sb.error($sformatf("%s: babbling message not taken as seen on the pins", what));
+  else if (arrival - accepted != BC_RACE_GAP)
+    sb.error($sformatf("%s: babbling message %0d cycles after the accepted one, expected %0d",
+                       what, arrival - accepted, BC_RACE_GAP));
+  if (bc_babble_done != arrival + lag)
+    sb.error($sformatf("%s: BABBLE write complete in cycle %0d, expected %0d", what,
+                       bc_babble_done, arrival + lag));
+
+  apb_read(REG_BABBLE, data);
+  if (data[BC_RACE_SECOND] !== stays)
+    sb.error($sformatf("%s: BABBLE[%0d] reads %b, expected %b", what, BC_RACE_SECOND,
+                       data[BC_RACE_SECOND], stays));
+  bc_check_babble(what);
+
+  // next message of port 5, new and past the rate window
+  while (longint'(tb_cycle) < accepted + 64 * BC_RACE_RATE + 40) @(posedge clk);
+  msg = bc_make(BC_RACE_CHAN, seq + 2, bc_payload());
+  received = bc_received_count(msg);
+  bc_send(BC_RACE_SECOND, msg);
+  bc_settle(what);
+  received = bc_received_count(msg) - received;
+  if (received != (stays ? 0 : NUM_PORTS - 2))
+    sb.error($sformatf("%s: next message of port %0d reached %0d ports, expected %0d", what,
+                       BC_RACE_SECOND, received, stays ? 0 : NUM_PORTS - 2));
+  bc_check_babble({what, ", next message"});
+  bc_check_drops(what);
+
+  // flag cleared for the next phase, away from any set
+  apb_write(REG_BABBLE, 1 << BC_RACE_SECOND);
+  bc_check_babble({what, ", cleared"});
+  repeat (64 * BC_RACE_RATE + 40) @(posedge clk);
+endtask
+
+task automatic test_bcst_babble_clear_race();
+  bc_withhold(0);
+  bc_set_chan(BC_RACE_CHAN, 1'b1, BC_RACE_RATE, BC_ALL_PORTS);
+  bc_commit();
+  @(negedge clk);
+  bc_exact_babble = 1'b1;
+  bc_clear_race(1, 20);
+  bc_clear_race(2, 40);
+  bc_exact_babble = 1'b0;
+  bc_finish("bcst_babble_clear_race");
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_bcst_test(input string name, output bit handled);
   handled = 1'b1;
   bc_model_reset();
   case (name)
-    "bcst_forward":    test_bcst_forward();
-    "bcst_babble":     test_bcst_babble();
-    "bcst_buffer":     test_bcst_buffer();
-    "bcst_port0_time": test_bcst_port0_time();
-    "bcst_commit":     test_bcst_commit();
-    default:           handled = 1'b0;
+    "bcst_forward":           test_bcst_forward();
+    "bcst_babble":            test_bcst_babble();
+    "bcst_buffer":            test_bcst_buffer();
+    "bcst_port0_time":        test_bcst_port0_time();
+    "bcst_commit":            test_bcst_commit();
+    "bcst_babble_clear_race": test_bcst_babble_clear_race();
+    default:                  handled = 1'b0;
   endcase
 endtask
