@@ -416,6 +416,24 @@ The top-level tests are listed in the following table.
        next packet of the input VC queued behind it. Every packet arrives
        whole or cut with one EEP, no EEP follows a whole packet, the next
        packet is never cut, and the rounds end both ways.
+   * - ``sink_owed_second_next``
+     - A deleted 9-byte tail leaves its first output word with the last
+       credit of port 1 on VC 1 and owes the second. The next connection of
+       <2,1>, whose packet to port 2 is held without credit, is granted the
+       released output VC, and the sink limit of 20 cycles then expires for
+       the owed word. A 300-byte packet of <1,1> follows, and credits return
+       to both ports. The 9-byte packet must end with an EEP in place of its
+       second word and count once as spilled, the other two must arrive
+       whole one after the other in either order, and every counter is
+       compared with the model. The pins must show that the second word was
+       owed at the spill and that the 20-byte packet came in early enough
+       to be granted before the expiry.
+   * - ``sink_owed_second_current``
+     - As ``sink_owed_second_next`` under a sink limit of 40 cycles, with
+       <2,1> idle and its 20-byte packet coming in 2 to 7 cycles after the
+       9-byte packet, one phase per offset, so that it owns the output VC
+       from the tail's release. Credits return 8 cycles after the spill is
+       seen, and the 20-byte packet must arrive whole in every phase.
    * - ``release``
      - The release figure of source and sink stalls on unicast and
        multicast, against the bound of the timeout plus 16 cycles

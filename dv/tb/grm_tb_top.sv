@@ -257,6 +257,7 @@ module grm_tb_top;
   `include "test_pipe_dv.svh"
   `include "test_ibuf.svh"
   `include "test_fall.svh"
+  `include "test_owed.svh"
 
   initial begin
     string test_name;
@@ -289,6 +290,7 @@ module grm_tb_top;
     if (!handled) run_pipe_dv_test(test_name, handled);
     if (!handled) run_ibuf_test(test_name, handled);
     if (!handled) run_fall_test(test_name, handled);
+    if (!handled) run_owed_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();
