@@ -668,6 +668,9 @@ task automatic bc_clear_race(input int lag, input int seq);
   if (lag > 1) repeat (lag - 1) @(negedge clk);
   bc_babble_done = -1;
   apb_write(REG_BABBLE, 32'h3FF);
+
+  // the pin monitor runs at the same edge as the write's return
+  @(negedge clk);
   $display("BC RACE %s: accepted in cycle %0d, babbling message in %0d, write complete in %0d",
            what, accepted, arrival, bc_babble_done);
 
