@@ -11,6 +11,14 @@ SEED      ?= 1
 
 export TMPDIR := /tmp
 
+# Every simulation starts from random flop and RAM contents drawn from the
+# run's seed. Verilator takes seed 0 as a fresh seed of its own on each run,
+# so seeds start at 1.
+ifneq ($(shell [[ '$(SEED)' =~ ^[1-9][0-9]*$$ ]] && echo valid),valid)
+  $(error SEED must be a whole number of 1 or more)
+endif
+RAND_INIT := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 # Jobs off the path of the top-level build and its tests run at a lower
 # priority. The top level verilates in one thread for several minutes, and
 # it would otherwise share its core with the compilers of the other builds.
@@ -116,7 +124,7 @@ mutants:
 	$(BACKGROUND) scripts/mutant_run.sh $(BUILD) $(MUTANT_UNITS)
 
 latency: top
-	$(BUILD)/top/Vtb +test=latency +seed=$(SEED) | grep -E '^LATENCY|TEST PASSED'
+	$(BUILD)/top/Vtb +test=latency +seed=$(SEED) $(RAND_INIT) | grep -E '^LATENCY|TEST PASSED'
 
 # ============================================================================
 # Performance figures, each a long run outside make test
@@ -128,20 +136,20 @@ FIGURE_LINES := '^(RATE|THROUGHPUT|ISOLATION|MIN_PACKET|BREAKDOWN)|^ERROR|TEST P
 PERF_ARGS    ?=
 
 rate: top
-	set -o pipefail; $(BUILD)/top/Vtb +test=rate_one_vc +seed=$(SEED) +max_errors=100 | grep -E $(FIGURE_LINES)
+	set -o pipefail; $(BUILD)/top/Vtb +test=rate_one_vc +seed=$(SEED) $(RAND_INIT) +max_errors=100 | grep -E $(FIGURE_LINES)
 
 throughput: top
-	set -o pipefail; $(BUILD)/top/Vtb +test=throughput +seed=$(SEED) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)
+	set -o pipefail; $(BUILD)/top/Vtb +test=throughput +seed=$(SEED) $(RAND_INIT) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)
 
 isolation: top
-	set -o pipefail; $(BUILD)/top/Vtb +test=isolation +seed=$(SEED) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)
+	set -o pipefail; $(BUILD)/top/Vtb +test=isolation +seed=$(SEED) $(RAND_INIT) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)
 
 min_packet: top
-	set -o pipefail; $(BUILD)/top/Vtb +test=min_packet +seed=$(SEED) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)
+	set -o pipefail; $(BUILD)/top/Vtb +test=min_packet +seed=$(SEED) $(RAND_INIT) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)
 
 # Release of a stalled wormhole past its timeout, source and sink stalls
 release: top
-	set -o pipefail; $(BUILD)/top/Vtb +test=release +seed=$(SEED) | grep -E '^RELEASE|^ERROR|TEST PASSED'
+	set -o pipefail; $(BUILD)/top/Vtb +test=release +seed=$(SEED) $(RAND_INIT) | grep -E '^RELEASE|^ERROR|TEST PASSED'
 
 clean:
 	rm -rf $(BUILD)
@@ -239,7 +247,7 @@ gates_test: gates_netlist
 	  $(GATE_WORK)/sg13g2_stdcell.v $(GATE_SRAMS) dv/gates/grm_ibuf_gates.sv dv/unit/ibuf/tb_ibuf.sv \
 	  --top-module tb_ibuf -Mdir $(GATE_WORK)/test -o Vtb > $(GATE_WORK)/test_build.log 2>&1 \
 	  || { tail -40 $(GATE_WORK)/test_build.log; exit 1; }
-	set -o pipefail; $(GATE_WORK)/test/Vtb +seed=$(SEED) | tee $(GATE_WORK)/test.log | tail -3
+	set -o pipefail; $(GATE_WORK)/test/Vtb +seed=$(SEED) $(RAND_INIT) | tee $(GATE_WORK)/test.log | tail -3
 	grep -q '^TEST PASSED' $(GATE_WORK)/test.log
 
 gates_reset: gates_netlist

@@ -63,6 +63,7 @@ PY
     else
       args="+test=$name +seed=$seed"
     fi
+    args+=" +verilator+rand+reset+2 +verilator+seed+$seed"
     log=$dir/run_${name}_$seed.log
     timeout 1200 "$dir/$target" $args > "$log" 2>&1
     rc=$?

@@ -12,25 +12,32 @@ known=$(sed -n 's/^.*``known-fail:\([a-z0-9_:]*\)``.*$/\1/p' doc/known_issues.rs
 
 # Each test is one simulator run; a run passes only on exit 0 with TEST PASSED.
 # A top-level entry NAME:N runs on seed N, a bare NAME on the make seed.
-# Every run writes its own coverage data file, which make coverage merges.
+# Every run starts from random flop and RAM contents drawn from its own seed,
+# and writes its own coverage data file, which make coverage merges.
 jobs=()
 for t in $tops; do
   name=${t%%:*} run_seed=$seed
   [ "$name" != "$t" ] && run_seed=${t#*:}
-  jobs+=("$t|$build/top/Vtb +test=$name +seed=$run_seed +verilator+coverage+file+$data/$t.dat")
+  jobs+=("$t|$run_seed|$build/top/Vtb +test=$name +seed=$run_seed")
 done
 for u in $units; do
-  jobs+=("unit_$u|$build/unit/$u/Vtb +seed=$seed +verilator+coverage+file+$data/unit_$u.dat")
+  jobs+=("unit_$u|$seed|$build/unit/$u/Vtb +seed=$seed")
+done
+for job in "${jobs[@]}"; do
+  IFS='|' read -r name run_seed _ <<< "$job"
+  [[ $run_seed =~ ^[1-9][0-9]*$ ]] || { echo "$name: seed '$run_seed' is not a whole number of 1 or more"; exit 1; }
 done
 
 run_one() {
-  local name=${1%%|*} cmd=${1#*|}
-  local verdict=FAIL
-  timeout 1200 $cmd > "$logs/$name.log" 2>&1 && grep -q '^TEST PASSED' "$logs/$name.log" && verdict=PASS
+  local name run_seed cmd verdict=FAIL
+  IFS='|' read -r name run_seed cmd <<< "$1"
+  timeout 1200 $cmd +verilator+rand+reset+2 +verilator+seed+$run_seed \
+    +verilator+coverage+file+$data/$name.dat > "$logs/$name.log" 2>&1 \
+    && grep -q '^TEST PASSED' "$logs/$name.log" && verdict=PASS
   echo "$verdict $name $SECONDS"
 }
 export -f run_one
-export logs
+export logs data
 start=$SECONDS
 printf '%s\n' "${jobs[@]}" | xargs -P "${TEST_JOBS:-$(nproc)}" -I{} bash -c 'run_one "$@"' _ {} > "$logs/summary.txt"
 wall=$((SECONDS - start))
