@@ -14,7 +14,9 @@ module grm_tb_top;
   // Clock, reset and pins
   // ==========================================================================
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets see
+  logic rst_n = 1'b1;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 

@@ -15,7 +15,9 @@ module tb_bcst;
   // Clock, reset and the unit
   // ==========================================================================
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -556,6 +558,7 @@ module tb_bcst;
     void'($urandom(seed));
     $display("tb_bcst: seed %0d", seed);
 
+    rst_n        = 1'b0;
     rx_valid     = '0;
     rx_msg       = '0;
     tx_ready     = '0;

@@ -12,7 +12,9 @@ module tb_cfg;
   // Clock, reset and the unit
   // ==========================================================================
   logic clk;
-  logic rst_n;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 

@@ -12,7 +12,9 @@ module tb_conn;
   localparam int unsigned WATCHDOG = 200000;
 
   logic                                   clk;
-  logic                                   rst_n;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic                                   rst_n = 1'b1;
 
   lookup_res_t   [NUM_LOOKUPS-1:0]        result;
   logic          [COMMIT_CNT_W-1:0]       commit_cnt;

@@ -13,7 +13,9 @@ module tb_fv;
   localparam int unsigned MAX_WORDS = 8;
 
   logic                              clk;
-  logic                              rst_n;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic                              rst_n = 1'b1;
   logic [NUM_PORTS-1:1]              rx_valid;
   logic [NUM_PORTS-1:1][   VC_W-1:0] rx_vc;
   logic [NUM_PORTS-1:1][ DATA_W-1:0] rx_data;

@@ -10,7 +10,9 @@ module tb_hdr;
   localparam int unsigned TABLE_PERIOD = 700;
 
   logic                                                clk;
-  logic                                                rst_n;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic                                                rst_n = 1'b1;
 
   logic          [    NUM_PORTS-1:0][NUM_VCS-1:0]      req_valid;
   logic          [    NUM_PORTS-1:0][NUM_VCS-1:0][7:0] req_addr;

@@ -46,7 +46,9 @@ module tb_ibuf;
   // Clock, reset and watchdog
   // ==========================================================================
   logic clk = 1'b0;
-  logic rst_n;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic rst_n = 1'b1;
   int   cycle = 0;
   int   seed = 1;
 

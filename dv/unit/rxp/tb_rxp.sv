@@ -23,7 +23,9 @@ module tb_rxp;
   // Design under test
   // ==========================================================================
   logic                       clk;
-  logic                       rst_n;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic                       rst_n = 1'b1;
   link_word_t                 codec_rxp_word;
   logic                       codec_rxp_link_up;
   logic                       cfg_rxp_port_enable;

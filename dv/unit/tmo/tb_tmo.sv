@@ -22,7 +22,9 @@ module tb_tmo;
   // Design under test
   // ==========================================================================
   logic                                  clk;
-  logic                                  rst_n;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic                                  rst_n = 1'b1;
   timeout_entry_t [NUM_PORTS-1:0]        cfg_tmo_timeout;
   logic           [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run;
   logic           [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run;

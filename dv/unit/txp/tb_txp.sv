@@ -15,7 +15,9 @@ module tb_txp;
   typedef logic [7:0] byte_t;
 
   logic                       clk;
-  logic                       rst_n;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic                       rst_n = 1'b1;
   tx_slot_t                   slot;
   logic                       port_up;
   logic                       ready_next;

@@ -29,7 +29,9 @@ module tb_xsch;
   // Design under test
   // ==========================================================================
   logic                                                 clk;
-  logic                                                 rst_n;
+  // rst_n starts high, so that the first reset is a falling edge that the
+  // asynchronous resets of the unit see
+  logic                                                 rst_n = 1'b1;
   conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0]                conn_xsch_conn;
   conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0]                conn_xsch_next;
   win_entry_t    [NUM_PORTS-1:0][  NUM_VCS-1:0][WIN_DEPTH-1:0] ibuf_xsch_win;
