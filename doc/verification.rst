@@ -111,6 +111,15 @@ random top-level tests (``random_traffic``, ``multicast_group``,
 unless set). The unit tests also run on that seed. A known failure listed as
 NAME covers every seed of the test, and one listed as NAME:N that seed only.
 
+Every simulation the project runs, of a test, a mutant, a figure or the
+gate-level netlist, starts with every flop, RAM word and other four-state
+variable that has no initializer set at random (``+verilator+rand+reset+2``).
+The values are drawn from the run's own seed (``+verilator+seed+N``), so a
+failing run can be repeated. Verilator takes seed 0 as a request for a fresh seed, so seeds
+start at 1. Each testbench starts ``rst_n`` high and drops it at or before
+the first clock edge, because an asynchronous reset acts only on a falling
+edge in simulation.
+
 Two run-time switches of the testbench help in the search for a failure.
 ``+send_trace`` prints every packet a codec model sends, with its input
 <port,VC>, cycles, size, address and tag, and ``+rx_trace`` every packet a
