@@ -136,7 +136,7 @@ FIGURE_LINES := '^(RATE|THROUGHPUT|ISOLATION|MIN_PACKET|BREAKDOWN)|^ERROR|TEST P
 PERF_ARGS    ?=
 
 rate: top
-	set -o pipefail; $(BUILD)/top/Vtb +test=rate_one_vc +seed=$(SEED) $(RAND_INIT) +max_errors=100 | grep -E $(FIGURE_LINES)
+	set -o pipefail; $(BUILD)/top/Vtb +test=rate_one_vc +seed=$(SEED) $(RAND_INIT) +check_target +max_errors=100 | grep -E $(FIGURE_LINES)
 
 throughput: top
 	set -o pipefail; $(BUILD)/top/Vtb +test=throughput +seed=$(SEED) $(RAND_INIT) +max_cycles=4000000 $(PERF_ARGS) | grep -E $(FIGURE_LINES)

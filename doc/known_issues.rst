@@ -88,9 +88,16 @@ The weaknesses below are known in the checking itself.
 Failing Tests
 =============
 
-Each test below runs in ``make test`` and fails today. The runner counts it
-as a known failure, and a known failure that passes fails the run, so the
-list stays current. A name without a seed covers every seed of the test.
+Each test below runs in ``make test`` and fails today. Its row gives, in a
+``fail-reason`` token, a fixed part of the one error line that the failure
+may print. The runner accepts the failure only when the log has an error
+line, every error, assertion and fatal line of the log contains that text,
+and the run ended in a check, not in a time-out, a crash or the watchdog.
+The lines that only close a failed run, the scoreboard's count of errors and
+Verilator's ``$stop``, are not counted.
+Any other failure of a listed test fails the run, and so does a listed test
+that passes, so the list stays current. A name without a seed matches only
+the run of that name, and ``NAME:N`` only the run on seed N.
 
 .. list-table::
    :header-rows: 1
@@ -99,6 +106,7 @@ list stays current. A name without a seed covers every seed of the test.
    * - Test
      - Reason
    * - ``known-fail:rate_one_vc``
+       ``fail-reason:words per cycle, below line rate``
      - Back-to-back packets on one VC of one, two and three words sustain
        0.335, 0.601 and 0.624 words per cycle on seed 1, and deleted packets
        whose tail ends past byte 0 lose more (0.287 words per cycle for
@@ -108,6 +116,7 @@ list stays current. A name without a seed covers every seed of the test.
        pipeline before the next head may use the output VC. From four words
        on, packets without such a tail reach one word per cycle.
    * - ``known-fail:pipe_source_late_branch``
+       ``fail-reason:cycles after the last word, bound 56``
      - On seed 1 the EEP of the late branch leaves 58 cycles after the last
        word, against the bound of 56 (the limit of 40 plus 16), with the
        late credit given 8 cycles after that word. This is the open design

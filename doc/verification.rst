@@ -108,8 +108,7 @@ A line ``NAME:N`` of ``dv/tests/top_tests.txt`` runs test NAME on seed N. The
 random top-level tests (``random_traffic``, ``multicast_group``,
 ``mixed_traffic``, ``mixed_all_vns`` and ``fault_mix``) run on seeds 1, 2 and
 3, and every other test runs on the seed given to ``make test`` (``SEED``, 1
-unless set). The unit tests also run on that seed. A known failure listed as
-NAME covers every seed of the test, and one listed as NAME:N that seed only.
+unless set). The unit tests also run on that seed.
 
 Every simulation the project runs, of a test, a mutant, a figure or the
 gate-level netlist, starts with every flop, RAM word and other four-state
@@ -119,6 +118,10 @@ failing run can be repeated. Verilator takes seed 0 as a request for a fresh see
 start at 1. Each testbench starts ``rst_n`` high and drops it at or before
 the first clock edge, because an asynchronous reset acts only on a falling
 edge in simulation.
+
+The runner accepts a listed known failure only when the test fails with the
+error that its row gives and with no other, as set out in the known issues,
+section Failing Tests.
 
 Two run-time switches of the testbench help in the search for a failure.
 ``+send_trace`` prints every packet a codec model sends, with its input

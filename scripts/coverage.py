@@ -77,11 +77,6 @@ def expected_runs():
     return names
 
 
-def known_failures():
-    with open(KNOWN_ISSUES, encoding="utf-8") as issues:
-        return set(re.findall(r"``known-fail:([a-z0-9_:]+)``", issues.read()))
-
-
 def read_exclusions():
     rows = []
     with open(EXCLUSIONS, encoding="utf-8") as table:
@@ -140,21 +135,21 @@ def main():
     errors = 0
 
     # One data file per passing run. A failing run stops in $fatal and
-    # writes none, and its coverage is not counted.
+    # writes none, and its coverage is not counted. The runner marks a
+    # listed failure that it accepted as KNOWN.
     passed = []
     ran = set()
     try:
-        known_failing = known_failures()
         with open(os.path.join(build, "logs", "summary.txt"), encoding="utf-8") as summary:
             for number, line in enumerate(summary, 1):
                 fields = line.split()
-                if len(fields) != 3 or fields[0] not in ("PASS", "FAIL"):
+                if len(fields) != 3 or fields[0] not in ("PASS", "FAIL", "KNOWN"):
                     return fail(f"summary.txt:{number}: unparsed line")
                 verdict, name = fields[:2]
                 ran.add(name)
                 if verdict == "PASS":
                     passed.append(name)
-                elif name in known_failing or name.split(":")[0] in known_failing:
+                elif verdict == "KNOWN":
                     print(f"coverage: {name} is a known failure, its run is not counted")
                 else:
                     errors += fail(f"{name} failed")
