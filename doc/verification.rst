@@ -864,9 +864,13 @@ A point counts as hit when any run hits it in any instance of its module.
 The figures are taken over the shipped RTL (``rtl/*.sv``) only, not over
 ``rtl/chk`` or ``dv``. Code that cannot or need not be reached is listed in
 ``dv/coverage/exclusions.tsv`` with the file, the line or line range, the
-arm (``else``, ``case`` or ``*`` for every point) and the reason, and
-``scripts/coverage.py`` applies that table. The annotated sources are written
-to the build folder for the search of unhit code.
+arm (``else``, ``case`` or ``*`` for every point), the text of the first and
+the last line of the range and the reason. A row of one line gives ``-`` as
+its last text. The texts are compared with the source lines, leading and
+trailing blanks removed, and a row that no longer matches fails the check
+rather than cover other code. ``scripts/coverage.py`` applies that table.
+The annotated sources are written to the build folder for the search of
+unhit code.
 
 ``make coverage`` fails in the cases listed in the following table.
 
@@ -887,7 +891,8 @@ to the build folder for the search of unhit code.
      - a line of a data file or of the tally has an unknown form, or a point
        in the shipped RTL has a type other than line and branch
    * - Exclusions
-     - a row has no reason or matches no point
+     - a row has no reason, matches no point or hides a point that was hit,
+       or the source at its first or last line differs from its text
    * - Cover points
      - a cover point of the table below is in no checker, or a cover point
        is never hit

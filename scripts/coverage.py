@@ -79,17 +79,40 @@ def expected_runs():
 
 def read_exclusions():
     rows = []
+    sources = {}
     with open(EXCLUSIONS, encoding="utf-8") as table:
         for number, line in enumerate(table, 1):
             if not line.strip() or line.startswith("#"):
                 continue
             cells = line.rstrip("\n").split("\t")
-            if len(cells) != 4 or not cells[3].strip():
-                raise ValueError(f"{EXCLUSIONS}:{number}: needs file, lines, arm and a reason")
-            first, _, last = cells[1].partition("-")
-            rows.append({"file": cells[0], "first": int(first), "last": int(last or first),
-                         "arm": cells[2], "reason": cells[3], "row": number, "points": 0,
-                         "hit": 0})
+            where = f"{EXCLUSIONS}:{number}"
+            if len(cells) != 6 or not all(cell.strip() for cell in cells):
+                raise ValueError(f"{where}: needs file, lines, arm, first text, last text "
+                                 f"and a reason")
+            match = re.fullmatch(r"(\d+)(?:-(\d+))?", cells[1])
+            if not match:
+                raise ValueError(f"{where}: unparsed lines {cells[1]}")
+            first = int(match.group(1))
+            last = int(match.group(2) or first)
+            if last < first:
+                raise ValueError(f"{where}: lines {cells[1]} run backwards")
+
+            # A row holds the text of its first and last lines, so that it
+            # cannot slide onto other code when lines are added above it
+            if cells[0] not in sources:
+                with open(cells[0], encoding="utf-8") as source:
+                    sources[cells[0]] = [text.strip() for text in source]
+            lines = sources[cells[0]]
+            anchors = ((first, cells[3]), (last, cells[4] if last != first else cells[3]))
+            if last == first and cells[4] != "-":
+                raise ValueError(f"{where}: a one-line row takes - as its last text")
+            for number_in_file, text in anchors:
+                found = lines[number_in_file - 1] if number_in_file <= len(lines) else None
+                if found != text:
+                    raise ValueError(f"{where}: {cells[0]}:{number_in_file} reads "
+                                     f"{found!r}, the row expects {text!r}")
+            rows.append({"file": cells[0], "first": first, "last": last, "arm": cells[2],
+                         "reason": cells[5], "row": number, "points": 0, "hit": 0})
     return rows
 
 
@@ -220,8 +243,9 @@ def main():
             errors += fail(f"{EXCLUSIONS}:{row['row']}: no coverage point in "
                            f"{row['file']} lines {row['first']}-{row['last']}")
         elif row["hit"]:
-            print(f"coverage: note: {EXCLUSIONS}:{row['row']} excludes "
-                  f"{row['hit']} point(s) that were hit")
+            errors += fail(f"{EXCLUSIONS}:{row['row']} excludes {row['hit']} point(s) in "
+                           f"{row['file']} lines {row['first']}-{row['last']} that were hit "
+                           f"({row['reason']})")
 
     # Line and branch report
     print()
