@@ -108,8 +108,20 @@ A line ``NAME:N`` of ``dv/tests/top_tests.txt`` runs test NAME on seed N. The
 random top-level tests (``random_traffic``, ``multicast_group``,
 ``mixed_traffic``, ``mixed_all_vns`` and ``fault_mix``) run on seeds 1, 2 and
 3, and every other test runs on the seed given to ``make test`` (``SEED``, 1
-unless set). The unit tests also run on that seed. A known failure listed as
-NAME covers every seed of the test, and one listed as NAME:N that seed only.
+unless set). The unit tests also run on that seed.
+
+Every simulation the project runs, of a test, a mutant, a figure or the
+gate-level netlist, starts with every flop, RAM word and other four-state
+variable that has no initializer set at random (``+verilator+rand+reset+2``).
+The values are drawn from the run's own seed (``+verilator+seed+N``), so a
+failing run can be repeated. Verilator takes seed 0 as a request for a fresh seed, so seeds
+start at 1. Each testbench starts ``rst_n`` high and drops it at or before
+the first clock edge, because an asynchronous reset acts only on a falling
+edge in simulation.
+
+The runner accepts a listed known failure only when the test fails with the
+error that its row gives and with no other, as set out in the known issues,
+section Failing Tests.
 
 Two run-time switches of the testbench help in the search for a failure.
 ``+send_trace`` prints every packet a codec model sends, with its input
@@ -880,9 +892,13 @@ A point counts as hit when any run hits it in any instance of its module.
 The figures are taken over the shipped RTL (``rtl/*.sv``) only, not over
 ``rtl/chk`` or ``dv``. Code that cannot or need not be reached is listed in
 ``dv/coverage/exclusions.tsv`` with the file, the line or line range, the
-arm (``else``, ``case`` or ``*`` for every point) and the reason, and
-``scripts/coverage.py`` applies that table. The annotated sources are written
-to the build folder for the search of unhit code.
+arm (``else``, ``case`` or ``*`` for every point), the text of the first and
+the last line of the range and the reason. A row of one line gives ``-`` as
+its last text. The texts are compared with the source lines, leading and
+trailing blanks removed, and a row that no longer matches fails the check
+rather than cover other code. ``scripts/coverage.py`` applies that table.
+The annotated sources are written to the build folder for the search of
+unhit code.
 
 ``make coverage`` fails in the cases listed in the following table.
 
@@ -903,7 +919,8 @@ to the build folder for the search of unhit code.
      - a line of a data file or of the tally has an unknown form, or a point
        in the shipped RTL has a type other than line and branch
    * - Exclusions
-     - a row has no reason or matches no point
+     - a row has no reason, matches no point or hides a point that was hit,
+       or the source at its first or last line differs from its text
    * - Cover points
      - a cover point of the table below is in no checker, or a cover point
        is never hit
