@@ -43,13 +43,6 @@ The gaps that remain are listed in the following table.
        later grant of each VC so hit. The cancelled words are granted again
        from the committed state, so nothing is lost, but each such event
        costs the port up to three slots.
-   * - Source timer after a late branch
-     - Reading the matcher shows that the grant of a multicast word to a
-       branch that was waiting for credit restarts the source timer. A
-       source that stops while such a branch waits more than about twelve
-       cycles for credit could then be released later than its timeout plus
-       16 cycles. ``pipe_source_late_branch`` fails on this (see the
-       failing tests).
    * - Abort at a multicast tail
      - Reading the matcher shows that an abort arriving in the cycle in
        which one branch of a multicast tail is released, but not yet the
@@ -115,12 +108,6 @@ the run of that name, and ``NAME:N`` only the run on seed N.
        output word of a deleted tail is paid through the whole matcher
        pipeline before the next head may use the output VC. From four words
        on, packets without such a tail reach one word per cycle.
-   * - ``known-fail:pipe_source_late_branch``
-       ``fail-reason:cycles after the last word, bound 56``
-     - On seed 1 the EEP of the late branch leaves 58 cycles after the last
-       word, against the bound of 56 (the limit of 40 plus 16), with the
-       late credit given 8 cycles after that word. This is the open design
-       gap "Source timer after a late branch".
 
 Cover Points Never Hit
 ======================
