@@ -149,8 +149,14 @@ interface grm_apb_if (
     else if (pready) ready_seen <= 1'b1;
 
   // slave side
+  // The switch's reset net has no edge in simulation when it starts low, so
+  // the switch is reset only at the first clock and that edge is not checked
+  logic clocked_q = 1'b0;
+
+  always @(posedge clk) clocked_q <= 1'b1;
+
   a_reset_not_ready :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) !rst_n && clocked_q |-> !pready)
   else $error("PREADY high while rst_n is low");
 
   // APB leaves PREADY free in the setup phase, and the block pulls it low

@@ -54,8 +54,15 @@ module grm_bcst_chk
   // ==========================================================================
   // Reset and intake
   // ==========================================================================
+  // A reset net that starts low has no edge in simulation, so the design is
+  // reset only at the first clock and that edge is not checked
+  logic clocked_q = 1'b0;
+
+  always @(posedge clk) clocked_q <= 1'b1;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> bcst_codec_ready == '0 && bcst_codec_valid == '0)
+  assert property (@(posedge clk) !rst_n && clocked_q |->
+                   bcst_codec_ready == '0 && bcst_codec_valid == '0)
   else $error("broadcast handshake driven in reset");
 
   a_one_pick :

@@ -79,8 +79,14 @@ module grm_cfg_chk
   assign apb_wait  = psel && penable && !pready;
   assign apb_done  = psel && penable && pready;
 
+  // A reset net that starts low has no edge in simulation, so the design is
+  // reset only at the first clock and that edge is not checked
+  logic clocked_q = 1'b0;
+
+  always @(posedge clk) clocked_q <= 1'b1;
+
   a_pready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) !rst_n && clocked_q |-> !pready)
   else $error("PREADY high during reset");
 
   a_penable_needs_psel :

@@ -16,8 +16,10 @@ module grm_hdr_chk
   // plus the cycle between its pick and its lookup
   localparam int unsigned MAX_WAIT = (NUM_IN_VCS + NUM_LOOKUPS - 2) / NUM_LOOKUPS + 1;
 
-  // Checks start one cycle after reset so that rst_n stays a pure async net
-  logic active_q;
+  // Checks start one cycle after reset so that rst_n stays a pure async net.
+  // The flag starts low because a reset net that starts low has no edge in
+  // simulation, and the design behind it is reset only at the first clock.
+  logic active_q = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -23,8 +23,10 @@ module grm_tmo_chk
 
   localparam int unsigned WAIT_W = $clog2(NUM_VCS + 1);
 
-  // Checks start one cycle after reset so that rst_n stays a pure async net
-  logic active_q;
+  // Checks start one cycle after reset so that rst_n stays a pure async net.
+  // The flag starts low because a reset net that starts low has no edge in
+  // simulation, and the design behind it is reset only at the first clock.
+  logic active_q = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
