@@ -455,7 +455,7 @@ table. The set is the entry's 10-bit port set.
    * - Mode
      - Outcome
    * - Single (0)
-     - The one port of the set. The entry must name exactly one port.
+     - The one port of the set (section `Table rules`_).
    * - Multicast (1)
      - Every port of the set, all branches together or none (section
        `Multicast`_).
@@ -1577,7 +1577,8 @@ every order.
        a write clearing it in one cycle
      - The bit stays set
    * - Counter event and a read of that counter
-     - The read returns the value before or after the event, free
+     - A read that completes in cycle r returns the events counted up to
+       cycle r-4 (section `Counters`_)
    * - Broadcast messages offered on several ports in one cycle
      - One message is taken per cycle, port 0 first and then ports 1 to 9 in
        round robin. The later message sees the state left by the earlier
