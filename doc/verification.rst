@@ -1698,10 +1698,18 @@ the target is missed. They run outside ``make test`` because of their length.
    * - Target
      - Measurement
    * - ``make rate``
-     - One VC of 160 back-to-back packets of one size, whole and deleted,
-       from an unpaced codec. The rate is input words per cycle over the
-       output span of the last 144 packets, against the line rate of that
-       size. The one-word, 16-byte and 24-byte figures are printed apart.
+     - Port 1 VC 0 sends back-to-back packets of one size, whole and
+       deleted, to port 2 from an unpaced codec whose queue is topped up
+       every cycle, so that it sends whenever it holds a credit. The rate is
+       input words per cycle of the packets that end at port 2 in a window
+       of 2,400 cycles starting 900 cycles after the first packet of the
+       size is queued, taken from the first end in the window to the last,
+       against the line rate of that size. The window
+       must hold at least 64 packets and the source must have a word ready
+       in every cycle of it. The line rate is checked only with
+       ``+check_target``, so ``rate_one_vc`` in ``make test`` checks the
+       scoreboard, counters and checkers alone. The one-word, 16-byte and
+       24-byte figures are printed apart.
    * - ``make throughput``
      - Every link port's open-loop source generates packets of 16 to 2,048
        bytes at line rate to uniform link ports and VCs, codecs never

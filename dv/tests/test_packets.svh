@@ -563,83 +563,6 @@ task automatic test_latency();
 endtask
 
 // ============================================================================
-// rate_one_vc
-// ============================================================================
-// Input words per cycle over the output span of the steady-state packets,
-// against what one port at line rate offers
-task automatic measure_rate(input int address, input int nbytes, input string label,
-                            output real rate, output real line);
-  localparam int COUNT = 160;
-  localparam int SKIP = 16;
-  grm_port_ctl sink;
-  grm_packet pkts[$];
-  longint words, span;
-  int slots, nwords;
-
-  rate = 0.0;
-  line = 1.0;
-  sink = port_ctl(2);
-  sink.rx_log.delete();
-  for (int i = 0; i < COUNT; i++) begin
-    grm_packet pkt;
-    pkt = new_packet(address, nbytes);
-    pkts.push_back(pkt);
-    send(1, 0, pkt);
-  end
-  dut.u_perf_mon.start();
-  expect_quiet($sformatf("rate_one_vc %s %0d bytes", label, nbytes));
-  dut.u_perf_mon.stop();
-  dut.u_perf_mon.report($sformatf("rate %s %0d bytes", label, nbytes), 1, 1, 1'b0, 1'b0);
-  if (sink.rx_log.size() != COUNT) begin
-    sb.error($sformatf("rate_one_vc %s: %0d of %0d packets logged", label, sink.rx_log.size(),
-                       COUNT));
-    return;
-  end
-
-  words = 0;
-  for (int i = SKIP; i < COUNT; i++) words += longint'(pkts[i].words.size());
-  span  = sink.rx_log[COUNT-1].last_cycle - sink.rx_log[SKIP].first_cycle + 1;
-  rate  = real'(words) / real'(span);
-  nwords = (nbytes + 8) / 8;
-  slots  = (nbytes + 4) / 4;
-  line   = real'(nwords) * 156.25 / real'(slots) / 96.0;
-  if (line > 1.0) line = 1.0;
-  $display("RATE %s %0d bytes (%0d words): %0.3f words per cycle, line rate %0.3f", label,
-           nbytes, nwords, rate, line);
-endtask
-
-// Every size is measured before any miss is reported, so that the figures
-// for one-word, 16-byte and 24-byte packets are always printed.
-task automatic test_rate_one_vc();
-  int sizes[8] = '{7, 8, 15, 16, 23, 24, 31, 63};
-  string labels[2] = '{"whole", "deleted"};
-  string misses[$];
-  real rate, line;
-
-  set_pacing(1'b0);
-  cfg_route(40, 1 << 2, MODE_SINGLE, 0);
-  cfg_commit();
-  codec_restart(2, 64);
-  port_ctl(2).log_rx = 1'b1;
-  repeat (50) @(posedge clk);
-
-  foreach (sizes[i])
-    foreach (labels[k]) begin
-      measure_rate(k == 0 ? 40 : 2, sizes[i], labels[k], rate, line);
-      if (sizes[i] == 7 || sizes[i] == 16 || sizes[i] == 24)
-        $display("RATE one VC, back-to-back %s packets of %0d bytes: %0.3f words per cycle, %0.1f %% of line rate %0.3f",
-                 labels[k], sizes[i], rate, 100.0 * rate / line, line);
-      if (rate < 0.99 * line)
-        misses.push_back($sformatf("one VC of %0d-byte packets (%s) sustains %0.3f words per cycle, below line rate %0.3f",
-                                   sizes[i], labels[k], rate, line));
-    end
-  set_pacing(1'b1);
-
-  sb.max_errors += misses.size();
-  foreach (misses[i]) sb.error(misses[i]);
-endtask
-
-// ============================================================================
 // address_only
 // ============================================================================
 // A packet of its address byte alone leaves a deleting branch as a word with
@@ -897,7 +820,6 @@ task automatic run_packet_test(input string name, output bit handled);
     "reset_mid_traffic": test_reset_mid_traffic();
     "link_down":         test_link_down();
     "latency":           test_latency();
-    "rate_one_vc":       test_rate_one_vc();
     "multicast_group":   test_multicast_group();
     "framing_errors":    test_framing_errors();
     "address_only":      test_address_only();

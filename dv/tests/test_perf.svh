@@ -1,5 +1,5 @@
 // ============================================================================
-// test_perf.svh : throughput, isolation and packet-size figures
+// test_perf.svh : throughput, isolation, rate and packet-size figures
 // ============================================================================
 
 // Included in grm_tb_top.
@@ -307,6 +307,138 @@ task automatic test_min_packet();
 endtask
 
 // ============================================================================
+// rate_one_vc
+// ============================================================================
+// The window is counted from the first packet queued, and skips the start of
+// the backlog, where the first packets leave faster than one VC sustains.
+localparam int unsigned RATE_START       = 900;
+localparam int unsigned RATE_WINDOW      = 2400;
+localparam int unsigned RATE_MIN_PACKETS = 64;
+localparam int unsigned RATE_QUEUED      = 4;
+
+// Port 1 VC 0 to port 2, the codec's queue topped up every cycle so that it
+// sends whenever it holds a credit. The rate is input words per cycle of the
+// packets whose end leaves port 2 in the window, from the first such end to
+// the last.
+task automatic measure_rate(input int address, input int nbytes, input string label,
+                            output real rate, output real line);
+  grm_port_ctl     source;
+  grm_port_ctl     sink;
+  longint unsigned start;
+  longint unsigned stop;
+  longint          queued;
+  longint          dry;
+  longint          first_end;
+  longint          last_end;
+  int              ends;
+  int              nwords;
+  int              slots;
+  bit              counting;
+  string           what;
+
+  what   = $sformatf("rate_one_vc %s %0d bytes", label, nbytes);
+  nwords = (nbytes + 8) / 8;
+  slots  = (nbytes + 4) / 4;
+  line   = real'(nwords) * 156.25 / real'(slots) / 96.0;
+  if (line > 1.0) line = 1.0;
+  rate   = 0.0;
+
+  source = port_ctl(1);
+  sink   = port_ctl(2);
+  sink.rx_log.delete();
+  queued   = 0;
+  dry      = 0;
+  counting = 1'b0;
+  start    = tb_cycle + RATE_START;
+  stop     = start + RATE_WINDOW;
+
+  // Closed-loop source
+  while (tb_cycle < stop) begin
+    while (source.queue[0].size() < RATE_QUEUED) begin
+      send(1, 0, new_packet(address, nbytes));
+      queued++;
+    end
+    @(negedge clk);
+    if (tb_cycle >= start && tb_cycle < stop) begin
+      if (!counting) dut.u_perf_mon.start();
+      counting = 1'b1;
+      if (!g_codec[1].codec.waiting[0]) dry++;
+    end
+    @(posedge clk);
+  end
+  dut.u_perf_mon.stop();
+
+  expect_quiet(what);
+  dut.u_perf_mon.report($sformatf("rate %s %0d bytes", label, nbytes), 1, 1, 1'b0, 1'b0);
+  if (sink.rx_log.size() != queued) begin
+    sb.error($sformatf("%s: %0d of %0d packets logged", what, sink.rx_log.size(), queued));
+    return;
+  end
+  if (dry != 0)
+    sb.error($sformatf("%s: port 1 VC 0 had no word to send in %0d cycles of the window", what,
+                       dry));
+
+  // Ends in the window
+  ends      = 0;
+  first_end = 0;
+  last_end  = 0;
+  foreach (sink.rx_log[i]) begin
+    if (sink.rx_log[i].last_cycle < longint'(start) || sink.rx_log[i].last_cycle >= longint'(stop))
+      continue;
+    if (ends == 0) first_end = sink.rx_log[i].last_cycle;
+    last_end = sink.rx_log[i].last_cycle;
+    ends++;
+  end
+  if (ends < RATE_MIN_PACKETS) begin
+    sb.error($sformatf("%s: %0d packets ended in the window, fewer than %0d", what, ends,
+                       RATE_MIN_PACKETS));
+    return;
+  end
+
+  rate = real'(nwords) * real'(ends - 1) / real'(last_end - first_end);
+  $display("RATE %s %0d bytes (%0d words): %0.3f words per cycle over %0d packets, line rate %0.3f",
+           label, nbytes, nwords, rate, ends, line);
+endtask
+
+// Every size is measured before any miss is reported, so that the figures
+// for one-word, 16-byte and 24-byte packets are always printed. A missed
+// line rate fails the test only with +check_target.
+task automatic test_rate_one_vc();
+  int    sizes[8] = '{7, 8, 15, 16, 23, 24, 31, 63};
+  string labels[2] = '{"whole", "deleted"};
+  string misses[$];
+  real   rate;
+  real   line;
+  bit    check_target;
+
+  check_target = $test$plusargs("check_target");
+  set_pacing(1'b0);
+  perf_routes();
+  codec_restart(2, 64);
+  port_ctl(2).log_rx = 1'b1;
+  repeat (50) @(posedge clk);
+
+  foreach (sizes[i])
+    foreach (labels[k]) begin
+      measure_rate(k == 0 ? PERF_LA + 2 : 2, sizes[i], labels[k], rate, line);
+      if (sizes[i] == 7 || sizes[i] == 16 || sizes[i] == 24)
+        $display("RATE one VC, back-to-back %s packets of %0d bytes: %0.3f words per cycle, %0.1f %% of line rate %0.3f",
+                 labels[k], sizes[i], rate, 100.0 * rate / line, line);
+      if (rate < 0.99 * line)
+        misses.push_back($sformatf("one VC of %0d-byte packets (%s) sustains %0.3f words per cycle, below line rate %0.3f",
+                                   sizes[i], labels[k], rate, line));
+    end
+  set_pacing(1'b1);
+
+  $display("RATE window of %0d cycles from cycle %0d of each size, %0d sizes below line rate, target %s",
+           RATE_WINDOW, RATE_START, misses.size(), check_target ? "checked" : "not checked");
+  if (check_target) begin
+    sb.max_errors += misses.size();
+    foreach (misses[i]) sb.error(misses[i]);
+  end
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_perf_test(input string name, output bit handled);
@@ -317,6 +449,7 @@ task automatic run_perf_test(input string name, output bit handled);
     "isolation":        test_isolation();
     "isolation_replay": test_isolation_replay();
     "min_packet":       test_min_packet();
+    "rate_one_vc":      test_rate_one_vc();
     default:            handled = 1'b0;
   endcase
 endtask
