@@ -81,9 +81,9 @@ The weaknesses below are known in the checking itself.
 Failing Tests
 =============
 
-Each test below runs in ``make test`` and fails today. Its row gives, in a
-``fail-reason`` token, a fixed part of the one error line that the failure
-may print. The runner accepts the failure only when the log has an error
+A test of ``make test`` that fails is listed here as ``known-fail:NAME``,
+and its row gives, in a ``fail-reason`` token, a fixed part of the one error
+line that the failure may print. The runner accepts the failure only when the log has an error
 line, every error, assertion and fatal line of the log contains that text,
 and the run ended in a check, not in a time-out, a crash or the watchdog.
 The lines that only close a failed run, the scoreboard's count of errors and
@@ -92,22 +92,8 @@ Any other failure of a listed test fails the run, and so does a listed test
 that passes, so the list stays current. A name without a seed matches only
 the run of that name, and ``NAME:N`` only the run on seed N.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``known-fail:rate_one_vc``
-       ``fail-reason:words per cycle, below line rate``
-     - Back-to-back packets on one VC of one, two and three words sustain
-       0.335, 0.601 and 0.624 words per cycle on seed 1, and deleted packets
-       whose tail ends past byte 0 lose more (0.287 words per cycle for
-       15-byte packets). The lookup of a VC's next packet waits while the
-       allocator holds its result (see the open design gaps), and the second
-       output word of a deleted tail is paid through the whole matcher
-       pipeline before the next head may use the output VC. From four words
-       on, packets without such a tail reach one word per cycle.
+No test of ``make test`` fails on the RTL of this release, so the list has
+no row.
 
 Cover Points Never Hit
 ======================

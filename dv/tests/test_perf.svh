@@ -430,7 +430,7 @@ task automatic test_rate_one_vc();
     end
   set_pacing(1'b1);
 
-  $display("RATE window of %0d cycles from cycle %0d of each size, %0d sizes below line rate, target %s",
+  $display("RATE window of %0d cycles from cycle %0d of each size, %0d sizes below line rate, target %0s",
            RATE_WINDOW, RATE_START, misses.size(), check_target ? "checked" : "not checked");
   if (check_target) begin
     sb.max_errors += misses.size();
