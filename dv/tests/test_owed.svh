@@ -14,6 +14,12 @@ localparam int OWED_RIVAL  = 2;
 localparam int OWED_VC     = 1;
 localparam int OWED_RETURN = 8;
 
+// The owed word's sink timer runs from before its first word is on the pins,
+// and a stalled wormhole is released within the limit plus 16 cycles of the
+// run's start (section Timers), so the close has come by then. The spill of
+// the owed word is counted only when its EEP is sent, which needs a credit.
+localparam int OWED_RELEASE = 16;
+
 // A head on a free output VC is granted before its first word out, which the
 // latency table places within 9 cycles of the head on the receive pins.
 localparam int OWED_GRANT_BOUND = 9;
@@ -100,11 +106,18 @@ task automatic owed_wait_out(input int port, input int count, input int unsigned
   for (int unsigned c = 0; c < timeout && owed_tx_at[port].size() < count; c++) @(negedge clk);
 endtask
 
-task automatic owed_wait_spill(input int unsigned timeout);
-  for (int unsigned c = 0; c < timeout && owed_irq_at < 0; c++) @(negedge clk);
+// Cycle by which the close of the owed word has come, or -1 without a word out
+function automatic longint owed_close_by(input int unsigned limit);
+  if (owed_tx_at[OWED_SINK].size() == 0) return -1;
+  return owed_tx_at[OWED_SINK][0] + longint'(limit) + OWED_RELEASE;
+endfunction
+
+task automatic owed_wait_close(input int unsigned limit);
+  for (int c = 0; c < 400 && owed_tx_at[OWED_SINK].size() == 0; c++) @(negedge clk);
+  while (owed_close_by(limit) >= 0 && longint'(tb_cycle) < owed_close_by(limit)) @(negedge clk);
 endtask
 
-// The short packet's words in and out up to the spill. Its tail must have
+// The short packet's words in and out up to the close. Its tail must have
 // left its first output word with the last credit and owe the second, and
 // the rival packet must have come in early enough to be granted before the
 // expiry, and after that word when it must find the output VC released. The
@@ -113,27 +126,27 @@ endtask
 function automatic bit owed_check_stage(input string what, input grm_packet short_pkt,
                                         input int rival_words, input int unsigned limit,
                                         input bit rival_after_out);
-  longint short_tail, first_out, rival_in, spill;
+  longint short_tail, first_out, rival_in, close_by;
   word_t want;
 
-  spill = owed_irq_at;
-  if (spill < 0) begin
-    sb.error($sformatf("%s: no spill within the limit plus 200 cycles", what));
+  close_by = owed_close_by(limit);
+  if (close_by < 0) begin
+    sb.error($sformatf("%s: no word of the short packet out", what));
     return 1'b0;
   end
-  if (owed_count_until(owed_rx_at[OWED_SINK], spill) < 2 || owed_tx_at[OWED_SINK].size() == 0 ||
-      owed_count_until(owed_rx_at[OWED_RIVAL], spill) < rival_words) begin
-    sb.error($sformatf("%s: %0d short and %0d rival words in and %0d words out before the spill in cycle %0d",
-                       what, owed_count_until(owed_rx_at[OWED_SINK], spill),
-                       owed_count_until(owed_rx_at[OWED_RIVAL], spill),
-                       owed_tx_at[OWED_SINK].size(), spill));
+  if (owed_count_until(owed_rx_at[OWED_SINK], close_by) < 2 || owed_tx_at[OWED_SINK].size() == 0 ||
+      owed_count_until(owed_rx_at[OWED_RIVAL], close_by) < rival_words) begin
+    sb.error($sformatf("%s: %0d short and %0d rival words in and %0d words out before the close in cycle %0d",
+                       what, owed_count_until(owed_rx_at[OWED_SINK], close_by),
+                       owed_count_until(owed_rx_at[OWED_RIVAL], close_by),
+                       owed_tx_at[OWED_SINK].size(), close_by));
     return 1'b0;
   end
   short_tail = owed_rx_at[OWED_SINK][1];
   first_out = owed_tx_at[OWED_SINK][0];
   rival_in = owed_rx_at[OWED_RIVAL][0];
-  $display("OWED %s: short packet in at cycles %0d and %0d, first word out %0d, rival head in %0d, spill seen %0d",
-           what, owed_rx_at[OWED_SINK][0], short_tail, first_out, rival_in, spill);
+  $display("OWED %s: short packet in at cycles %0d and %0d, first word out %0d, rival head in %0d, closed by %0d",
+           what, owed_rx_at[OWED_SINK][0], short_tail, first_out, rival_in, close_by);
 
   want = '0;
   for (int k = 0; k < BYTES_W; k++) want.data[8*k+:8] = short_pkt.bytes[k+1];
@@ -147,11 +160,11 @@ function automatic bit owed_check_stage(input string what, input grm_packet shor
                        what, owed_tx_held[OWED_SINK][0], OWED_SINK, OWED_VC));
     return 1'b0;
   end
-  if (owed_count_until(owed_tx_at[OWED_SINK], spill) != 1 ||
-      owed_count_until(owed_credit_at[OWED_SINK], spill) != 0) begin
-    sb.error($sformatf("%s: second word not owed at the spill (%0d words out, %0d credits given)",
-                       what, owed_count_until(owed_tx_at[OWED_SINK], spill),
-                       owed_count_until(owed_credit_at[OWED_SINK], spill)));
+  if (owed_count_until(owed_tx_at[OWED_SINK], close_by) != 1 ||
+      owed_count_until(owed_credit_at[OWED_SINK], close_by) != 0) begin
+    sb.error($sformatf("%s: second word not owed at the close (%0d words out, %0d credits given)",
+                       what, owed_count_until(owed_tx_at[OWED_SINK], close_by),
+                       owed_count_until(owed_credit_at[OWED_SINK], close_by)));
     return 1'b0;
   end
   if ((rival_after_out && rival_in <= first_out) ||
@@ -182,6 +195,8 @@ task automatic owed_check_end(input string what, input grm_packet short_pkt,
   if (tmo_eeps[OWED_SINK][OWED_VC] - eeps != 1)
     sb.error($sformatf("%s: %0d EEP words on <%0d,%0d>, expected 1", what,
                        tmo_eeps[OWED_SINK][OWED_VC] - eeps, OWED_SINK, OWED_VC));
+  if (owed_irq_at < 0)
+    sb.error($sformatf("%s: spill never flagged on irq", what));
   if (model_spill_count(OWED_SINK, OWED_VC) - spills != 1)
     sb.error($sformatf("%s: model counts %0d spilled packets on <%0d,%0d>, expected 1", what,
                        model_spill_count(OWED_SINK, OWED_VC) - spills, OWED_SINK, OWED_VC));
@@ -206,7 +221,7 @@ endtask
 // and no more. Its 20-byte packet to port 1 comes in after the short tail's
 // first word out, so its next connection is granted <1,1> before the expiry.
 // A 300-byte packet of <1,1> follows the expiry, port 1 gets its credits back
-// 8 cycles after the spill is seen and port 2 200 cycles later.
+// 8 cycles after the close has come and port 2 200 cycles later.
 task automatic test_sink_owed_second_next();
   localparam int unsigned LIMIT = 20;
   grm_packet open_pkt, short_pkt, rival_pkt, long_pkt;
@@ -244,14 +259,14 @@ task automatic test_sink_owed_second_next();
   send(OWED_RIVAL, OWED_VC, rival_pkt);
 
   // expiry, then the long packet and the credits
-  owed_wait_spill(LIMIT + 200);
+  owed_wait_close(LIMIT);
   if (!owed_check_stage(what, short_pkt, rival_pkt.words.size(), LIMIT, 1'b1)) return;
   if (rival_ctl.words_on_vc[OWED_VC] - rival_base != 2)
-    sb.error($sformatf("%s: open packet of <%0d,%0d> not held at two words at the spill", what,
+    sb.error($sformatf("%s: open packet of <%0d,%0d> not held at two words at the close", what,
                        OWED_RIVAL, OWED_VC));
   long_pkt = new_packet(OWED_SINK, 300);
   send(OWED_SINK, OWED_VC, long_pkt);
-  while (longint'(tb_cycle) < owed_irq_at + OWED_RETURN) @(negedge clk);
+  while (longint'(tb_cycle) < owed_close_by(LIMIT) + OWED_RETURN) @(negedge clk);
   sink_ctl.depth[OWED_VC] = 32;
   sink_ctl.drain_pct = 100;
   repeat (200) @(posedge clk);
@@ -284,8 +299,9 @@ endtask
 // ============================================================================
 // <2,1> has no open packet, and its 20-byte packet to port 1 comes in 2 to 7
 // cycles after the short packet, so it is the current owner of <1,1> from the
-// short tail's release. Port 1 gets its credits back 8 cycles after the spill
-// is seen. One phase per offset, each from idle.
+// short tail's release. Port 1 gets its credits back 8 cycles after the close
+// has come, before the owner's own timer, started again by the close, can
+// expire. One phase per offset, each from idle.
 task automatic owed_current_phase(input int offset);
   localparam int unsigned LIMIT = 40;
   grm_packet short_pkt, rival_pkt;
@@ -310,12 +326,12 @@ task automatic owed_current_phase(input int offset);
   send(OWED_SINK, OWED_VC, short_pkt);
   pipe_edge_send_at(OWED_RIVAL, OWED_VC, rival_pkt, start + offset);
 
-  owed_wait_spill(LIMIT + 200);
+  owed_wait_close(LIMIT);
   if (!owed_check_stage(what, short_pkt, rival_pkt.words.size(), LIMIT, 1'b0)) return;
   if (owed_rx_at[OWED_RIVAL][0] - owed_rx_at[OWED_SINK][0] != offset)
     sb.error($sformatf("%s: rival head in %0d cycles after the short head", what,
                        owed_rx_at[OWED_RIVAL][0] - owed_rx_at[OWED_SINK][0]));
-  while (longint'(tb_cycle) < owed_irq_at + OWED_RETURN) @(negedge clk);
+  while (longint'(tb_cycle) < owed_close_by(LIMIT) + OWED_RETURN) @(negedge clk);
   sink_ctl.depth[OWED_VC] = 32;
   sink_ctl.drain_pct = 100;
   expect_quiet(what);
