@@ -48,6 +48,11 @@ The gaps that remain are listed in the following table.
        which one branch of a multicast tail is released, but not yet the
        last, may leave an owed EEP on the released branch after its tail has
        left. No test produces this.
+   * - Close after an abort
+     - Reading the allocator suggests that a sink-stall close of an
+       owner's stalled word that lands after a source abort of the same
+       multicast branch could clear the owner register of a next
+       connection that shares the output VC. No test produces this.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
@@ -65,6 +70,13 @@ The weaknesses below are known in the checking itself.
 
    * - Weakness
      - State today
+   * - First clock edge
+     - Every run starts from random flop and RAM contents. When the output
+       of the reset synchronizer starts low, the simulator sees no edge on
+       the block's reset net, so the logic behind it is reset only at the
+       first clock edge. The checkers therefore check nothing at that edge,
+       and a fault that shows only before the first clock of reset is not
+       seen.
    * - Equal words
      - The model holds a delivered word that equals the expected word of
        several packets until later deliveries name its packet. This matching
@@ -135,23 +147,28 @@ printed by the make target named, which fails while the target is missed.
    * - Throughput, eight link ports at line rate, uniform destinations
      - 99 % of offered load on every output, 99 % of every source's
        words accepted
-     - 94.88 % on the worst output and 95.54 % accepted at the worst
-       source on seed 1, with source queues peaking at 4,140 words. Seeds
-       2 and 3 were not run on this release
+     - 94.88 % on the worst output (seed 1) and 94.06 % accepted at the
+       worst source (seed 2), worst of seeds 1 to 3, with source queues
+       peaking at 4,642 words
      - ``make throughput``
    * - Isolation, one VN stalled at one sink
      - every other VN changes by less than 1 %
-     - not run on this release. With the matcher before its early
-       requests, +11.67 % (VN 4), +15.65 % (VN 5) and +13.10 % (VN 5) on
-       seeds 1 to 3 over 200,000 cycles
+     - +9.56 % (VN 2, seed 1), +8.17 % (VN 5, seed 2) and +6.61 % (VN 6,
+       seed 3) on the worst VN over 200,000 cycles
      - ``make isolation``
    * - One VC of back-to-back 16-byte packets
      - line rate, 0.977 words per cycle
-     - 0.624
+     - 0.600
      - ``make rate``
    * - One VC of back-to-back one-word packets
      - line rate, 0.814 words per cycle
-     - 0.335
+     - 0.333
+     - ``make rate``
+   * - One VC of back-to-back packets of two and three words, and deleted
+       packets whose tail ends past byte 0
+     - line rate
+     - 0.600 for two and three words, 0.286 to 0.615 for deleted 15 to
+       63-byte packets
      - ``make rate``
 
 In the breakdown of ``make throughput`` on seed 1 the inputs read a word in
@@ -161,9 +178,7 @@ connection and a word whose output slot stays idle with a credit given) and
 23 % to 27 % to an output slot taken by another input. In the blocked
 cycles the pool is exhausted in 36 % to 41 % of them, and VCs that wait
 for an output VC held by another input hold 51 % to 55 % of the buffered
-words. The isolation figures are gains, not losses, because the free phase
-is short of line rate and the stalled VN leaves its output slots to the
-others.
+words. This breakdown was taken on the RTL of the previous release.
 
 The pool rule (pool credits only to a VC whose packet holds its
 connection) was compared with the static share limit alone (pool credits
@@ -193,21 +208,19 @@ table. The figures that were measured are given in the README.
        runs, once after 2 h 37 min and twice, after 31 and 15 min, beside
        other builds.
        No full run has reached the timing after buffering. The allocator
-       and the matcher, with 576,067 and 584,774 cells, take over an hour
-       each to map.
+       and the matcher, with 576,275 and 588,410 cells, take about an hour
+       each to map, and each meets timing alone after buffering (README).
    * - Matcher request stage
      - The requests and the first iteration of ``grm_xsch``, early
        requests of pending VCs included, take 34 Yosys generic levels (the
        unit flattened, ``synth -noabc``), against about 35 for one cycle at
        96 MHz. The second iteration takes 32, the read launch 30 and the
-       commit 34. The mapped matcher has not been timed after buffering.
-       Its mapping takes 1 h 19 min, and its timing after buffering was
-       stopped unfinished after 20 minutes.
+       commit 34. The matcher timed alone after buffering was that of the
+       RTL before the sink-stall close change, not the one of this release.
    * - Allocator
      - The longest path of ``grm_conn`` is 34 to 36 Yosys generic levels.
-       Its mapped netlist has not been timed after buffering. ABC takes
-       1 h 29 min to map it, and its timing was stopped unfinished after 20
-       minutes. The unit's
+       Timed alone, it meets setup after buffering with 0.802 ns at the
+       slow corner. The unit's
        size comes from its terms of 80 input VCs by 80 output VCs, not from
        its flops: the release and cut tests of each branch against the
        release and close sets of every output port, the solo test of the
@@ -247,17 +260,18 @@ Checks Not Yet in CI
 ====================
 
 The deliberate test bugs of the matcher pipeline tests run outside CI (see
-the verification plan, section Matcher Pipeline Faults). On the RTL of this
-release P04 is caught by ``pipe_cut_alternate`` and P20 by
-``pipe_cut_pending_close``, where P17 cannot be seen. P21 survives
-``pipe_abort_inflight`` and ``pipe_flush_waiting``, and P30 and P31 survive
-``pipe_source_limit`` and ``pipe_source_run``, so these three tests are not
-yet shown to fail on a fault of their own logic. P22, P23 and P24 are
-caught by ``pipe_inflight_cut``, ``pipe_down_inflight`` and
-``pipe_spill_forgotten``. P25, written for ``pipe_short_contention``, has
-not been run, P30 and P31 have not been run against the edge sweeps of the
-source tests, and neither have P01 to P03, P05, P07 to P10 and P12 to P14 on this RTL. P03 cannot be caught at the
-ports within the specification's bounds.
+the verification plan, section Matcher Pipeline Faults), and none was run on
+the RTL of this release. On the RTL before it, P04 was caught by
+``pipe_cut_alternate``, P20 by ``pipe_cut_pending_close`` and P22, P23 and
+P24 by ``pipe_inflight_cut``, ``pipe_down_inflight`` and
+``pipe_spill_forgotten``. P17 cannot be seen at the ports. P21 survives
+``pipe_abort_inflight`` and ``pipe_flush_waiting``, and P31 survives
+``pipe_source_limit`` and ``pipe_source_run``, so these tests are not yet
+shown to fail on a fault of their own logic. The lines of P03 and P30 were
+rewritten by this release's source-timer change, so those rows no longer
+apply, and no fault has been written for the new lines. P25 has not been
+run, and neither have P01, P02, P05, P07 to P10 and P12 to P14 since their
+tests changed.
 
 ``make pnr``, ``make gates``, ``make synth`` and the performance figures run
 outside CI. The Verilator lint of the build with the bound checkers is not

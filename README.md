@@ -53,11 +53,16 @@ failing tests and missed targets are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-The figures below were measured on the RTL of this release by the make
-target named, on seed 1 unless a seed is given. Throughput, isolation and
-the smallest packet are measured with open-loop sources, whose method is
-given in the interface specification (section Performance). The one-VC
-rates use closed-loop sources.
+The figures below were measured by the make target named, on seed 1 unless
+seeds are given, from random initial state. Throughput, isolation and the
+smallest packet are measured with open-loop sources, whose method is given in
+the interface specification (section Performance). The one-VC rates use a
+closed-loop source that sends whenever it holds a credit, counted at the
+output over 2,400 cycles from the 900th cycle of each size. The throughput,
+isolation, smallest-packet and rate runs were made on the RTL before this
+release's changes to the source timer, the sink-stall close and the BABBLE
+clear. Those runs program no timeout and no broadcast channel, so the
+changes do not act in them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -65,11 +70,11 @@ rates use closed-loop sources.
 | Latency, unicast with deletion | within 10 cycles | 10 cycles | `make latency` |
 | Release of a source stall, unicast and multicast | within the timeout plus 16 cycles | 5 cycles past the timeout | `make release` |
 | Release of a sink stall, unicast and multicast | within the timeout plus 16 cycles | 9 cycles past the timeout | `make release` |
-| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output and 99 % of every source's words accepted | 94.88 % on the worst output and 95.54 % at the worst source on seed 1, missed | `make throughput` |
-| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | not measured on this release; +15.65 % on the worst VN over seeds 1 to 3 with the matcher before its early requests, missed | `make isolation` |
-| Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.624, missed | `make rate` |
+| Throughput, eight link ports at line rate, uniform traffic | 99 % of offered load on every output and 99 % of every source's words accepted | 94.88 % on the worst output (seed 1) and 94.06 % at the worst source (seed 2), worst of seeds 1 to 3, missed | `make throughput` |
+| Isolation, one VN stalled at one sink | every other VN changes by less than 1 % | +9.56 % on VN 2 (seed 1), worst of seeds 1 to 3, every other VN gaining, missed | `make isolation` |
+| Sustained rate, one VC, back-to-back 16-byte packets | line rate (0.977 words per cycle) | 0.600, missed | `make rate` |
 | Sustained rate, one VC, back-to-back 24-byte packets | line rate (0.930 words per cycle) | 1.000, met | `make rate` |
-| Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | 0.335, missed | `make rate` |
+| Sustained rate, one VC, back-to-back one-word packets | line rate (0.814 words per cycle) | 0.333, missed | `make rate` |
 | Smallest packet at line rate on all eight link ports | 24 bytes | 24 bytes, met | `make min_packet` |
 
 ## Synthesis and timing
@@ -148,6 +153,18 @@ descriptor queue. The transmit port of this release, timed alone by
 `make synth SYN_TOP=grm_txp`, meets setup after buffering with 3.291 ns at
 the slow corner and 3.817 ns at the fast corner, and holds with 0.190 ns and
 0.025 ns.
+
+The units changed in this release were timed alone by
+`make synth SYN_TOP=unit`, with the slack after buffering given in ns in the
+following table. The matcher was timed on the RTL before the sink-stall close
+change, which in `grm_xsch` removes a search over the owners of each output
+VC and adds one registered flag per output VC. The matcher of this release
+has not been timed.
+
+| Unit | Cells as synthesized | Cells after buffering | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Buffering run time |
+|---|---|---|---|---|---|---|---|
+| `grm_conn` | 576,275 | 310,014 | 0.802 | 4.607 | 0.190 | 0.025 | 1 h 06 min |
+| `grm_xsch` | 588,410 | 313,475 | 1.485 | 3.180 | 0.190 | 0.025 | 28 min |
 
 The last full `make synth` mapped the split units of the RTL of commit
 5d698c0, whose split units are those of this release, in the times given in
