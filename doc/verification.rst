@@ -171,7 +171,8 @@ The unit testbenches are listed in the following table.
      - Random run conditions on all 160 timers against a behavioural timer
        model, with limit changes while running, every timer of a port
        expiring in one cycle, a limit of one, a run one cycle short, a
-       disabled timer held past 2^20 cycles and reset in mid-run. Every
+       disabled timer held past 2^20 cycles, closes of an owed second word
+       that start the owner's timer again, and reset in mid-run. Every
        expiry must leave within eight cycles, once per run, and nothing
        else may leave.
    * - ``unit_hdr``
@@ -195,7 +196,10 @@ The unit testbenches are listed in the following table.
        multicast, while the VC's next packet holds the same output VCs,
        prepared before the tail or passed to it at a lookup result of that
        cycle. No branch may be cut or spilled, and a packet of another port
-       that waits for one of those output VCs must not take it.
+       that waits for one of those output VCs must not take it. Closes of an
+       owed second word while the output VC's new owner holds it by its
+       current or by its next connection, directed and at random, must leave
+       the owner in place.
    * - ``unit_xsch``
      - The matcher alone, on seeds 1 to 5, against behavioural models of the
        buffer windows, the allocator, the codec credits and the stall
@@ -209,7 +213,10 @@ The unit testbenches are listed in the following table.
        eight outputs using every slot, multicast with partial delivery under
        credit starvation, deleted packets of every tail position, short
        packets passing straight, owed EEPs with credits withheld, and closes,
-       aborts, port losses and bank vetoes with the pipeline busy
+       aborts, port losses and bank vetoes with the pipeline busy. The source
+       timer's run is checked against the buffered words, and a multicast
+       with one branch a credit short must keep it running across the late
+       branch's grant
    * - ``unit_txp``
      - Deleted and whole packets of every end-marker position and length,
        VCs interleaved, second words granted later with their own credit,
@@ -237,7 +244,9 @@ The unit testbenches are listed in the following table.
        in-band accesses to one entry, port 0 going down while a packet is
        received and while a reply is sent. Scrubber repairs of upset entries
        in every live table, restored and cleared, with ``SCRUB_INFO``,
-       ``ERROR.SCRUB`` and the error interrupt
+       ``ERROR.SCRUB`` and the error interrupt. ``BABBLE`` and ``ERROR``
+       clears that complete in the cycle of a setting event must leave the
+       bit set
    * - ``unit_stat``
      - Random event streams, one-word-packet storms on every port through
        every VC (DR-12), counter reads at random times, interrupt set, mask
@@ -1681,13 +1690,11 @@ reading, the source timer does not run while a grant of its VC is in
 flight, so a source abort can meet a later grant of its VC only when the
 next word reaches the window in the cycle before the abort, which neither
 test stages, and the flush of ``pipe_flush_waiting`` meets a packet that
-waits without a grant. P30 and P31 survive both tests of the source timer,
-which do not yet see a source timer that runs or expires one cycle early.
-For a unicast VC, P03 changes nothing, because a grant in flight names a
-word that the rest of the run condition already counts as held. It differs
-only for a multicast word that reaches its branches in different cycles,
-where the specification lets the timer run, so no test built on the
-specification's bounds can catch it.
+waits without a grant. P31 survives both tests of the source timer, which
+do not yet see a source timer that expires one cycle early. The lines of
+P03 and P30 were rewritten when the source timer was made to run through a
+late multicast branch, so both rows no longer apply, and no row has yet
+been written for the new lines.
 
 P22 to P25 give ``pipe_inflight_cut``, ``pipe_down_inflight``,
 ``pipe_spill_forgotten`` and ``pipe_short_contention`` a fault of their own
