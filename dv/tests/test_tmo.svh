@@ -66,9 +66,10 @@ always @(posedge clk) begin
       end
     end
 
-    // no receive credit from reset until the port is first ready
+    // no receive credit from reset until the port is first ready, from the
+    // second clock edge, before which the switch may not yet be reset
     if (rst_n !== 1'b1) tmo_in_reset[p] = 1'b1;
-    if (tmo_in_reset[p] && rx_credit[p] !== '0 && sb != null)
+    if (tmo_in_reset[p] && tb_cycle != 0 && rx_credit[p] !== '0 && sb != null)
       sb.error($sformatf("port %0d: rx_credit %b before the port is ready after reset", p,
                          rx_credit[p]));
     if (rst_n === 1'b1 && port_ready[p] === 1'b1) tmo_in_reset[p] = 1'b0;
