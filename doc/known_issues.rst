@@ -277,6 +277,6 @@ tests changed.
 outside CI. The Verilator lint of the build with the bound checkers is not
 part of ``make lint``, because it takes several minutes more. The checkers
 are compiled with every simulation and checked there by slang. The
-clean-clone run of the test command took 15 min on eight idle cores, within
+clean-clone run of the test command took 22 min 21 s on eight cores, within
 the half-hour aim. A machine with two cores has not been timed, so the run
 time there is not known.

@@ -165,6 +165,7 @@ has not been timed.
 |---|---|---|---|---|---|---|---|
 | `grm_conn` | 576,275 | 310,014 | 0.802 | 4.607 | 0.190 | 0.025 | 1 h 06 min |
 | `grm_xsch` | 588,410 | 313,475 | 1.485 | 3.180 | 0.190 | 0.025 | 28 min |
+| `grm_tmo` | 48,621 | 43,108 | 2.432 | 5.240 | 0.190 | 0.025 | 3 min |
 
 The last full `make synth` mapped the split units of the RTL of commit
 5d698c0, whose split units are those of this release, in the times given in
@@ -237,10 +238,12 @@ testbench is built once, with coverage, and `make coverage` merges the data
 that the runs of `make test` wrote. Verilator keeps every file of its split
 C++ an object of its own (`--output-groups 0`), because by default it joins
 them into one file per build job, and each such file of the top level took
-over 20 minutes to compile. A run of `.ci/run` in a clean clone of commit 5d698c0 took 15 min 11 s
-on eight idle cores, of which the top-level build took about 9 min. It
-passed lint, elaboration, 126 tests with 1 known failure, 30 of 30 mutants
-killed or waived, 6 of 6 proofs and the coverage check. A machine with two
+over 20 minutes to compile. A run of `.ci/run` in a clean clone of commit eda7e21 took 22 min 21 s on
+eight cores, beside one synthesis run. It passed lint, elaboration, 134
+tests with no known failure, 30 of 30 mutants killed or waived, 6 of 6
+proofs and the coverage check, with 882 of 884 lines and 890 of 902
+branches of the shipped RTL hit. Every simulation starts from random flop
+and RAM contents drawn from its own seed. A machine with two
 cores has not been timed.
 
 | Target | Function |
