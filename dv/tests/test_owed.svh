@@ -134,7 +134,7 @@ function automatic bit owed_check_stage(input string what, input grm_packet shor
     sb.error($sformatf("%s: no word of the short packet out", what));
     return 1'b0;
   end
-  if (owed_count_until(owed_rx_at[OWED_SINK], close_by) < 2 || owed_tx_at[OWED_SINK].size() == 0 ||
+  if (owed_count_until(owed_rx_at[OWED_SINK], close_by) < 2 ||
       owed_count_until(owed_rx_at[OWED_RIVAL], close_by) < rival_words) begin
     sb.error($sformatf("%s: %0d short and %0d rival words in and %0d words out before the close in cycle %0d",
                        what, owed_count_until(owed_rx_at[OWED_SINK], close_by),
