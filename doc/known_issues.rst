@@ -231,8 +231,8 @@ table. The figures that were measured are given in the README.
        of which 175,346 are ABC buffers. As synthesized, setup fails by
        -7.541 ns at the slow corner (``port_up[0]`` to the in-band engine's
        credit count) and passes by 1.164 ns at the fast corner. Its
-       buffering ran past 78 minutes in two runs and was stopped, so the
-       unit has no figure after buffering.
+       buffering was stopped unfinished in two runs, the longer after 78
+       minutes, so the unit has no figure after buffering.
    * - Status bits of high fanout
      - ``port_up``, the commit count, the flush of each port and the timer
        closes and aborts have a copy for each unit that uses them, each held

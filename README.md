@@ -168,8 +168,8 @@ has not been timed.
 | `grm_tmo` | 48,621 | 43,108 | 2.432 | 5.240 | 0.190 | 0.025 | 3 min |
 
 `grm_cfg`, changed for the BABBLE clear, has no figure after buffering,
-because its buffering ran past 78 minutes in two runs and was not waited
-for (see the known-issues list).
+because its buffering was stopped unfinished in two runs, the longer after
+78 minutes (see the known-issues list).
 
 The last full `make synth` mapped the split units of the RTL of commit
 5d698c0, whose split units are those of this release, in the times given in
