@@ -186,9 +186,17 @@ module grm_bcst
   // without an accept. A saturated count is past every BC_QUIET value.
   assign quiet_over_s1 = (quiet_s1 != '0) && (units_s1 >= quiet_s1);
 
-  // Channel range, enable, mask and babbling source
+  // Channel range, enable, mask and babbling source. The message in stage 1
+  // arrived in the last cycle, so it sees the BABBLE flags of its arrival
+  // cycle: the bits that a write completing in that cycle cleared still
+  // count, and the bits that the message before it set count too.
+  logic [NUM_PORTS-1:0] babble_cleared_q;
+  logic [NUM_PORTS-1:0] babble_seen_s1;
+
+  assign babble_seen_s1 = babble_q | babble_cleared_q;
+
   assign admit_s1 = in_valid_s1 && (in_msg_s1.chan[7:BC_CHAN_W] == '0) && entry_s1.enable &&
-                    |(entry_s1.port_mask & src_onehot_s1) && !(|(babble_q & src_onehot_s1));
+                    |(entry_s1.port_mask & src_onehot_s1) && !(|(babble_seen_s1 & src_onehot_s1));
 
   // Equal or up to 127 behind the last sequence is an echo
   assign seq_behind_s1 = 8'(seq_last_q[chan_s1] - in_msg_s1.seq) >= 8'd128;
@@ -246,6 +254,14 @@ module grm_bcst
       babble_q <= '0;
     end else if (|babble_set || |cfg_bcst_babble_clear) begin
       babble_q <= (babble_q & ~cfg_bcst_babble_clear) | babble_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      babble_cleared_q <= '0;
+    end else begin
+      babble_cleared_q <= babble_q & cfg_bcst_babble_clear;
     end
   end
 

@@ -29,6 +29,7 @@ module grm_conn
     input  release_t   [NUM_PORTS-1:0]              xsch_conn_release_s7,
     input  conn_done_t [NUM_PORTS-1:0]              xsch_conn_done_s7,
     input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_eep_full,
+    input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_ovc_end,
 
     input sink_close_t   [NUM_PORTS-1:0] tmo_conn_close,
     input src_abort_t    [NUM_PORTS-1:0] tmo_conn_abort,
@@ -271,6 +272,7 @@ module grm_conn
       .grant_s4            (grant_s4),
       .cur_q               (cur_q),
       .xsch_conn_release_s7(xsch_conn_release_s7),
+      .xsch_conn_ovc_end   (xsch_conn_ovc_end),
       .tmo_conn_close      (tmo_conn_close),
       .tmo_conn_abort      (tmo_conn_abort),
       .release_set         (release_set),

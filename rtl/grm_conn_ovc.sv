@@ -17,6 +17,7 @@ module grm_conn_ovc
     input logic          [  NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] grant_s4,
     input conn_t         [  NUM_PORTS-1:0][NUM_VCS-1:0] cur_q,
     input release_t      [  NUM_PORTS-1:0]              xsch_conn_release_s7,
+    input logic          [  NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_ovc_end,
     input sink_close_t   [  NUM_PORTS-1:0]              tmo_conn_close,
     input src_abort_t    [  NUM_PORTS-1:0]              tmo_conn_abort,
 
@@ -37,14 +38,18 @@ module grm_conn_ovc
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] ovc_prio_d;
 
   // A close of an owed second word ends a packet that has released its
-  // output VC already, so only a close of the owner's own word is taken
+  // output VC already, so only a close of the owner's own word is taken. A
+  // close of an owner's word is void, as in the matcher, when the matcher
+  // saw that owner's use end in the cycle before: the close was raised by a
+  // run formed before that end and names no branch that is still open.
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
       logic owner_closed;
       owner_closed   = tmo_conn_close[q].valid && !tmo_conn_close[q].second;
       release_set[q] = xsch_conn_release_s7[q].valid ? vc_onehot(xsch_conn_release_s7[q].out_vc) :
                        '0;
-      close_set[q]   = owner_closed ? vc_onehot(tmo_conn_close[q].out_vc) : '0;
+      close_set[q]   = owner_closed ? vc_onehot(tmo_conn_close[q].out_vc) & ~xsch_conn_ovc_end[q] :
+                       '0;
     end
 
     // An aborted input VC ends every branch of its current packet. An abort

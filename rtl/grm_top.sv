@@ -315,6 +315,7 @@ module grm_top
   release_t    [NUM_PORTS-1:0]              xsch_conn_release_s7;
   conn_done_t  [NUM_PORTS-1:0]              xsch_conn_done_s7;
   logic        [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_eep_full;
+  logic        [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_ovc_end;
 
   // ==========================================================================
   // Stall timers
@@ -375,6 +376,7 @@ module grm_top
     .xsch_conn_release_s7(xsch_conn_release_s7),
     .xsch_conn_done_s7   (xsch_conn_done_s7),
     .xsch_conn_eep_full  (xsch_conn_eep_full),
+    .xsch_conn_ovc_end   (xsch_conn_ovc_end),
     .tmo_conn_close      (tmo_conn_close),
     .tmo_conn_abort      (tmo_conn_abort),
     .conn_ibuf_cut       (conn_ibuf_cut),
@@ -405,6 +407,7 @@ module grm_top
     .xsch_conn_release_s7(xsch_conn_release_s7),
     .xsch_conn_done_s7   (xsch_conn_done_s7),
     .xsch_conn_eep_full  (xsch_conn_eep_full),
+    .xsch_conn_ovc_end   (xsch_conn_ovc_end),
     .xsch_xbar_grant_s7  (xsch_xbar_grant_s7),
     .xsch_tmo_src_run    (xsch_tmo_src_run),
     .xsch_tmo_sink_run   (xsch_tmo_sink_run),

@@ -25,6 +25,7 @@ module grm_xsch
     output release_t   [NUM_PORTS-1:0]              xsch_conn_release_s7,
     output conn_done_t [NUM_PORTS-1:0]              xsch_conn_done_s7,
     output logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_eep_full,
+    output logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_conn_ovc_end,
     output out_grant_t [NUM_PORTS-1:0]              xsch_xbar_grant_s7,
     output logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_src_run,
     output logic       [NUM_PORTS-1:0][NUM_VCS-1:0] xsch_tmo_sink_run,
@@ -129,6 +130,14 @@ module grm_xsch
   logic       [  NUM_VCS-1:0] close_vc      [NUM_PORTS];
   logic       [  NUM_VCS-1:0] sink_close    [NUM_PORTS];
   logic       [  NUM_VCS-1:0] sink_second_d [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] abort_end     [NUM_PORTS];
+
+  // Output VCs whose owner's use, or whose owed second word, ended in this
+  // cycle and in the last one
+  logic       [  NUM_VCS-1:0] owner_end_d   [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] owner_end_q   [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] second_end_d  [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] second_end_q  [NUM_PORTS];
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_credit
     grm_xsch_credit u_credit (
@@ -166,10 +175,19 @@ module grm_xsch
   // A sink close of an owed second word ends only the packet of that word,
   // which has released the output VC already, so it leaves the owner alone.
   // The word stops running the timer in the cycle of its close.
+  //
+  // A close lands two cycles after the run that raised it was formed. When
+  // what it would close ended in the cycle before it lands, by a tail, an
+  // abort, a flush, a close, a port going down or the payment of the second
+  // word, the close is void: it owes nothing, drops nothing and ends no use.
+  // An end in the close's own cycle is the same branch closed once. An end
+  // two or more cycles before it leaves no run to raise it, because the run
+  // formed in the cycle of an end is dropped below.
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_close
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
       logic [NUM_PORTS-1:0] aborts;
       logic                 second_close;
+      logic                 void_close;
 
       always_comb begin
         for (int i = 0; i < NUM_PORTS; i++) begin
@@ -182,9 +200,13 @@ module grm_xsch
         end
       end
 
-      assign sink_close[j][w]    = tmo_xsch_close[j].valid && tmo_xsch_close[j].out_vc == VC_W'(w);
+      assign void_close          = tmo_xsch_close[j].second ? second_end_q[j][w] :
+                                                              owner_end_q[j][w];
+      assign sink_close[j][w]    = (tmo_xsch_close[j].valid && tmo_xsch_close[j].out_vc == VC_W'(w)) &&
+                                   !void_close;
       assign second_close        = sink_close[j][w] && tmo_xsch_close[j].second;
-      assign close_vc[j][w]      = sink_close[j][w] || (port_up[j] && aborts != '0);
+      assign abort_end[j][w]     = port_up[j] && aborts != '0;
+      assign close_vc[j][w]      = sink_close[j][w] || abort_end[j][w];
       assign sink_second_d[j][w] = second_starved[j][w] && !second_close;
     end
   end
@@ -619,20 +641,45 @@ module grm_xsch
   end
 
   // ==========================================================================
-  // Timer run conditions
+  // Ends of uses and timer run conditions
   // ==========================================================================
+  // The use of an output VC by its owner ends with the owner's tail, a close
+  // of the owner's word, an abort of the owner's packet (a flush aborts each
+  // VC of its port in turn) and the port going down. The owed second word
+  // ends when it is paid, closed or lost with the port.
   logic [NUM_VCS-1:0] sink_run_d[NUM_PORTS];
 
-  // A credit arriving now can send the word in the match after next, ahead
-  // of the close that this run would bring, so the run stops here and no EEP
-  // is owed behind a word that has already gone
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        logic tail_end;
+        logic paid_end;
+        logic owner_close;
+        logic second_close;
+        tail_end           = release_d[j].valid && release_d[j].out_vc == VC_W'(w);
+        paid_end           = (paid_valid[j] && pay_final_q[j].second) &&
+                             pay_final_q[j].out_vc == VC_W'(w);
+        owner_close        = sink_close[j][w] && !tmo_xsch_close[j].second;
+        second_close       = sink_close[j][w] && tmo_xsch_close[j].second;
+        owner_end_d[j][w]  = !port_up[j] || tail_end || owner_close || abort_end[j][w];
+        second_end_d[j][w] = !port_up[j] || paid_end || second_close;
+      end
+    end
+  end
+
+  // The owner's part of the run formed in the cycle of an end was read from
+  // the state before it, so it is dropped, and the output VC's next owner is
+  // timed from the start. A credit arriving now can send the word in the
+  // match after next, ahead of the close that this run would bring, so the
+  // run stops here and no EEP is owed behind a word that has already gone.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
         logic [NUM_PORTS-1:0] column;
         for (int i = 0; i < NUM_PORTS; i++) column[i] = starved[i][j][w];
-        sink_run_d[j][w] = (sink_second_d[j][w] || column != '0) && port_up[j] &&
-                           !codec_xsch_credit[j][w] && !txp_xsch_credit_return[j][w];
+        sink_run_d[j][w] = (sink_second_d[j][w] || (column != '0 && !owner_end_d[j][w])) &&
+                           port_up[j] && !codec_xsch_credit[j][w] &&
+                           !txp_xsch_credit_return[j][w];
       end
     end
   end
@@ -644,6 +691,8 @@ module grm_xsch
     if (!rst_n) begin
       port_hit_prev_q <= '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
+        owner_end_q[i]  <= '0;
+        second_end_q[i] <= '0;
         for (int v = 0; v < NUM_VCS; v++) begin
           served_q[i][v] <= '0;
           rec_q[i][v]    <= '0;
@@ -684,6 +733,8 @@ module grm_xsch
       final_word_q <= final_word_d;
       pay_first_q <= pay_first_d;
       pay_final_q <= pay_final_d;
+      owner_end_q  <= owner_end_d;
+      second_end_q <= second_end_d;
       for (int i = 0; i < NUM_PORTS; i++) begin
         xsch_xbar_grant_s7[i]   <= grant_d[i];
         xsch_conn_release_s7[i] <= release_d[i];
@@ -711,5 +762,10 @@ module grm_xsch
   end
 
   assign done_vc = done_vc_q;
+
+  // The allocator voids the same closes of owners' words
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) xsch_conn_ovc_end[j] = owner_end_q[j];
+  end
 
 endmodule

@@ -195,6 +195,13 @@ module grm_bcst_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       babble_s1 && in_port_s1 == PORT_W'(p) |=> babble_q[p])
     else $error("port %0d babble detection lost to a clear", p);
+
+    // A message sees the flag as it stood in its arrival cycle, before any
+    // clear that completed in that cycle
+    a_babble_at_arrival :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid_s1 && in_port_s1 == PORT_W'(p) && $past(babble_q[p]) |-> !admit_s1)
+    else $error("port %0d message admitted although its BABBLE flag was set on arrival", p);
   end
 
   /* verilator lint_on SYNCASYNCNET */
