@@ -170,7 +170,9 @@ module grm_xsch
   // VC is reduced as a tree, because it gathers over every input port. In
   // the cycle of its VC's done the connection still names the packet that
   // has just ended, whose branches are all released, so an abort then owes
-  // nothing. A flush aborts its VCs in turn and can land there.
+  // nothing. A flush aborts its VCs in turn and can land there. Likewise a
+  // branch whose tail was committed in the cycle before is still named by
+  // the connection, and an abort owes nothing on it.
   //
   // A sink close of an owed second word ends only the packet of that word,
   // which has released the output VC already, so it leaves the owner alone.
@@ -205,7 +207,7 @@ module grm_xsch
       assign sink_close[j][w]    = (tmo_xsch_close[j].valid && tmo_xsch_close[j].out_vc == VC_W'(w)) &&
                                    !void_close;
       assign second_close        = sink_close[j][w] && tmo_xsch_close[j].second;
-      assign abort_end[j][w]     = port_up[j] && aborts != '0;
+      assign abort_end[j][w]     = (port_up[j] && aborts != '0) && !owner_end_q[j][w];
       assign close_vc[j][w]      = sink_close[j][w] || abort_end[j][w];
       assign sink_second_d[j][w] = second_starved[j][w] && !second_close;
     end
