@@ -84,6 +84,7 @@ module tb_bcst;
   int unsigned           ready_pct = 80;
   int unsigned           send_pct = 3;
   int unsigned           clear_pct = 1;
+  int unsigned           arrival_clear_pct = 25;
   int unsigned           down_pct = 0;
   int unsigned           bad_chan_pct = 5;
   int unsigned           echo_pct = 30;
@@ -134,6 +135,9 @@ module tb_bcst;
   bc_msg_t     offered_q[NP];
   int unsigned down_left[NP];
 
+  // Directed offers, queued at a falling edge and offered ahead of random ones
+  bc_msg_t     script   [NP] [$];
+
   always @(posedge clk) begin : codec
     cycle <= cycle + 1;
     for (int p = 1; p < NP; p++) begin
@@ -151,7 +155,10 @@ module tb_bcst;
       end
 
       // A new offer, held until it is taken
-      if (!(rx_valid[p] && !rx_ready[p]) && !quiesce && chance(offer_pct)) begin
+      if (!(rx_valid[p] && !rx_ready[p]) && script[p].size() != 0) begin
+        rx_valid[p] <= 1'b1;
+        rx_msg[p]   <= script[p].pop_front();
+      end else if (!(rx_valid[p] && !rx_ready[p]) && !quiesce && chance(offer_pct)) begin
         rx_valid[p] <= 1'b1;
         rx_msg[p]   <= make_msg();
       end else if (quiesce && !port_up[p]) begin
@@ -172,7 +179,18 @@ module tb_bcst;
     end else if (!quiesce && rst_n && chance(send_pct)) begin
       send <= 1'b1;
     end
-    if (!quiesce) babble_clear <= chance(clear_pct) ? NP'($urandom()) : '0;
+  end
+
+  // BABBLE clears are driven from the falling edge, where the ports taken in
+  // the cycle are known, so that a flagged port can be cleared in the arrival
+  // cycle of its own message
+  always @(negedge clk) begin : software_clear
+    logic [NP-1:0] arriving;
+    arriving = {rx_valid & rx_ready, m_send_prev};
+    if (!quiesce) begin
+      babble_clear <= (chance(clear_pct) ? NP'($urandom()) : '0) |
+                      (chance(arrival_clear_pct) ? arriving & m_babble : '0);
+    end
   end
 
   // ==========================================================================
@@ -180,7 +198,9 @@ module tb_bcst;
   // ==========================================================================
   // A message taken in cycle t is checked in cycle t+1, written to the
   // output buffers in cycle t+2 and seen on every output from cycle t+3. It
-  // keeps the channel entry, BC_QUIET and TIME_CHAN in force in cycle t.
+  // keeps the channel entry, BC_QUIET, TIME_CHAN and BABBLE flags in force in
+  // cycle t. A clear completing in t is not yet in force, and a flag set by
+  // the detection of the message checked in t already is.
   typedef struct {
     bit                      valid;
     int                      port;
@@ -188,6 +208,9 @@ module tb_bcst;
     bcast_entry_t            entry;
     bit [BC_QUIET_W-1:0]     quiet;
     bit                      time_msg;
+    bit [NP-1:0]             babble;
+    bit                      cleared;
+    bit                      in_traffic;
   } arrival_t;
 
   typedef struct {
@@ -226,6 +249,12 @@ module tb_bcst;
   int unsigned          n_port0;
   int unsigned          n_forget;
   int unsigned          n_changed;
+  int unsigned          n_clear_on_arrival;
+
+  // Takes and clears by cycle while a directed case logs them
+  bit                   log_on;
+  longint               take_at        [NP] [$];
+  longint               clear_at       [NP] [$];
 
   function automatic void model_reset();
     for (int c = 0; c < NC; c++) begin
@@ -237,7 +266,8 @@ module tb_bcst;
     for (int p = 0; p < NP; p++) m_obuf[p].delete();
     m_rx           = '0;
     m_time         = '0;
-    m_arrival      = '{valid: 1'b0, port: 0, msg: '0, entry: '0, quiet: '0, time_msg: 1'b0};
+    m_arrival      = '{valid: 1'b0, port: 0, msg: '0, entry: '0, quiet: '0, time_msg: 1'b0,
+                       babble: '0, cleared: 1'b0, in_traffic: 1'b0};
     m_delivery     = '{valid: 1'b0, msg: '0, dest: '0, time_msg: 1'b0};
     m_send_prev    = 1'b0;
     e_babble_event = 1'b0;
@@ -281,6 +311,7 @@ module tb_bcst;
 
   function automatic void model_step();
     bit        [NP-1:0] babble_set;
+    bit        [NP-1:0] babble_before;
     arrival_t           arrival;
     delivery_t          delivery;
     int                 takes;
@@ -344,7 +375,9 @@ module tb_bcst;
       entry   = m_arrival.entry;
       if (chan < NC && (table_cfg[chan] != entry || quiet != m_arrival.quiet)) n_changed++;
 
-      if (chan >= NC || !entry.enable || !entry.port_mask[src] || m_babble[src]) begin
+      if (m_arrival.cleared && m_arrival.in_traffic) n_clear_on_arrival++;
+
+      if (chan >= NC || !entry.enable || !entry.port_mask[src] || m_arrival.babble[src]) begin
         e_drop[src] = 1'b1;
         n_rule_drop++;
       end else begin
@@ -374,10 +407,12 @@ module tb_bcst;
         end
       end
     end
-    m_babble = (m_babble & ~babble_clear) | babble_set;
+    babble_before = m_babble;
+    m_babble      = (m_babble & ~babble_clear) | babble_set;
 
     // Messages taken in this cycle, at most one
-    arrival = '{valid: 1'b0, port: 0, msg: '0, entry: '0, quiet: '0, time_msg: 1'b0};
+    arrival = '{valid: 1'b0, port: 0, msg: '0, entry: '0, quiet: '0, time_msg: 1'b0,
+                babble: '0, cleared: 1'b0, in_traffic: 1'b0};
     takes   = 0;
     if (m_send_prev) begin
       arrival.valid = 1'b1;
@@ -396,13 +431,23 @@ module tb_bcst;
     end
     if (arrival.valid) begin
       bc_fields_t fields;
-      fields           = bc_fields_t'(arrival.msg);
-      arrival.entry    = int'(fields.chan) < NC ? table_cfg[fields.chan] : '0;
-      arrival.quiet    = quiet;
-      arrival.time_msg = time_enable && int'(fields.chan) == int'(time_chan);
+      fields             = bc_fields_t'(arrival.msg);
+      arrival.entry      = int'(fields.chan) < NC ? table_cfg[fields.chan] : '0;
+      arrival.quiet      = quiet;
+      arrival.time_msg   = time_enable && int'(fields.chan) == int'(time_chan);
+      arrival.babble     = babble_before | babble_set;
+      arrival.cleared    = babble_before[arrival.port] && babble_clear[arrival.port];
+      arrival.in_traffic = !quiesce;
     end
     if (takes > 1) fail($sformatf("%0d messages taken in one cycle", takes));
     n_taken += takes;
+
+    if (log_on) begin
+      if (arrival.valid) take_at[arrival.port].push_back(longint'(cycle));
+      for (int p = 0; p < NP; p++) begin
+        if (babble_clear[p]) clear_at[p].push_back(longint'(cycle));
+      end
+    end
 
     m_arrival   = arrival;
     m_delivery  = delivery;
@@ -571,6 +616,194 @@ module tb_bcst;
     end
   endtask
 
+  // ==========================================================================
+  // BABBLE clears around a message's arrival
+  // ==========================================================================
+  localparam int unsigned BABBLE_CHAN = 22;
+  localparam int unsigned CASE_CHAN = 23;
+  localparam int unsigned BABBLE_RATE = 2;
+
+  // Pin outputs seen while a directed case watches, independent of the model
+  bit          watching;
+  int unsigned seen_drop[NP];
+  int unsigned seen_babble;
+  bc_msg_t     seen_rx  [$];
+  bc_msg_t     seen_tx  [$];
+
+  always @(negedge clk) begin : outcome_monitor
+    if (watching) begin
+      for (int p = 0; p < NP; p++) seen_drop[p] += int'(drop_event[p]);
+      seen_babble += int'(babble_event);
+      if (rx_event) seen_rx.push_back(rx_latched);
+      if (tx_valid[1] && tx_ready[1]) seen_tx.push_back(tx_msg[1]);
+    end
+  end
+
+  function automatic bc_msg_t next_msg(int unsigned chan);
+    bc_fields_t fields;
+    net_seq[chan]  = net_seq[chan] + 8'd1;
+    fields.chan    = 8'(chan);
+    fields.seq     = net_seq[chan];
+    fields.payload = {$urandom(), $urandom()};
+    return bc_msg_t'(fields);
+  endfunction
+
+  function automatic string phase_name(int phase);
+    return phase < 0 ? "t-1" : phase > 0 ? "t+1" : "t";
+  endfunction
+
+  function automatic bit delivered(bc_msg_t msg, const ref bc_msg_t seen[$]);
+    foreach (seen[i]) if (seen[i] == msg) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic start_watch();
+    watching = 1'b1;
+    seen_babble = 0;
+    seen_rx.delete();
+    seen_tx.delete();
+    for (int p = 0; p < NP; p++) seen_drop[p] = 0;
+    log_on = 1'b1;
+    for (int p = 0; p < NP; p++) begin
+      take_at[p].delete();
+      clear_at[p].delete();
+    end
+  endtask
+
+  task automatic stop_watch();
+    wait_cycles(20);
+    @(negedge clk);
+    watching = 1'b0;
+    log_on   = 1'b0;
+  endtask
+
+  task automatic take_one(int unsigned port, bc_msg_t msg);
+    @(negedge clk);
+    script[port].push_back(msg);
+    do @(negedge clk); while (!(rx_valid[port] && rx_ready[port]));
+  endtask
+
+  // An accept on the babble channel, then a message too soon after it
+  task automatic set_babble(int unsigned port);
+    wait_cycles(BABBLE_RATE * UNIT + 8);
+    take_one(port, next_msg(BABBLE_CHAN));
+    wait_cycles(4);
+    take_one(port, next_msg(BABBLE_CHAN));
+    wait_cycles(6);
+    if (!babble[port]) fail($sformatf("port %0d not flagged by its babbling message", port));
+  endtask
+
+  task automatic directed_setup();
+    settle();
+    wait (port_up == '1);
+    table_cfg[BABBLE_CHAN] <= '{rate: BC_RATE_W'(BABBLE_RATE), port_mask: '1, enable: 1'b1};
+    table_cfg[CASE_CHAN]   <= '{rate: 8'd0, port_mask: '1, enable: 1'b1};
+    quiet <= '0;
+    clear_flags('1);
+    wait_cycles(2);
+  endtask
+
+  // BABBLE[2] is set, then cleared by a write in cycle t while a new message
+  // from port 2 is taken in t-1, t or t+1. The first two see the flag set and
+  // are dropped at step 1, the last is accepted.
+  task automatic clear_on_arrival();
+    localparam int unsigned PORT = 2;
+    directed_setup();
+    for (int phase = -1; phase <= 1; phase++) begin
+      bc_msg_t msg;
+      set_babble(PORT);
+      msg = next_msg(CASE_CHAN);
+      start_watch();
+
+      // Queued at the first falling edge, the message is offered in the next
+      // cycle and taken in the one after. The clear is driven 2 - phase
+      // cycles after the first edge.
+      for (int j = 0; j < 4; j++) begin
+        @(negedge clk);
+        if (j == 0) script[PORT].push_back(msg);
+        babble_clear <= (j == 2 - phase) ? NP'(1) << PORT : '0;
+      end
+      @(negedge clk);
+      babble_clear <= '0;
+      stop_watch();
+
+      if (take_at[PORT].size() != 1 || clear_at[PORT].size() != 1 ||
+          take_at[PORT][0] - clear_at[PORT][0] != longint'(phase)) begin
+        fail($sformatf("message taken in %s: takes %p, clears %p", phase_name(phase),
+                       take_at[PORT], clear_at[PORT]));
+      end
+      if (phase < 1) begin
+        if (seen_drop[PORT] != 1 || seen_babble != 0 || delivered(msg, seen_rx) ||
+            delivered(msg, seen_tx)) begin
+          fail($sformatf({"message taken in %s: %0d drops, %0d babble events, forwarded %b, ",
+                          "expected one drop at step 1"}, phase_name(phase), seen_drop[PORT],
+                         seen_babble, delivered(msg, seen_rx) || delivered(msg, seen_tx)));
+        end
+      end else begin
+        if (seen_drop[PORT] != 0 || !delivered(msg, seen_rx) || !delivered(msg, seen_tx)) begin
+          fail($sformatf({"message taken in %s: %0d drops, BC_RX %b, port 1 %b, expected ",
+                          "the message accepted"}, phase_name(phase), seen_drop[PORT],
+                         delivered(msg, seen_rx), delivered(msg, seen_tx)));
+        end
+      end
+      if (babble !== '0) begin
+        fail($sformatf("message taken in %s left BABBLE %b", phase_name(phase), babble));
+      end
+    end
+  endtask
+
+  // Port 2 babbles in the message taken in t-1 and BABBLE[5] is already set.
+  // A clear of both in t meets the detection of port 2, so its flag stays
+  // set and its next message, taken in t+1, is dropped. The message of port
+  // 5 taken in t is dropped as the flags stood on its arrival.
+  task automatic set_before_clear();
+    localparam int unsigned PORT = 2;
+    localparam int unsigned OTHER = 5;
+    bc_msg_t babbling;
+    bc_msg_t after;
+    bc_msg_t other;
+    directed_setup();
+    set_babble(OTHER);
+    babbling = next_msg(BABBLE_CHAN);
+    after    = next_msg(CASE_CHAN);
+    other    = next_msg(CASE_CHAN);
+    start_watch();
+
+    // Port 2 is taken two and four cycles after the first falling edge, and
+    // port 5, queued a cycle later, in between. The clear lands in the
+    // cycle of port 5.
+    for (int j = 0; j < 5; j++) begin
+      @(negedge clk);
+      if (j == 0) begin
+        script[PORT].push_back(babbling);
+        script[PORT].push_back(after);
+      end
+      if (j == 1) script[OTHER].push_back(other);
+      babble_clear <= (j == 3) ? (NP'(1) << PORT) | (NP'(1) << OTHER) : '0;
+    end
+    @(negedge clk);
+    babble_clear <= '0;
+    stop_watch();
+
+    if (take_at[PORT].size() != 2 || take_at[OTHER].size() != 1 ||
+        clear_at[PORT].size() != 1 || clear_at[OTHER] != clear_at[PORT] ||
+        take_at[PORT][0] != clear_at[PORT][0] - 1 || take_at[OTHER][0] != clear_at[PORT][0] ||
+        take_at[PORT][1] != clear_at[PORT][0] + 1) begin
+      fail($sformatf("set before clear: takes %p and %p, clears %p", take_at[PORT],
+                     take_at[OTHER], clear_at[PORT]));
+    end
+    if (seen_babble != 1 || seen_drop[PORT] != 2 || seen_drop[OTHER] != 1 ||
+        delivered(after, seen_rx) || delivered(other, seen_rx) ||
+        delivered(after, seen_tx) || delivered(other, seen_tx)) begin
+      fail($sformatf({"set before clear: %0d babble events, drops %0d on port %0d and %0d on ",
+                      "port %0d, expected 1, 2 and 1 and nothing forwarded"}, seen_babble,
+                     seen_drop[PORT], PORT, seen_drop[OTHER], OTHER));
+    end
+    if (babble !== NP'(1) << PORT) begin
+      fail($sformatf("set before clear left BABBLE %b, expected port %0d", babble, PORT));
+    end
+  endtask
+
   // A stalled codec fills its buffer and loses messages, the others do not
   task automatic stalled_codec();
     settle();
@@ -619,6 +852,9 @@ module tb_bcst;
     wait_cycles(3);
     rst_n <= 1'b1;
     wait_cycles(2);
+
+    clear_on_arrival();
+    set_before_clear();
 
     // Forwarding, repeats and full buffers with no rate limit
     configure(0, 0, 0);
@@ -673,15 +909,17 @@ module tb_bcst;
       if (m_obuf[p].size() != 0 || tx_valid[p]) fail($sformatf("port %0d did not drain", p));
     end
 
-    $display("tb_bcst: %0d taken (%0d from port 0), %0d accepted, %0d repeats, %0d babbling",
-             n_taken, n_port0, n_accepted, n_repeat, n_babble);
+    $display("tb_bcst: %0d cycles, %0d taken (%0d from port 0)", cycle, n_taken, n_port0);
+    $display("tb_bcst: %0d accepted, %0d repeats, %0d babbling", n_accepted, n_repeat, n_babble);
     $display("tb_bcst: %0d dropped by rule, %0d for a full buffer, %0d sent, %0d to port 0",
              n_rule_drop, n_full_drop, n_sent, n_rx);
     $display("tb_bcst: %0d time messages, %0d sequences forgotten", n_time, n_forget);
     $display("tb_bcst: %0d messages checked after their settings changed", n_changed);
+    $display("tb_bcst: %0d random messages whose BABBLE flag was cleared on arrival",
+             n_clear_on_arrival);
     if (n_accepted == 0 || n_repeat == 0 || n_babble == 0 || n_rule_drop == 0 ||
         n_full_drop == 0 || n_time == 0 || n_rx == 0 || n_port0 == 0 || n_forget == 0 ||
-        n_changed == 0) begin
+        n_changed == 0 || n_clear_on_arrival == 0) begin
       fail("a checked case never occurred");
     end
     $display("TEST PASSED");
