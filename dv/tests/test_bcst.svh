@@ -722,18 +722,124 @@ task automatic test_bcst_babble_clear_race();
 endtask
 
 // ============================================================================
+// bcst_babble_clear_arrival
+// ============================================================================
+// Port p2 babbles on channel 6 (rate 1) 5 cycles after an accepted message of
+// port p. About 80 cycles later a write of 1 << p2 to BABBLE completes in t
+// and the next message of p2 arrives in t+d, for d = -1, 0 and +1. The write
+// is in force from t+1, so only the message of t+1 is forwarded.
+localparam int BC_ARRIVAL_CHAN  = 6;
+localparam int BC_ARRIVAL_RATE  = 1;
+localparam int BC_ARRIVAL_GAP   = 5;
+localparam int BC_ARRIVAL_CLEAR = 80;
+
+task automatic bc_clear_arrival(input int first_port, input int second_port, input int offset,
+                                input int seq);
+  grm_bc_ctl second;
+  bc_msg_t msg;
+  longint accepted, babbled, target, arrival;
+  int taken, received, dropped;
+  string what;
+
+  what = $sformatf("bcst_babble_clear_arrival, arrival in t%s%0d", offset < 0 ? "-" : "+",
+                   offset < 0 ? -offset : offset);
+  second = bc_ctl(second_port);
+
+  // accepted message, then the babbling one
+  bc_send(first_port, bc_make(BC_ARRIVAL_CHAN, seq, bc_payload()));
+  accepted = bc_ctl(first_port).taken[$].cycle;
+  taken = second.taken.size();
+  second.send(bc_make(BC_ARRIVAL_CHAN, seq + 1, bc_payload()), accepted + BC_ARRIVAL_GAP - 2);
+  for (int c = 0; c < BC_TAKE_WAIT && second.taken.size() == taken; c++) @(negedge clk);
+  babbled = second.taken.size() > taken ? second.taken[$].cycle : -1;
+  if (babbled < 0 || babbled - accepted != BC_ARRIVAL_GAP)
+    sb.error($sformatf("%s: babbling message taken in cycle %0d, expected %0d", what, babbled,
+                       accepted + BC_ARRIVAL_GAP));
+  repeat (4) @(posedge clk);
+  bc_check_babble({what, ", babbling"});
+  if (((bc_model_babble() >> second_port) & 1) == 0)
+    sb.error($sformatf("%s: model did not mark port %0d babbling", what, second_port));
+
+  // The message is offered two cycles before its arrival and the write is
+  // started at the falling edge of the cycle before it completes.
+  target = babbled + BC_ARRIVAL_CLEAR;
+  msg = bc_make(BC_ARRIVAL_CHAN, seq + 2, bc_payload());
+  received = bc_received_count(msg);
+  dropped = bc_model_drop_count(second_port);
+  taken = second.taken.size();
+  second.send(msg, target + offset - 2);
+  do @(negedge clk); while (longint'(tb_cycle) < target - 1);
+  if (longint'(tb_cycle) != target - 1)
+    sb.error($sformatf("%s: cycle %0d passed before the write could start", what, target - 1));
+  bc_babble_done = -1;
+  apb_write(REG_BABBLE, 1 << second_port);
+  for (int c = 0; c < BC_TAKE_WAIT && (c == 0 || second.taken.size() == taken); c++)
+    @(negedge clk);
+  arrival = second.taken.size() > taken ? second.taken[$].cycle : -1;
+  $display("BC ARRIVAL %s: accepted in cycle %0d, babbling in %0d, write in %0d, next in %0d", what,
+           accepted, babbled, bc_babble_done, arrival);
+
+  // the case as staged
+  if (bc_babble_done < 0)
+    sb.error($sformatf("%s: the BABBLE write was not seen on the pins", what));
+  else if (arrival < 0 || arrival - bc_babble_done != offset)
+    sb.error($sformatf("%s: next message of port %0d taken in cycle %0d, write complete in %0d, %s",
+                       what, second_port, arrival, bc_babble_done,
+                       $sformatf("expected %0d cycle(s) apart", offset)));
+
+  // outcome against the model
+  bc_settle(what);
+  dropped = bc_model_drop_count(second_port) - dropped;
+  if (dropped != (offset <= 0 ? 1 : 0))
+    sb.error($sformatf("%s: model dropped %0d message(s) of port %0d at step 1, expected %0d",
+                       what, dropped, second_port, offset <= 0));
+  received = bc_received_count(msg) - received;
+  if (received != (dropped != 0 ? 0 : NUM_PORTS - 2))
+    sb.error($sformatf("%s: next message of port %0d reached %0d ports, expected %0d", what,
+                       second_port, received, dropped != 0 ? 0 : NUM_PORTS - 2));
+  bc_check_babble({what, ", next message"});
+  bc_check_drops(what);
+
+  // flag cleared again and the rate window left behind
+  apb_write(REG_BABBLE, 1 << second_port);
+  bc_check_babble({what, ", cleared"});
+  repeat (64 * BC_ARRIVAL_RATE + 40) @(posedge clk);
+endtask
+
+task automatic test_bcst_babble_clear_arrival();
+  int first_port;
+  int second_port;
+
+  first_port = 1 + $urandom_range(NUM_PORTS - 2);
+  second_port = 1 + (first_port + $urandom_range(NUM_PORTS - 3)) % (NUM_PORTS - 1);
+  $display("BC ARRIVAL accepted messages from port %0d, babbling port %0d", first_port,
+           second_port);
+  bc_withhold(0);
+  bc_set_chan(BC_ARRIVAL_CHAN, 1'b1, BC_ARRIVAL_RATE, BC_ALL_PORTS);
+  bc_commit();
+  @(negedge clk);
+  bc_exact_babble = 1'b1;
+  bc_clear_arrival(first_port, second_port, -1, 20);
+  bc_clear_arrival(first_port, second_port, 0, 40);
+  bc_clear_arrival(first_port, second_port, 1, 60);
+  bc_exact_babble = 1'b0;
+  bc_finish("bcst_babble_clear_arrival");
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_bcst_test(input string name, output bit handled);
   handled = 1'b1;
   bc_model_reset();
   case (name)
-    "bcst_forward":           test_bcst_forward();
-    "bcst_babble":            test_bcst_babble();
-    "bcst_buffer":            test_bcst_buffer();
-    "bcst_port0_time":        test_bcst_port0_time();
-    "bcst_commit":            test_bcst_commit();
-    "bcst_babble_clear_race": test_bcst_babble_clear_race();
-    default:                  handled = 1'b0;
+    "bcst_forward":              test_bcst_forward();
+    "bcst_babble":               test_bcst_babble();
+    "bcst_buffer":               test_bcst_buffer();
+    "bcst_port0_time":           test_bcst_port0_time();
+    "bcst_commit":               test_bcst_commit();
+    "bcst_babble_clear_race":    test_bcst_babble_clear_race();
+    "bcst_babble_clear_arrival": test_bcst_babble_clear_arrival();
+    default:                     handled = 1'b0;
   endcase
 endtask
