@@ -1573,6 +1573,15 @@ every order.
      - Free. The branch either carries the word or is closed with EEP.
    * - Source-stall and sink-stall expiry on one branch in one cycle
      - The branch is closed once and owes one EEP
+   * - Sink-stall expiry on a branch that has just ended by its tail, a
+       source-stall or flush abort or its port going down
+     - The expiry closes nothing and owes no EEP. The output VC's sink timer
+       starts again, so its next owner is timed from its own first stalled
+       cycle.
+   * - Source-stall or flush abort of a multicast whose tail has just left
+       on some branches
+     - Only the branches that have not sent the tail are closed, each with
+       one EEP
    * - Event setting an RW1C bit (``ERROR``, ``IRQ_STATUS``, ``BABBLE``) and
        a write clearing it in one cycle
      - The bit stays set

@@ -258,8 +258,10 @@ The unit testbenches are listed in the following table.
      - Random messages on every port and from port 0 against a model of the
        forwarding rule, with echoes and old sequences, rate limits, sequence
        memory that runs out, port-down events, random backpressure and a
-       stalled codec, babbling flags cleared at random and in the cycle of a
-       new detection, every message copy delivered to two ports in quick
+       stalled codec, babbling flags cleared at random, in the cycle of a
+       new detection and in the arrival cycle of the cleared port's own
+       message (a message taken one cycle before, in and after the clear's
+       cycle, and a clear of two ports meeting a detection), every message copy delivered to two ports in quick
        succession with late echoes (DR-9, SR-6), time and port 0 delivery,
        channel entries, ``BC_QUIET`` and ``TIME_CHAN`` changed while
        messages are in flight, reset in mid-traffic
@@ -377,6 +379,14 @@ The top-level tests are listed in the following table.
        window, must be dropped in the first phase and forwarded in the
        second, and the broadcast drop counters are compared with the model.
        The arrival and the completing write are taken from the pins.
+   * - ``bcst_babble_clear_arrival``
+     - A port babbles on a channel with a rate of 1, and a ``BABBLE`` write
+       clearing it completes one cycle after, in the same cycle as and one
+       cycle before the port's next message arrives. The message must be
+       dropped and counted in the first two phases and forwarded to every
+       other port in the third. The spacing is taken from the pins, and the
+       drop counters, ``BABBLE`` and the deliveries are compared with the
+       model.
    * - ``stat_counters``
      - Every counter against the model after one-word packets on every port
        cycling through every VC (DR-12) and after mixed lengths, EEP ends and
