@@ -48,11 +48,6 @@ The gaps that remain are listed in the following table.
        which one branch of a multicast tail is released, but not yet the
        last, may leave an owed EEP on the released branch after its tail has
        left. No test produces this.
-   * - Close after an abort
-     - Reading the allocator suggests that a sink-stall close of an
-       owner's stalled word that lands after a source abort of the same
-       multicast branch could clear the owner register of a next
-       connection that shares the output VC. No test produces this.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
