@@ -465,6 +465,15 @@ The top-level tests are listed in the following table.
        9-byte packet, one phase per offset, so that it owns the output VC
        from the tail's release. Credits return 8 cycles after the spill is
        seen, and the 20-byte packet must arrive whole in every phase.
+   * - ``sink_close_after_abort``
+     - A 26-word multicast of <2,w> to ports 4 and 8 pauses after word 21
+       while port 8 holds 20 credits, so a source limit of 40 closes both
+       branches one or two cycles before a sink limit of 42 or 43 expires on
+       port 8's branch. Twelve phases over VCs 5, 1 and 6, with the packet of
+       <5,w> waiting for <8,w> directly or as the next connection behind a
+       packet to a port without credit. <8,w> must carry exactly one EEP and
+       then the packet of <5,w> whole, with the transmit counters and the
+       model's own counts at two packets and one EEP.
    * - ``release``
      - The release figure of source and sink stalls on unicast and
        multicast, against the bound of the timeout plus 16 cycles
