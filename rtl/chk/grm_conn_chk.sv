@@ -70,6 +70,7 @@ module grm_conn_chk
   logic err_flush_relookup;
   logic err_abort_at_end;
   logic err_second_owner;
+  logic err_close_after_abort;
 
   // ==========================================================================
   // Owed EEPs, commit and flush
@@ -201,6 +202,73 @@ module grm_conn_chk
         if (second_kept_q[q][w] &&
             (!owner_q[q][w].valid || owner_q[q][w].port != second_owner_q[q][w])) begin
           err_second_owner = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sink-stall close in the cycle after an abort
+  // ==========================================================================
+  // A close lands two cycles after the run that raised it. When an abort
+  // ended the use of its output VC in the cycle before, the run was formed
+  // for that use, so the close must leave the owner register as it is. The
+  // owner left there is a next connection that shared the output VC, or a
+  // new owner. A release, an abort, a take or the port going down in the
+  // close's own cycle may still change it.
+  ovc_set_t                                 abort_hit;
+  ovc_set_t                                 abort_hit_q;
+  ovc_set_t                                 stale_close;
+  ovc_set_t                                 stale_close_q;
+  ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0] stale_owner_q;
+
+  always_comb begin
+    ovc_set_t taken;
+
+    taken = '0;
+    for (int p = 0; p < NUM_PORTS; p++) taken = taken | acc_set[p];
+    for (int k = 0; k < NUM_LOOKUPS; k++) taken = taken | pass_set[k];
+
+    abort_hit = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      conn_t aborted;
+      aborted = cur_q[p][tmo_conn_abort[p].vc];
+      if (tmo_conn_abort[p].valid && aborted.valid) begin
+        abort_hit = abort_hit | ovc_decode(aborted.branches, aborted.out_vc);
+      end
+    end
+
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        stale_close[q][w] = tmo_conn_close[q].valid && !tmo_conn_close[q].second &&
+                            tmo_conn_close[q].out_vc == VC_W'(w) && abort_hit_q[q][w] &&
+                            port_up[q] && !release_set[q][w] && !abort_hit[q][w] &&
+                            !taken[q][w];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_hit_q   <= '0;
+      stale_close_q <= '0;
+      stale_owner_q <= '0;
+    end else begin
+      abort_hit_q   <= abort_hit;
+      stale_close_q <= stale_close;
+      stale_owner_q <= owner_q;
+    end
+  end
+
+  always_comb begin
+    err_close_after_abort = 1'b0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        if (stale_close_q[q][w] &&
+            (owner_q[q][w].valid != stale_owner_q[q][w].valid ||
+             owner_q[q][w].shared != stale_owner_q[q][w].shared ||
+             (owner_q[q][w].valid && owner_q[q][w].port != stale_owner_q[q][w].port))) begin
+          err_close_after_abort = 1'b1;
         end
       end
     end
@@ -403,6 +471,9 @@ module grm_conn_chk
   a_second_keeps_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !err_second_owner)
   else $error("close of an owed second word ends the output VC's owner");
+  a_close_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_close_after_abort)
+  else $error("sink close in the cycle after an abort changed the output VC's owner");
   a_count_room :
   assert property (@(posedge clk) disable iff (!rst_n) !err_count_full)
   else $error("statistics event count full");

@@ -21,7 +21,10 @@ module grm_xsch_chk
     input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                codec_xsch_credit,
     input logic          [NUM_PORTS-1:0][  NUM_VCS-1:0]                txp_xsch_credit_return,
     input logic          [NUM_PORTS-1:0]                               port_up,
+    input conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0]                conn_xsch_conn,
+    input conn_t         [NUM_PORTS-1:0][  NUM_VCS-1:0]                conn_xsch_next,
     input sink_close_t   [NUM_PORTS-1:0]                               tmo_xsch_close,
+    input src_abort_t    [NUM_PORTS-1:0]                               tmo_xsch_abort,
     input rd_launch_t    [NUM_PORTS-1:0]                               xsch_ibuf_rd_s6,
     input rd_commit_t    [NUM_PORTS-1:0]                               xsch_ibuf_commit_s7,
     input release_t      [NUM_PORTS-1:0]                               xsch_conn_release_s7,
@@ -80,6 +83,175 @@ module grm_xsch_chk
       a_credit :
       assert property (@(posedge clk) disable iff (!rst_n) model_credit[j][w] >= 0)
       else $error("grm_xsch: output VC (%0d,%0d) sent a word without a credit", j, w);
+    end
+  end
+
+  // ==========================================================================
+  // Owed EEPs against closed uses
+  // ==========================================================================
+  // Every EEP ends a use of its output VC that a sink close or an abort has
+  // closed, so an output VC never sends more EEPs than it had uses closed
+  // since its port came up. The uses are taken from the connections and the
+  // slots sent, apart from the matcher's close terms. A use is a branch of an
+  // input VC's current connection up to its tail slot, a branch of its next
+  // connection, or a second word owed by a deleted tail up to its slot. A
+  // close lands two cycles after the run that raised it, so a sink close
+  // counts only when one input VC held a use of its output VC in its own
+  // cycle and the cycle before, or when it meets an owed second word. An
+  // abort counts on each branch of the current connection that is up and
+  // has not sent its tail. A close and an abort in one cycle close a branch
+  // once.
+  localparam int unsigned IN_VCS = NUM_PORTS * NUM_VCS;
+
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                conn_valid_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                done_seen_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] tail_sent;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] tail_sent_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][   IN_VCS-1:0] holders;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][   IN_VCS-1:0] holders_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                second_open;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                second_open_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                second_closed;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                use_closed;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                eep_sent;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                err_eep_unbacked;
+  int unsigned                                      closed_uses_q[NUM_PORTS][NUM_VCS];
+  int unsigned                                      sent_eeps_q  [NUM_PORTS][NUM_VCS];
+
+  // Tails sent by each current connection, which starts again after a done
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic fresh_conn;
+        fresh_conn      = conn_xsch_conn[i][v].valid && (!conn_valid_q[i][v] || done_seen_q[i][v]);
+        tail_sent[i][v] = conn_xsch_conn[i][v].valid && !fresh_conn ? tail_sent_q[i][v] : '0;
+      end
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      out_grant_t slot;
+      slot = xsch_xbar_grant_s7[j];
+      if (slot.valid && slot.kind == SLOT_WORD && slot.tail) begin
+        tail_sent[slot.in_port][slot.in_vc][j] = 1'b1;
+      end
+    end
+  end
+
+  // Input VCs holding a use of each output VC, and owed second words
+  always_comb begin
+    holders = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        conn_t cur;
+        conn_t nxt;
+        cur = conn_xsch_conn[i][v];
+        nxt = conn_xsch_next[i][v];
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (cur.valid && cur.branches[j] && !tail_sent[i][v][j]) begin
+            holders[j][cur.out_vc[j]][i*NUM_VCS+v] = 1'b1;
+          end
+          if (nxt.valid && nxt.branches[j]) holders[j][nxt.out_vc[j]][i*NUM_VCS+v] = 1'b1;
+        end
+      end
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      out_grant_t slot;
+      slot = xsch_xbar_grant_s7[j];
+      for (int w = 0; w < NUM_VCS; w++) begin
+        second_open[j][w] = second_open_q[j][w];
+        eep_sent[j][w]    = slot.valid && slot.kind == SLOT_EEP && slot.out_vc == VC_W'(w);
+        if (slot.valid && slot.out_vc == VC_W'(w)) begin
+          if (slot.kind == SLOT_SECOND) second_open[j][w] = 1'b0;
+          if (slot.kind == SLOT_WORD && word_second(slot.head, slot.tail, slot.tail_past0, slot.del))
+          begin
+            second_open[j][w] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Closes and aborts that end a use
+  always_comb begin
+    use_closed    = '0;
+    second_closed = '0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      sink_close_t close;
+      close = tmo_xsch_close[j];
+      if (close.valid && port_up[j]) begin
+        if (close.second) begin
+          use_closed[j][close.out_vc]    = second_open[j][close.out_vc];
+          second_closed[j][close.out_vc] = second_open[j][close.out_vc];
+        end else begin
+          use_closed[j][close.out_vc] = second_open[j][close.out_vc] ||
+                                        (holders[j][close.out_vc] &
+                                         holders_q[j][close.out_vc]) != '0;
+        end
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      conn_t cur;
+      cur = conn_xsch_conn[i][tmo_xsch_abort[i].vc];
+      if (tmo_xsch_abort[i].valid && cur.valid) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (cur.branches[j] && port_up[j] && !tail_sent[i][tmo_xsch_abort[i].vc][j]) begin
+            use_closed[j][cur.out_vc[j]] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        err_eep_unbacked[j][w] = sent_eeps_q[j][w] + int'(eep_sent[j][w]) >
+                                 closed_uses_q[j][w] + int'(use_closed[j][w]);
+      end
+    end
+  end
+
+  // The counts start again while the port is down, after the slot of the
+  // cycle, which was granted while it was up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      conn_valid_q  <= '0;
+      done_seen_q   <= '0;
+      tail_sent_q   <= '0;
+      holders_q     <= '0;
+      second_open_q <= '0;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int w = 0; w < NUM_VCS; w++) begin
+          closed_uses_q[j][w] <= 0;
+          sent_eeps_q[j][w]   <= 0;
+        end
+      end
+    end else begin
+      tail_sent_q <= tail_sent;
+      holders_q   <= holders;
+      done_seen_q <= '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NUM_VCS; v++) conn_valid_q[i][v] <= conn_xsch_conn[i][v].valid;
+        if (xsch_conn_done_s7[i].valid) done_seen_q[i][xsch_conn_done_s7[i].vc] <= 1'b1;
+      end
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int w = 0; w < NUM_VCS; w++) begin
+          if (!port_up[j]) begin
+            closed_uses_q[j][w] <= 0;
+            sent_eeps_q[j][w]   <= 0;
+            second_open_q[j][w] <= 1'b0;
+          end else begin
+            closed_uses_q[j][w] <= closed_uses_q[j][w] + int'(use_closed[j][w]);
+            sent_eeps_q[j][w]   <= sent_eeps_q[j][w] + int'(eep_sent[j][w]);
+            second_open_q[j][w] <= second_open[j][w] && !second_closed[j][w];
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_eep
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      a_eep_per_closed_use :
+      assert property (@(posedge clk) disable iff (!rst_n) !err_eep_unbacked[j][w])
+      else $error("grm_xsch: output VC (%0d,%0d) sent EEP %0d with %0d uses closed", j, w,
+                  sent_eeps_q[j][w] + 1, closed_uses_q[j][w] + int'(use_closed[j][w]));
     end
   end
 

@@ -30,10 +30,13 @@ row needs a top-level build of its own. A row may name several tests,
 separated by commas, and each runs on seed 1 against the one build of its
 fault. The table is run by
 
-    scripts/mutant_run.sh -t dv/mutants/pipe_mutants.tsv build xsch txp conn sched tmo
+    scripts/mutant_run.sh -t dv/mutants/pipe_mutants.tsv build xsch txp conn sched tmo bcst
 
 which writes its results to `build/pipe_mutants/results.txt`. The unit list
-must hold `tmo`, or row P31 is left out. Rows can be picked with `-r`
+must hold `tmo`, or row P31 is left out, and `bcst`, or row P36 is left out.
+Rows P32 to P36 stand for the voiding of a late sink-stall close and for the
+BABBLE flags seen by a message on arrival, and they name the directed tests
+of those rules rather than `pipe_*` entries. Rows can be picked with `-r`
 (for example `-r P20,P21`). Every top-level build in the copies takes several
 GB, so `MUTANT_JOBS=1` is advised. The RTL that the rows were run on and
 their results are given in the verification plan (section Matcher Pipeline
