@@ -30,6 +30,7 @@ module tb_conn;
   release_t      [P-1:0]                  release_s7;
   conn_done_t    [P-1:0]                  done_s7;
   logic          [P-1:0][V-1:0]           eep_full;
+  logic          [P-1:0][V-1:0]           ovc_end;
   logic          [P-1:0]                  flush;
   sink_close_t   [P-1:0]                  close;
   src_abort_t    [P-1:0]                  abort;
@@ -54,6 +55,7 @@ module tb_conn;
       .xsch_conn_release_s7(release_s7),
       .xsch_conn_done_s7   (done_s7),
       .xsch_conn_eep_full  (eep_full),
+      .xsch_conn_ovc_end   (ovc_end),
       .tmo_conn_close      (close),
       .tmo_conn_abort      (abort),
       .conn_ibuf_cut       (cut),
@@ -154,6 +156,16 @@ module tb_conn;
   bit          watch_holds;
   longint      watch_due;
   int          fast_handovers;
+
+  // Ends of output VC uses as the matcher sees them. A release shown now
+  // was a tail committed by the matcher in the last cycle, so it marks an
+  // end at once, while an abort, a close or a port down of this cycle marks
+  // one for the next. An owner-word close on a marked output VC is void.
+  bit           end_next   [P][V];
+  logic [P-1:0] port_edge;
+  logic [P-1:0] active_start[P][V];
+  logic [P-1:0] out_stall;
+  int           void_closes;
 
   // Sink-stall close of an owed second word to be sent in the next cycle
   int          second_close_q;
@@ -305,6 +317,37 @@ module tb_conn;
     if (cur_active[p][v] == '0) expect_spill[p][v] = 1'b1;
   endfunction
 
+  // The matcher ends the use of every output VC that an abort finds on the
+  // connection at the start of the cycle, except in the cycle of the VC's
+  // done
+  function automatic void abort_ends(int p, int v);
+    if (cur_id[p][v] == -1 || done_sent[p][v]) return;
+    for (int q = 0; q < np; q++) begin
+      if (active_start[p][v][q]) end_next[q][inv[q][vn_of[p][v]]] = 1'b1;
+    end
+  endfunction
+
+  // Owner-word close of output VC <q,w>, void when its use ended in the
+  // matcher's last cycle
+  function automatic void owner_close(int q, int w);
+    close[q].valid  = 1'b1;
+    close[q].second = 1'b0;
+    close[q].out_vc = VC_W'(w);
+    if (ovc_end[q][w]) begin
+      void_closes++;
+      return;
+    end
+    end_next[q][w] = 1'b1;
+    for (int p = 0; p < np; p++) begin
+      for (int v = 0; v < nv; v++) begin
+        if (cur_id[p][v] != -1 && !done_sent[p][v] && !expect_spill[p][v] &&
+            cur_active[p][v][q] && inv[q][vn_of[p][v]] == w) begin
+          cut_branch(p, v, q);
+        end
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Observation of the outputs
   // ==========================================================================
@@ -449,6 +492,17 @@ module tb_conn;
     in_sent    = '0;
     start      = $urandom % V;
 
+    // Ends of the matcher's last cycle
+    for (int q = 0; q < np; q++) begin
+      for (int w = 0; w < nv; w++) begin
+        ovc_end[q][w]  = end_next[q][w] || !port_edge[q];
+        end_next[q][w] = 1'b0;
+      end
+    end
+    for (int p = 0; p < np; p++) begin
+      for (int v = 0; v < nv; v++) active_start[p][v] = cur_active[p][v];
+    end
+
     // The packet of an owed second word has released its output VC, so its
     // close ends nothing the allocator holds
     if (second_close_q >= 0) begin
@@ -466,7 +520,7 @@ module tb_conn;
         logic [P-1:0] sendable;
         v = (start + i) % V;
         if (cur_id[p][v] == -1 || hold[p][v] || expect_spill[p][v] || done_sent[p][v]) continue;
-        sendable = cur_active[p][v] & ~out_used;
+        sendable = cur_active[p][v] & ~out_used & ~out_stall;
         if (sendable == '0) continue;
         for (int q = 0; q < np; q++) begin
           if (!sendable[q]) continue;
@@ -475,6 +529,7 @@ module tb_conn;
           if (remaining[p][v][q] <= 0) begin
             release_s7[q].valid  = 1'b1;
             release_s7[q].out_vc = VC_W'(inv[q][vn_of[p][v]]);
+            ovc_end[q][inv[q][vn_of[p][v]]] = 1'b1;
             cur_active[p][v][q]  = 1'b0;
             give_back(q, inv[q][vn_of[p][v]]);
             if (cycle - cur_time[p][v] > hold_max) hold_max = cycle - cur_time[p][v];
@@ -516,6 +571,7 @@ module tb_conn;
         if (cur_id[p][v] != -1 && !done_sent[p][v] && !expect_spill[p][v]) begin
           abort[p].valid = 1'b1;
           abort[p].vc    = VC_W'(v);
+          abort_ends(p, v);
           for (int q = 0; q < np; q++) if (cur_active[p][v][q]) cut_branch(p, v, q);
           break;
         end
@@ -533,13 +589,22 @@ module tb_conn;
           for (int v = 0; v < V && !close[q].valid; v++) begin
             if (cur_id[p][v] != -1 && !done_sent[p][v] && !expect_spill[p][v] &&
                 cur_active[p][v][q]) begin
-              close[q].valid  = 1'b1;
-              close[q].second = 1'b0;
-              close[q].out_vc = VC_W'(inv[q][vn_of[p][v]]);
-              cut_branch(p, v, q);
+              owner_close(q, inv[q][vn_of[p][v]]);
             end
           end
         end
+      end
+    end
+
+    // Sink-stall close raised before an end of its output VC and landing in
+    // the cycle after it
+    if ($urandom % 20 == 0) begin
+      int q;
+      int first;
+      q     = $urandom % P;
+      first = $urandom % V;
+      for (int i = 0; i < nv && !close[q].valid && port_up[q]; i++) begin
+        if (ovc_end[q][(first + i) % V]) owner_close(q, (first + i) % V);
       end
     end
 
@@ -565,6 +630,7 @@ module tb_conn;
           !expect_spill[p][v]) begin
         abort[p].valid = 1'b1;
         abort[p].vc    = VC_W'(v);
+        abort_ends(p, v);
         for (int q = 0; q < np; q++) if (cur_active[p][v][q]) cut_branch(p, v, q);
       end
     end
@@ -789,6 +855,7 @@ module tb_conn;
   task automatic step();
     commit_edge = commit_cnt;
     eep_edge    = eep_full;
+    port_edge   = port_up;
     @(negedge clk);
     cycle++;
     drive_spilling();
@@ -1337,6 +1404,135 @@ module tb_conn;
              qo, w, id_later);
   endtask
 
+  // A source abort of <p,v> in the cycle just driven
+  function automatic void directed_abort(int p, int v);
+    abort[p].valid = 1'b1;
+    abort[p].vc    = VC_W'(v);
+    abort_ends(p, v);
+    for (int q = 0; q < np; q++) if (cur_active[p][v][q]) cut_branch(p, v, q);
+  endfunction
+
+  // The multicast of <pa,va> holds output VCs on ports qa and qb, and its
+  // next packet has been handed both. The matcher sees the use of <qa,wa>
+  // end by an abort, by the tail on qa while qb stalls, or by port qa going
+  // down for one cycle, and an owner-word close of <qa,wa> raised before the
+  // end lands in the cycle after it. The close is void. The open packet
+  // loses no further branch and the next packet keeps the output VC while a
+  // packet of port pb waits for it. After the port loss nothing holds the
+  // output VC, and a packet of port pb that arrives then takes it and keeps
+  // its branch.
+  task automatic case_void_close(int kind);
+    int           n;
+    int           pa, va, pb, vb;
+    int           qa, qb, wa;
+    int           id_first;
+    int           id_next;
+    int           cuts_a;
+    int           cuts_b;
+    int           voids;
+    bit           released;
+    logic [P-1:0] ports;
+    string        what;
+    n     = 2;
+    pa    = 1;
+    pb    = 5;
+    qa    = 6;
+    qb    = 7;
+    va    = vc_of(pa, n);
+    vb    = vc_of(pb, n);
+    wa    = inv[qa][n];
+    ports = (P'(1) << qa) | (P'(1) << qb);
+    what  = kind == 0 ? "void close after an abort" :
+            kind == 1 ? "void close after a tail" : "void close after a port loss";
+    voids = void_closes;
+
+    // Open multicast and its next packet on the same output VCs
+    hold[pa][va] = 1'b1;
+    id_first = next_pkt_id;
+    waitq[pa][va].push_back(make_pkt(MODE_MCAST, ports, 4));
+    wait_connected(pa, va, 20, what);
+    repeat (3) step();
+    id_next = next_pkt_id;
+    waitq[pa][va].push_back(make_pkt(MODE_MCAST, ports, 3));
+    repeat (10) step();
+    if (cur_id[pa][va] != id_first || next_id[pa][va] != id_next) begin
+      fail($sformatf("%s: packets %0d and %0d not connected and prepared", what, id_first,
+                     id_next));
+    end
+    // A unicast request that waits through a port loss is spilled, so the
+    // packet of port pb arrives after it in that case
+    if (kind != 2) add(pb, n, MODE_SINGLE, P'(1) << qa, 2);
+    repeat (10) step();
+
+    // End of the use in the matcher's last cycle
+    case (kind)
+      0: begin
+        directed_abort(pa, va);
+        step();
+      end
+      1: begin
+        out_stall[qb] = 1'b1;
+        hold[pa][va]  = 1'b0;
+        released      = 1'b0;
+        for (int i = 0; i < 40 && !released; i++) begin
+          step();
+          released = release_s7[qa].valid && int'(release_s7[qa].out_vc) == wa;
+        end
+        hold[pa][va] = 1'b1;
+        if (!released) fail($sformatf("%s: tail on port %0d not sent", what, qa));
+      end
+      default: begin
+        set_port(qa, 1'b0);
+        step();
+        set_port(qa, 1'b1);
+      end
+    endcase
+    cuts_a = exp_cut[pa][va];
+    cuts_b = exp_cut[pb][vb];
+    if (!ovc_end[qa][wa]) fail($sformatf("%s: bench marks no end of %0d.%0d", what, qa, wa));
+    owner_close(qa, wa);
+    if (void_closes != voids + 1) fail($sformatf("%s: close of %0d.%0d not void", what, qa, wa));
+    if (kind == 2) add(pb, n, MODE_SINGLE, P'(1) << qa, 2);
+
+    repeat (30) step();
+    if (kind != 2) begin
+      if (holder[qa][wa] != pa * V + va) fail($sformatf("%s: model lost the owner", what));
+      if (cur_id[pb][vb] != -1 || next_id[pb][vb] != -1) begin
+        fail($sformatf("%s: %0d.%0d took output VC %0d.%0d from the next packet", what, pb, vb,
+                       qa, wa));
+      end
+    end
+    if (kind == 0 && (cur_id[pa][va] != id_next || cur_active[pa][va] != ports)) begin
+      fail($sformatf("%s: %0d.%0d holds packet %0d with branches %b, expected %0d with %b", what,
+                     pa, va, cur_id[pa][va], cur_active[pa][va], id_next, ports));
+    end
+    if (kind == 1 && (cur_id[pa][va] != id_first || cur_active[pa][va] != (P'(1) << qb) ||
+                      next_id[pa][va] != id_next || next_branches[pa][va] != ports)) begin
+      fail($sformatf("%s: %0d.%0d holds %0d on %b and %0d on %b", what, pa, va, cur_id[pa][va],
+                     cur_active[pa][va], next_id[pa][va], next_branches[pa][va]));
+    end
+
+    out_stall    = '0;
+    hold[pa][va] = 1'b0;
+    run_until_idle(1000, what);
+
+    // A next packet's lost branch is counted when it is taken up
+    if (exp_cut[pa][va] != cuts_a || obs_cut[pa][va] != cuts_a) begin
+      fail($sformatf("%s: %0d.%0d counted %0d lost branches, expected %0d", what, pa, va,
+                     obs_cut[pa][va], cuts_a));
+    end
+    if (exp_cut[pb][vb] != cuts_b || obs_cut[pb][vb] != cuts_b) begin
+      fail($sformatf("%s: the waiting packet of %0d.%0d lost a branch", what, pb, vb));
+    end
+    if (kind == 2) begin
+      $display("%s: close of %0d.%0d void, %0d.%0d took it after the port came back", what, qa,
+               wa, pb, vb);
+    end else begin
+      $display("%s: close of %0d.%0d void, packet %0d kept it, %0d.%0d waited", what, qa, wa,
+               id_next, pb, vb);
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1368,6 +1564,8 @@ module tb_conn;
         spill_run[p][v] = 0;
         cur_time[p][v]  = 0;
         next_time[p][v] = 0;
+        end_next[p][v]  = 1'b0;
+        active_start[p][v] = '0;
       end
       flush_left[p] = 0;
       for (int v = 0; v < nv; v++) begin
@@ -1399,6 +1597,8 @@ module tb_conn;
     second_close_q = -1;
     second_close_w = 0;
     second_closes  = 0;
+    void_closes    = 0;
+    out_stall      = '0;
     cycle          = 0;
     errors         = 0;
 
@@ -1413,6 +1613,8 @@ module tb_conn;
     close      = '0;
     abort      = '0;
     eep_full   = '0;
+    ovc_end    = '0;
+    port_edge  = '1;
     flush      = '0;
     flushed    = 0;
     commits    = 0;
@@ -1433,6 +1635,9 @@ module tb_conn;
     case_abort_at_end(2, 7, 3, MODE_MCAST, 10'b0011000000, 1'b1);
     case_second_close(1'b1);
     case_second_close(1'b0);
+    case_void_close(0);
+    case_void_close(1);
+    case_void_close(2);
     case_random(3000);
 
     // Event counts drain one per port and cycle
@@ -1452,7 +1657,8 @@ module tb_conn;
 
     $display("connected %0d, spilled %0d, flushed %0d, commits %0d, hand-overs %0d (%0d at the lookup result), cycles %0d",
              connected, spilled, flushed, commits, handovers, fast_handovers, cycle);
-    $display("closes of an owed second word %0d", second_closes);
+    $display("closes of an owed second word %0d, void closes of an owner's word %0d",
+             second_closes, void_closes);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;

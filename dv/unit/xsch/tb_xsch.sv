@@ -210,6 +210,31 @@ module tb_xsch;
   int          down_left     [NUM_PORTS];
   bit          port_was_up   [NUM_PORTS];
 
+  // Ends of output VC uses and of owed second words. The flags of the last
+  // cycle are set there by closes, aborts and port losses, and the tails
+  // and second words that the matcher committed in the last cycle are seen
+  // in this one. A close landing after such an end is void.
+  bit          owner_ended   [NUM_PORTS][NUM_VCS];
+  bit          second_ended  [NUM_PORTS][NUM_VCS];
+  bit          tail_seen     [NUM_PORTS][NUM_VCS];
+  bit          paid_seen     [NUM_PORTS][NUM_VCS];
+  bit          sink_run_prev [NUM_PORTS][NUM_VCS];
+
+  // Directed closes, aborts and one-cycle port losses for the next edge,
+  // stimulus timed on the matcher's payment of a second word or commit of a
+  // tail, and the sink run of one output VC by cycle
+  sink_close_t inject_close  [NUM_PORTS];
+  src_abort_t  inject_abort  [NUM_PORTS];
+  bit          inject_down   [NUM_PORTS];
+  int          aim_paid;
+  int          aim_tail_port;
+  int          aim_tail_vc;
+  int          aim_abort_port;
+  int          aim_abort_vc;
+  int          watch_port;
+  int          watch_vc;
+  bit          run_log       [longint];
+
   longint      cycle;
 
   // Loop bounds held in variables, so the simulator keeps the model's loops
@@ -288,6 +313,9 @@ module tb_xsch;
   int          count_late_words;
   int          count_src_stalls;
   int          count_src_late;
+  int          count_void_owner;
+  int          count_void_second;
+  int          count_run_drops;
   int          slots_used         [NUM_PORTS];
 
   // First and last events per port since the marks were cleared
@@ -570,6 +598,7 @@ module tb_xsch;
             fail($sformatf("second word on output VC (%0d,%0d), none owed", port, out_vc));
           end
           second_owed[port][out_vc]--;
+          paid_seen[port][out_vc] = 1'b1;
           take_credit(port, out_vc, 1, "second word");
           count_seconds++;
         end
@@ -718,6 +747,7 @@ module tb_xsch;
       in_port = int'(grant.in_port);
       in_vc   = int'(grant.in_vc);
       packet  = current[in_port][in_vc];
+      tail_seen[port][int'(rel.out_vc)] = 1'b1;
       packets[packet].released[port] = 1'b1;
       free_out_vc(port, int'(rel.out_vc), in_port, in_vc, upcoming[in_port][in_vc]);
       if (holds(upcoming[in_port][in_vc], port, int'(rel.out_vc))) count_straight++;
@@ -815,6 +845,30 @@ module tb_xsch;
   endtask
 
   task automatic process_cuts();
+    bit owner_void [NUM_PORTS][NUM_VCS];
+    bit second_void[NUM_PORTS][NUM_VCS];
+
+    // Ends of the matcher's last cycle. The owner's part of the sink run
+    // formed in that cycle is dropped, so only an owed second word can hold
+    // the run now.
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        owner_void[port][vc]   = owner_ended[port][vc] || tail_seen[port][vc];
+        second_void[port][vc]  = second_ended[port][vc] || paid_seen[port][vc];
+        owner_ended[port][vc]  = 1'b0;
+        second_ended[port][vc] = 1'b0;
+        if (owner_void[port][vc] && xsch_tmo_sink_run[port][vc] &&
+            !xsch_tmo_sink_second[port][vc]) begin
+          fail($sformatf("sink run of output VC (%0d,%0d) holds in the cycle after its use ended",
+                         port, vc));
+        end
+        if (owner_void[port][vc] && sink_run_prev[port][vc] && !xsch_tmo_sink_run[port][vc]) begin
+          count_run_drops++;
+        end
+        sink_run_prev[port][vc] = xsch_tmo_sink_run[port][vc];
+      end
+    end
+
     // Sink-stall closes
     for (int port = 0; port < port_count; port++) begin
       int out_vc;
@@ -828,6 +882,15 @@ module tb_xsch;
         $display("%0d close of (%0d,%0d) owned by %0d", cycle, port, out_vc, holder);
       end
 
+      // A close raised before what it would close ended, and landing in the
+      // cycle after the end, owes nothing, drops nothing and ends nothing.
+      // It still cuts the grants in flight on its port.
+      if (tmo_xsch_close[port].second ? second_void[port][out_vc] : owner_void[port][out_vc]) begin
+        if (tmo_xsch_close[port].second) count_void_second++;
+        else count_void_owner++;
+        continue;
+      end
+
       // A close of an owed second word discards it, and the close's EEP ends
       // its packet. The output VC's owner keeps it, and its words follow the
       // EEP. A close of the owner's word never meets an owed second word. A
@@ -837,7 +900,8 @@ module tb_xsch;
           fail($sformatf("close of an owed second word on output VC (%0d,%0d), none owed", port,
                          out_vc));
         end
-        second_owed[port][out_vc] = 0;
+        second_owed[port][out_vc]  = 0;
+        second_ended[port][out_vc] = 1'b1;
         eep_owed[port][out_vc]++;
         count_second_drop++;
         continue;
@@ -846,6 +910,7 @@ module tb_xsch;
         fail($sformatf("close of the owner's word on output VC (%0d,%0d) owing a second word",
                        port, out_vc));
       end
+      owner_ended[port][out_vc] = 1'b1;
       if (holder < 0) begin
         eep_owed[port][out_vc]++;
         count_close_free++;
@@ -869,6 +934,16 @@ module tb_xsch;
       packet = current[port][vc];
       count_aborts++;
       last_cut[port][vc] = cycle;
+      // The abort ends the use of every output VC on the connection the
+      // matcher holds, which still names branches whose tails it committed
+      // in the last cycle
+      if (done_at[port][vc] != cycle && conn_xsch_conn[port][vc].valid) begin
+        for (int j = 0; j < port_count; j++) begin
+          if (conn_xsch_conn[port][vc].branches[j]) begin
+            owner_ended[j][int'(conn_xsch_conn[port][vc].out_vc[j])] = 1'b1;
+          end
+        end
+      end
       // The allocator takes the next packet up a cycle after the done, so
       // an abort in the cycle of the done finds the ended packet and cuts
       // nothing
@@ -893,6 +968,10 @@ module tb_xsch;
       if (port_up[port]) begin
         port_was_up[port] = 1'b1;
         continue;
+      end
+      for (int vc = 0; vc < vc_count; vc++) begin
+        owner_ended[port][vc]  = 1'b1;
+        second_ended[port][vc] = 1'b1;
       end
       for (int vc = 0; vc < vc_count; vc++) credits[port][vc] = 0;
       if (!port_was_up[port]) continue;
@@ -1267,6 +1346,39 @@ module tb_xsch;
     end
   endtask
 
+  // Directed stimulus, taken at the next edge
+  task automatic inject();
+    for (int port = 0; port < port_count; port++) begin
+      if (inject_down[port]) begin
+        inject_down[port] = 1'b0;
+        port_up_d[port]   = 1'b0;
+        close_d[port]     = '0;
+        credit_d[port]    = '0;
+        return_d[port]    = '0;
+      end
+      if (inject_close[port].valid) begin
+        close_d[port]      = inject_close[port];
+        inject_close[port] = '0;
+      end
+      if (inject_abort[port].valid) begin
+        abort_d[port]      = inject_abort[port];
+        inject_abort[port] = '0;
+      end
+    end
+
+    // The payment and the tail are read from the matcher's commit stage, to
+    // land the close or abort in the cycle after them
+    if (aim_paid >= 0 && u_dut.paid_valid[aim_paid] && u_dut.pay_final_q[aim_paid].second) begin
+      close_d[aim_paid] = '{valid: 1'b1, second: 1'b1, out_vc: u_dut.pay_final_q[aim_paid].out_vc};
+      aim_paid          = -1;
+    end
+    if (aim_tail_port >= 0 && u_dut.release_d[aim_tail_port].valid &&
+        int'(u_dut.release_d[aim_tail_port].out_vc) == aim_tail_vc) begin
+      abort_d[aim_abort_port] = '{valid: 1'b1, vc: VC_W'(aim_abort_vc)};
+      aim_tail_port           = -1;
+    end
+  endtask
+
   task automatic choose_stimulus();
     for (int port = 0; port < port_count; port++) begin
       if (down_left[port] > 0) begin
@@ -1407,6 +1519,13 @@ module tb_xsch;
 
   task automatic model_cycle();
     if (cycle >= trace_from && cycle <= trace_to) trace_cycle();
+    for (int port = 0; port < port_count; port++) begin
+      for (int vc = 0; vc < vc_count; vc++) begin
+        tail_seen[port][vc] = 1'b0;
+        paid_seen[port][vc] = 1'b0;
+      end
+    end
+    if (watch_port >= 0) run_log[cycle] = xsch_tmo_sink_run[watch_port][watch_vc];
     for (int port = 0; port < port_count; port++) check_read(port);
     check_grants();
     check_read_outcomes();
@@ -1424,6 +1543,7 @@ module tb_xsch;
     run_timers();
     strike();
     strike_pending();
+    inject();
     arrive();
     allocate();
     build_inputs();
@@ -1780,6 +1900,223 @@ module tb_xsch;
   endtask
 
   // --------------------------------------------------------------------------
+  // Owner-word close after an abort of the same branch
+  // --------------------------------------------------------------------------
+  // Input VC (3,1) owns output VC (5,2) and starves on it, so its sink run
+  // holds. An abort closes the branch, and an owner-word close of (5,2)
+  // lands gap cycles later. In the abort's own cycle the two close the
+  // branch once. One cycle later the close is void, because it was raised
+  // before the abort. Two cycles later it meets a free output VC and owes
+  // an EEP of its own. The sink run drops in the cycle after the abort.
+  task automatic directed_close_after_abort(input int gap);
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    int     packet;
+    int     expected;
+    int     eeps_before;
+    int     voids_before;
+    longint abort_at;
+    set_defaults($sformatf("close %0d after abort", gap));
+    set_caps();
+    out_vc     = '0;
+    out_vc[5]  = VC_W'(2);
+    hold[5][2] = 1'b1;
+    packet = new_packet(3, 1, 24, NUM_PORTS'(1 << 5), out_vc, '0, -1);
+    for (int n = 0; !(current[3][1] == packet && sent[packet][5] > 0 && credits[5][2] == 0 &&
+                      sink_run_prev[5][2]); n++) begin
+      if (n > 300) fail("close after abort: (3,1) never starved on (5,2)");
+      step();
+    end
+    repeat (4) step();
+
+    expected     = gap >= 2 ? 2 : 1;
+    eeps_before  = count_eeps;
+    voids_before = count_void_owner;
+    watch_port   = 5;
+    watch_vc     = 2;
+    run_log.delete();
+    abort_at = cycle + 1;
+    inject_abort[3] = '{valid: 1'b1, vc: VC_W'(1)};
+    if (gap == 0) inject_close[5] = '{valid: 1'b1, second: 1'b0, out_vc: VC_W'(2)};
+    step();
+    if (gap > 0) begin
+      repeat (gap - 1) step();
+      inject_close[5] = '{valid: 1'b1, second: 1'b0, out_vc: VC_W'(2)};
+      step();
+    end
+    repeat (6) step();
+    watch_port = -1;
+
+    if (!run_log.exists(abort_at) || !run_log[abort_at]) begin
+      fail("close after abort: sink run of (5,2) low in the abort's cycle");
+    end
+    if (run_log[abort_at + 1]) fail("close after abort: sink run of (5,2) held after the abort");
+    if (eep_owed[5][2] != expected) begin
+      fail($sformatf("close %0d after abort: model owes %0d EEPs, expected %0d", gap,
+                     eep_owed[5][2], expected));
+    end
+    if (count_void_owner - voids_before != (gap == 1 ? 1 : 0)) begin
+      fail($sformatf("close %0d after abort: %0d void closes", gap,
+                     count_void_owner - voids_before));
+    end
+    hold[5][2] = 1'b0;
+    drain();
+    if (count_eeps - eeps_before != expected) begin
+      fail($sformatf("close %0d after abort: %0d EEPs on (5,2), expected %0d", gap,
+                     count_eeps - eeps_before, expected));
+    end
+    $display("tb_xsch: close %0d cycles after an abort of (5,2): %0d EEPs, run dropped in cycle %0d",
+             gap, expected, abort_at + 1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Second-word close after the word has ended
+  // --------------------------------------------------------------------------
+  // The deleted tail of a packet of (3,1) owes its second word on (5,2). A
+  // second-word close lands in the cycle after the word is paid, or after
+  // port 5 goes down for one cycle while the word waits without a credit.
+  // Either way the word has gone, so the close drops nothing and owes no
+  // EEP.
+  task automatic directed_second_after_end(input bit port_loss);
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    int     packet;
+    int     fill_words;
+    int     eeps_before;
+    int     voids_before;
+    int     drops_before;
+    string  what;
+    what = port_loss ? "second close after a port loss" : "second close after its payment";
+    set_defaults(what);
+    set_caps();
+    out_vc    = '0;
+    out_vc[5] = VC_W'(2);
+    eeps_before  = count_eeps;
+    voids_before = count_void_second;
+    drops_before = count_second_drop;
+
+    if (port_loss) begin
+      // Leave exactly one credit for the deleted tail
+      hold[5][2] = 1'b1;
+      repeat (4) step();
+      fill_words = credits[5][2] - 1;
+      if (fill_words > 0) begin
+        void'(new_packet(3, 1, fill_words, NUM_PORTS'(1 << 5), out_vc, '0, -1));
+      end
+      packet = new_packet(3, 1, 2, NUM_PORTS'(1 << 5), out_vc, NUM_PORTS'(1 << 5), 1);
+      for (int n = 0; !(packets[packet].finished && second_owed[5][2] > 0); n++) begin
+        if (n > 300) fail($sformatf("%s: no second word owed", what));
+        step();
+      end
+      repeat (6) step();
+      if (second_owed[5][2] == 0 || credits[5][2] != 0) begin
+        fail($sformatf("%s: second word paid without a credit", what));
+      end
+      inject_down[5] = 1'b1;
+      step();
+      inject_close[5] = '{valid: 1'b1, second: 1'b1, out_vc: VC_W'(2)};
+      step();
+    end else begin
+      aim_paid = 5;
+      packet   = new_packet(3, 1, 2, NUM_PORTS'(1 << 5), out_vc, NUM_PORTS'(1 << 5), 1);
+      for (int n = 0; aim_paid >= 0; n++) begin
+        if (n > 300) fail($sformatf("%s: second word never paid", what));
+        step();
+      end
+      step();
+    end
+    repeat (6) step();
+
+    if (count_void_second - voids_before != 1) fail($sformatf("%s: close not void", what));
+    if (count_second_drop != drops_before || eep_owed[5][2] != 0) begin
+      fail($sformatf("%s: model dropped a word or owes %0d EEPs", what, eep_owed[5][2]));
+    end
+    hold[5][2] = 1'b0;
+    drain();
+
+    // The model owes nothing, so the drain does not wait for a stray EEP
+    repeat (40) step();
+    if (count_eeps != eeps_before) begin
+      fail($sformatf("%s: %0d EEPs granted, expected none", what, count_eeps - eeps_before));
+    end
+    $display("tb_xsch: %s was void", what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Abort in the cycle after a branch's tail
+  // --------------------------------------------------------------------------
+  // Input VC (3,1) multicasts a three-word packet to output VCs (5,2), (6,2)
+  // and (7,2), with two credits left on ports 6 and 7. Port 5 takes the
+  // tail, then port 6 gets a credit and takes it too, while port 7 still
+  // waits. An abort of (3,1) lands in the cycle after the
+  // commit of the tail on port 6, as a source-stall expiry in the cycle of
+  // that commit would. The branch to port 6 has ended with its tail, so the
+  // abort closes the branch to port 7 alone and owes one EEP there.
+  task automatic directed_abort_after_tail();
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    int packet;
+    int tail;
+    int eeps_before;
+    set_defaults("abort after a tail");
+    set_caps();
+    hold[6][2] = 1'b1;
+    hold[7][2] = 1'b1;
+    repeat (4) step();
+
+    // Credits of (6,2) and (7,2) used up to two by packets of other inputs
+    if (credits[6][2] < 2 || credits[7][2] < 2) fail("abort after a tail: too few credits");
+    out_vc    = '0;
+    out_vc[6] = VC_W'(2);
+    if (credits[6][2] > 2) begin
+      void'(new_packet(4, 1, credits[6][2] - 2, NUM_PORTS'(1 << 6), out_vc, '0, -1));
+    end
+    out_vc    = '0;
+    out_vc[7] = VC_W'(2);
+    if (credits[7][2] > 2) begin
+      void'(new_packet(8, 1, credits[7][2] - 2, NUM_PORTS'(1 << 7), out_vc, '0, -1));
+    end
+    for (int n = 0; credits[6][2] > 2 || credits[7][2] > 2; n++) begin
+      if (n > 300) fail("abort after a tail: credits of ports 6 and 7 not used up");
+      step();
+    end
+
+    out_vc    = '0;
+    out_vc[5] = VC_W'(2);
+    out_vc[6] = VC_W'(2);
+    out_vc[7] = VC_W'(2);
+    packet = new_packet(3, 1, 3, NUM_PORTS'((1 << 5) | (1 << 6) | (1 << 7)), out_vc, '0, -1);
+    tail   = packets[packet].first + 2;
+    for (int n = 0; !words[tail].delivered[5]; n++) begin
+      if (n > 300) fail("abort after a tail: port 5 never took the tail");
+      step();
+    end
+    repeat (4) step();
+    if (words[tail].delivered[6] || words[tail].delivered[7]) begin
+      fail("abort after a tail: ports 6 or 7 took the tail without credit");
+    end
+
+    eeps_before    = count_eeps;
+    aim_tail_port  = 6;
+    aim_tail_vc    = 2;
+    aim_abort_port = 3;
+    aim_abort_vc   = 1;
+    hold[6][2]     = 1'b0;
+    for (int n = 0; aim_tail_port >= 0; n++) begin
+      if (n > 300) fail("abort after a tail: port 6 never took the tail");
+      step();
+    end
+    repeat (8) step();
+    if (eep_owed[6][2] != 0 || eep_owed[7][2] != 1) begin
+      fail($sformatf("abort after a tail: model owes %0d EEPs on (6,2) and %0d on (7,2)",
+                     eep_owed[6][2], eep_owed[7][2]));
+    end
+    hold[7][2] = 1'b0;
+    drain();
+    if (count_eeps - eeps_before != 1) begin
+      fail($sformatf("abort after a tail: %0d EEPs granted, expected one", count_eeps - eeps_before));
+    end
+    $display("tb_xsch: abort after the tail on port 6 closed port 7 alone");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Throughput: eight inputs to eight outputs, credits always there
   // --------------------------------------------------------------------------
   task automatic measure_throughput(input int cycles, output real used);
@@ -1862,6 +2199,16 @@ module tb_xsch;
     count_late_words = 0;
     count_src_stalls = 0;
     count_src_late = 0;
+    count_void_owner = 0;
+    count_void_second = 0;
+    count_run_drops = 0;
+    aim_paid       = -1;
+    aim_tail_port  = -1;
+    aim_tail_vc    = 0;
+    aim_abort_port = 0;
+    aim_abort_vc   = 0;
+    watch_port     = -1;
+    watch_vc       = 0;
     for (int port = 0; port < port_count; port++) begin
       slots_used[port]   = 0;
       commit_check[port] = -1;
@@ -1872,6 +2219,9 @@ module tb_xsch;
       strike_vc[port]      = -1;
       down_left[port]    = 0;
       port_was_up[port]  = 1'b1;
+      inject_close[port] = '0;
+      inject_abort[port] = '0;
+      inject_down[port]  = 1'b0;
       free_addr[port].delete();
       for (int addr = 0; addr < BUF_WORDS; addr++) free_addr[port].push_back(addr);
       for (int vc = 0; vc < vc_count; vc++) begin
@@ -1898,6 +2248,11 @@ module tb_xsch;
         src_stall_packet[port][vc] = -1;
         starve_left[port][vc]   = 0;
         pause_left[port][vc]    = 0;
+        owner_ended[port][vc]   = 1'b0;
+        second_ended[port][vc]  = 1'b0;
+        tail_seen[port][vc]     = 1'b0;
+        paid_seen[port][vc]     = 1'b0;
+        sink_run_prev[port][vc] = 1'b0;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) veto_left[port][bank] = 0;
     end
@@ -1973,6 +2328,10 @@ module tb_xsch;
     directed_owed_eep();
 
     for (int delay = 0; delay <= 24; delay += 6) directed_late_branch(delay);
+
+    for (int gap = 0; gap <= 2; gap++) directed_close_after_abort(gap);
+    directed_second_after_end(1'b0);
+    directed_second_after_end(1'b1);
 
     measure_throughput(4000, used);
     if (used < 95.0) fail("throughput below 95 % of slots");
@@ -2060,10 +2419,14 @@ module tb_xsch;
              rate_same, rate_alternate, used);
     $display("tb_xsch: %0d cycles of source run checked in a stall, %0d late grants in a run",
              count_src_stalls, count_src_late);
+    $display("tb_xsch: %0d void closes of an owner's word, %0d of a second word, %0d sink runs dropped after an end",
+             count_void_owner, count_void_second, count_run_drops);
     if (count_src_stalls == 0) fail("no stall of an open packet was checked");
     if (count_stray_cancel > 0) begin
       fail($sformatf("%0d reads cancelled with no cut near them", count_stray_cancel));
     end
+
+    directed_abort_after_tail();
     $display("TEST PASSED");
     $finish;
   end
