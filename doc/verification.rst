@@ -199,7 +199,10 @@ The unit testbenches are listed in the following table.
        that waits for one of those output VCs must not take it. Closes of an
        owed second word while the output VC's new owner holds it by its
        current or by its next connection, directed and at random, must leave
-       the owner in place.
+       the owner in place. A close of an owner's word in the cycle after the
+       matcher saw that use end (an abort while the VC's next packet shares
+       the output VCs, a multicast tail released on one branch, a port down
+       for one cycle), directed and at random, must be void.
    * - ``unit_xsch``
      - The matcher alone, on seeds 1 to 5, against behavioural models of the
        buffer windows, the allocator, the codec credits and the stall
@@ -216,7 +219,14 @@ The unit testbenches are listed in the following table.
        aborts, port losses and bank vetoes with the pipeline busy. The source
        timer's run is checked against the buffered words, and a multicast
        with one branch a credit short must keep it running across the late
-       branch's grant
+       branch's grant. A sink close landing in the cycle after an abort of
+       its branch must owe nothing, one in the same cycle one EEP and one
+       two cycles later a second EEP. A close of an owed second word in the
+       cycle after its payment, or after its port went down for one cycle,
+       must owe and drop nothing, an abort in the cycle after one branch of
+       a multicast committed its tail must owe an EEP only on the branches
+       still waiting, and the sink run must be low in the cycle after every
+       end of an owner's use
    * - ``unit_txp``
      - Deleted and whole packets of every end-marker position and length,
        VCs interleaved, second words granted later with their own credit,
