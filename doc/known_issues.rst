@@ -273,7 +273,8 @@ shown to fail on a fault of their own logic. The lines of P03 and P30 were
 rewritten by this release's source-timer change, so those rows no longer
 apply, and no fault has been written for the new lines. P25 has not been
 run, and neither have P01, P02, P05, P07 to P10 and P12 to P14 since their
-tests changed.
+tests changed. Rows P32 to P36, the faults of the void sink closes and of the
+``BABBLE`` flags on arrival, have not been run.
 
 ``make pnr``, ``make gates``, ``make synth`` and the performance figures run
 outside CI. The Verilator lint of the build with the bound checkers is not

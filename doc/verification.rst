@@ -1634,11 +1634,35 @@ given in the following table.
      - ``grm_tmo.sv``
      - The source timer expires one cycle early
      - ``pipe_source_limit``, ``pipe_source_run``
+   * - P32
+     - ``grm_xsch.sv``
+     - A sink close landing in the cycle after its branch ended is taken
+     - ``sink_close_after_abort``, ``sink_close_abort_sweep``,
+       ``sink_close_link_race``
+   * - P33
+     - ``grm_xsch.sv``
+     - An abort does not end the owner's use of its output VCs
+     - ``sink_close_after_abort``, ``sink_close_abort_sweep``,
+       ``sink_close_flush_race``
+   * - P34
+     - ``grm_xsch.sv``
+     - The sink run formed in the cycle of an end is kept
+     - ``sink_close_after_abort``, ``sink_close_abort_sweep``,
+       ``sink_close_flush_race``
+   * - P35
+     - ``grm_conn_ovc.sv``
+     - The allocator takes the closes that the matcher voids
+     - ``sink_close_after_abort``, ``sink_close_abort_sweep``
+   * - P36
+     - ``grm_bcst.sv``
+     - A message sees the ``BABBLE`` flags after a clear of its arrival
+       cycle
+     - ``bcst_babble_clear_arrival``
 
 The results below were measured on the RTL and tests of commit 5d698c0,
 each row by ``scripts/mutant_run.sh`` with a build of its own and each test
 on seed 1. Rows P01 to P03, P05, P07 to P10, P12 to P14 and P23 to P25 have
-not been run on this RTL. The earlier results of P01 to P14 were measured
+not been run on this RTL, and rows P32 to P36 have not been run. The earlier results of P01 to P14 were measured
 on the matcher before its early requests and no longer apply. The results
 are given in the following table.
 
