@@ -43,11 +43,6 @@ The gaps that remain are listed in the following table.
        later grant of each VC so hit. The cancelled words are granted again
        from the committed state, so nothing is lost, but each such event
        costs the port up to three slots.
-   * - Abort at a multicast tail
-     - Reading the matcher shows that an abort arriving in the cycle in
-       which one branch of a multicast tail is released, but not yet the
-       last, may leave an owed EEP on the released branch after its tail has
-       left. No test produces this.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
@@ -80,6 +75,15 @@ The weaknesses below are known in the checking itself.
        36 to 114 legal orders in 3,000, and it accepted a few more
        deliberately reordered or duplicated equal words than the matching
        before it.
+   * - Late closes at the top level
+     - A sink-stall close that lands just after its branch ended is tested
+       at the top level only after a source-stall abort
+       (``sink_close_after_abort``). The ends by a flush, by a link drop and
+       by a tail on one branch of a multicast are tested in the matcher and
+       allocator testbenches alone. Sweeps of the first two at the top level
+       were written but are not in the suite, because they do not yet reach
+       every intended ordering, and the flush sweep disagrees with the model
+       on the spill count of the flushed VC, which has not been traced.
    * - Register model order
      - The model executes in-band commands in the order they are sent, so
        commands that are sent together must not read what another writes.

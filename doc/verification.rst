@@ -1637,22 +1637,19 @@ given in the following table.
    * - P32
      - ``grm_xsch.sv``
      - A sink close landing in the cycle after its branch ended is taken
-     - ``sink_close_after_abort``, ``sink_close_abort_sweep``,
-       ``sink_close_link_race``
+     - ``sink_close_after_abort``
    * - P33
      - ``grm_xsch.sv``
      - An abort does not end the owner's use of its output VCs
-     - ``sink_close_after_abort``, ``sink_close_abort_sweep``,
-       ``sink_close_flush_race``
+     - ``sink_close_after_abort``
    * - P34
      - ``grm_xsch.sv``
      - The sink run formed in the cycle of an end is kept
-     - ``sink_close_after_abort``, ``sink_close_abort_sweep``,
-       ``sink_close_flush_race``
+     - ``sink_close_after_abort``
    * - P35
      - ``grm_conn_ovc.sv``
      - The allocator takes the closes that the matcher voids
-     - ``sink_close_after_abort``, ``sink_close_abort_sweep``
+     - ``sink_close_after_abort``
    * - P36
      - ``grm_bcst.sv``
      - A message sees the ``BABBLE`` flags after a clear of its arrival
