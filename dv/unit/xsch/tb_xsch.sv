@@ -1906,8 +1906,9 @@ module tb_xsch;
   // holds. An abort closes the branch, and an owner-word close of (5,2)
   // lands gap cycles later. In the abort's own cycle the two close the
   // branch once. One cycle later the close is void, because it was raised
-  // before the abort. Two cycles later it meets a free output VC and owes
-  // an EEP of its own. The sink run drops in the cycle after the abort.
+  // before the abort. The sink run drops in the cycle after the abort, so
+  // the timer sends no close later than that, and the checker requires an
+  // EEP only for a closed use.
   task automatic directed_close_after_abort(input int gap);
     logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
     int     packet;
@@ -1928,7 +1929,7 @@ module tb_xsch;
     end
     repeat (4) step();
 
-    expected     = gap >= 2 ? 2 : 1;
+    expected     = 1;
     eeps_before  = count_eeps;
     voids_before = count_void_owner;
     watch_port   = 5;
@@ -2329,7 +2330,7 @@ module tb_xsch;
 
     for (int delay = 0; delay <= 24; delay += 6) directed_late_branch(delay);
 
-    for (int gap = 0; gap <= 2; gap++) directed_close_after_abort(gap);
+    for (int gap = 0; gap <= 1; gap++) directed_close_after_abort(gap);
     directed_second_after_end(1'b0);
     directed_second_after_end(1'b1);
 
