@@ -58,11 +58,12 @@ seeds are given, from random initial state. Throughput, isolation and the
 smallest packet are measured with open-loop sources, whose method is given in
 the interface specification (section Performance). The one-VC rates use a
 closed-loop source that sends whenever it holds a credit, counted at the
-output over 2,400 cycles from the 900th cycle of each size. The throughput,
-isolation, smallest-packet and rate runs were made on the RTL before this
-release's changes to the source timer, the sink-stall close and the BABBLE
-clear. Those runs program no timeout and no broadcast channel, so the
-changes do not act in them.
+output over 2,400 cycles from the 900th cycle of each size. The figures
+were measured on the RTL before this release, which voids a sink-stall close
+that lands after its branch has ended and tests the `BABBLE` flags of a
+message's arrival cycle. The throughput, isolation, smallest-packet and rate
+runs program no timeout and no broadcast channel, so these changes do not
+act in them. `make latency` and `make release` were not run again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -156,23 +157,27 @@ the slow corner and 3.817 ns at the fast corner, and holds with 0.190 ns and
 
 The units changed in this release were timed alone by
 `make synth SYN_TOP=unit`, with the slack after buffering given in ns in the
-following table. The matcher was timed on the RTL before the sink-stall close
-change, which in `grm_xsch` removes a search over the owners of each output
-VC and adds one registered flag per output VC. The matcher of this release
-has not been timed.
+following table.
 
 | Unit | Cells as synthesized | Cells after buffering | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Buffering run time |
 |---|---|---|---|---|---|---|---|
-| `grm_conn` | 576,275 | 310,014 | 0.802 | 4.607 | 0.190 | 0.025 | 1 h 06 min |
-| `grm_xsch` | 588,410 | 313,475 | 1.485 | 3.180 | 0.190 | 0.025 | 28 min |
-| `grm_tmo` | 48,621 | 43,108 | 2.432 | 5.240 | 0.190 | 0.025 | 3 min |
+| `grm_xsch` | 573,866 | 308,364 | 1.431 | 3.172 | 0.190 | 0.025 | 59 min |
+| `grm_bcst` | 18,336 | 19,074 | 2.936 | 3.520 | 0.190 | 0.025 | 2 min |
 
-`grm_cfg`, changed for the BABBLE clear, has no figure after buffering,
-because its buffering was stopped unfinished in two runs, the longer after
-78 minutes (see the known-issues list).
+The allocator (`grm_conn`) of this release, which voids the same closes
+as the matcher, was mapped but its buffering had not finished after more
+than four hours on a machine short of memory, so it has no figure after
+buffering (see the known-issues list). Timed alone on the RTL before this
+release, it met setup with 0.802 ns at the slow corner and 4.607 ns at the
+fast corner after buffering. The timer unit, unchanged, met setup with
+2.432 ns and 5.240 ns.
+
+`grm_cfg` has no figure after buffering, because its buffering was stopped
+unfinished in two runs, the longer after 78 minutes (see the known-issues
+list).
 
 The last full `make synth` mapped the split units of the RTL of commit
-5d698c0, whose split units are those of this release, in the times given in
+5d698c0, whose split units other than `grm_xsch`, `grm_conn` and `grm_bcst` are those of this release, in the times given in
 the following table, on eight cores shared with other builds. Its top-level
 run, which maps the port units, was stopped when the machine ran out of
 memory, and the matcher's and the allocator's netlists were not timed
