@@ -247,11 +247,11 @@ testbench is built once, with coverage, and `make coverage` merges the data
 that the runs of `make test` wrote. Verilator keeps every file of its split
 C++ an object of its own (`--output-groups 0`), because by default it joins
 them into one file per build job, and each such file of the top level took
-over 20 minutes to compile. A run of `.ci/run` in a clean clone of commit eda7e21 took 22 min 21 s on
-eight cores, beside one synthesis run. It passed lint, elaboration, 134
-tests with no known failure, 30 of 30 mutants killed or waived, 6 of 6
-proofs and the coverage check, with 882 of 884 lines and 890 of 902
-branches of the shipped RTL hit. Every simulation starts from random flop
+over 20 minutes to compile. A run of `.ci/run` in a clean clone of commit 5abf60b took 56 min 13 s on
+eight cores shared with two synthesis runs and other builds. It passed lint,
+elaboration, 136 tests with no known failure, 30 of 30 mutants killed or
+waived, 6 of 6 proofs and the coverage check, with 888 of 890 lines and 894
+of 906 branches of the shipped RTL hit. Every simulation starts from random flop
 and RAM contents drawn from its own seed. A machine with two
 cores has not been timed.
 
