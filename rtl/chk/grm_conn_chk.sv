@@ -103,12 +103,16 @@ module grm_conn_chk
                            commit_now != {NUM_PORTS{cfg_conn_commit_cnt != commit_cnt_q}} ||
                            commit_q != commit_seen_q;
 
-  always_comb begin
-    ovc_set_t taken;
+  // Output VCs taken in this cycle, by an acceptance or a hand-over
+  ovc_set_t taken;
 
+  always_comb begin
     taken = '0;
     for (int p = 0; p < NUM_PORTS; p++) taken = taken | acc_set[p];
     for (int k = 0; k < NUM_LOOKUPS; k++) taken = taken | pass_set[k];
+  end
+
+  always_comb begin
     err_eep_owner = (taken & xsch_conn_eep_full) != '0;
 
     err_commit_accept  = 1'b0;
@@ -223,12 +227,6 @@ module grm_conn_chk
   ovc_state_t [NUM_PORTS-1:0][NUM_VCS-1:0] stale_owner_q;
 
   always_comb begin
-    ovc_set_t taken;
-
-    taken = '0;
-    for (int p = 0; p < NUM_PORTS; p++) taken = taken | acc_set[p];
-    for (int k = 0; k < NUM_LOOKUPS; k++) taken = taken | pass_set[k];
-
     abort_hit = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       conn_t aborted;
