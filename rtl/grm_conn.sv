@@ -353,8 +353,21 @@ module grm_conn
         cur_spill = cur_open && cur_lost && cur_left == '0;
         cur_empty = !cur_open && !blocked;
 
+        // Branches of the granted next packet that are cut. A close of an
+        // output VC that the current packet does not hold ends the next
+        // packet's use of it: the matcher times the next packet's words from
+        // the cycle its current packet's tail is in flight, so such a close
+        // can land while the next packet waits or in the cycle it is
+        // promoted, and the branch is taken out of the connection here.
         next_valid = req_q[p][v].valid && req_q[p][v].granted;
-        next_cut   = next_valid ? req_q[p][v].branches & ~port_up : '0;
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          logic cur_holds;
+          logic next_closed;
+          cur_holds   = cur_q[p][v].valid && cur_q[p][v].branches[q] &&
+                        cur_q[p][v].out_vc[q] == req_q[p][v].out_vc[q];
+          next_closed = close_set[q][req_q[p][v].out_vc[q]] && !cur_holds;
+          next_cut[q] = next_valid && req_q[p][v].branches[q] && (!port_up[q] || next_closed);
+        end
         promote    = cur_empty && next_valid;
         to_cur     = cur_empty && (accept[p][v] || pass_now);
 

@@ -127,7 +127,7 @@ module grm_xsch
   logic       [NUM_PORTS-1:0] second_valid;
   logic       [     VC_W-1:0] second_vc     [NUM_PORTS];
   logic       [NUM_PORTS-1:0] paid_valid;
-  logic       [  NUM_VCS-1:0] close_vc      [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] owner_closed  [NUM_PORTS];
   logic       [  NUM_VCS-1:0] sink_close    [NUM_PORTS];
   logic       [  NUM_VCS-1:0] sink_second_d [NUM_PORTS];
   logic       [  NUM_VCS-1:0] abort_end     [NUM_PORTS];
@@ -153,7 +153,7 @@ module grm_xsch
         .paid_valid    (paid_valid[j]),
         .paid_second   (pay_final_q[j].second),
         .paid_vc       (pay_final_q[j].out_vc),
-        .close_vc      (close_vc[j]),
+        .owner_closed  (owner_closed[j]),
         .sink_close_vc (sink_close[j]),
         .ovc_ge1       (ovc_ge1[j]),
         .ovc_ge2       (ovc_ge2[j]),
@@ -165,8 +165,11 @@ module grm_xsch
     );
   end
 
-  // Closes owe EEPs: a sink close on its output VC, an abort on every branch
-  // of the input VC's packet that is still up. The abort term of each output
+  // Closes owe EEPs, one for each packet that they end on an output VC: a
+  // sink close of the owner's word or an abort ends the owner's packet, and a
+  // sink close that drops an owed second word ends that word's packet. Both
+  // can meet in one cycle, so an output VC can owe two EEPs more in a cycle.
+  // An abort reaches every branch of the input VC's packet that is still up. The abort term of each output
   // VC is reduced as a tree, because it gathers over every input port. In
   // the cycle of its VC's done the connection still names the packet that
   // has just ended, whose branches are all released, so an abort then owes
@@ -208,7 +211,8 @@ module grm_xsch
                                    !void_close;
       assign second_close        = sink_close[j][w] && tmo_xsch_close[j].second;
       assign abort_end[j][w]     = (port_up[j] && aborts != '0) && !owner_end_q[j][w];
-      assign close_vc[j][w]      = sink_close[j][w] || abort_end[j][w];
+      assign owner_closed[j][w]  = (sink_close[j][w] && !tmo_xsch_close[j].second) ||
+                                   abort_end[j][w];
       assign sink_second_d[j][w] = second_starved[j][w] && !second_close;
     end
   end

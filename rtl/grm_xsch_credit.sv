@@ -22,8 +22,9 @@ module grm_xsch_credit
     input logic            paid_second,
     input logic [VC_W-1:0] paid_vc,
 
-    // Closes of this cycle
-    input logic [NUM_VCS-1:0] close_vc,
+    // Closes of this cycle: the owner's packet ended by a close or an abort,
+    // and any sink close
+    input logic [NUM_VCS-1:0] owner_closed,
     input logic [NUM_VCS-1:0] sink_close_vc,
 
     output logic [NUM_VCS-1:0] ovc_ge1,
@@ -100,9 +101,11 @@ module grm_xsch_credit
   // ==========================================================================
   // Counters
   // ==========================================================================
-  // Every close owes an EEP, which takes a credit when it is paid. A sink
-  // close that meets a second word owed drops it and ends that packet with
-  // its EEP, and the new owner of the output VC keeps it.
+  // Every packet that a close ends owes an EEP, which takes a credit when it
+  // is paid. A sink close that meets a second word owed drops it and ends
+  // that packet with its EEP, and the new owner of the output VC keeps it.
+  // An abort of the new owner in the same cycle ends a second packet, which
+  // owes its own EEP, so the count can rise by two.
   //
   // The count moves by at most two either way in a cycle. The moved counts
   // and the thresholds are prepared from the register, and the commit only
@@ -139,7 +142,7 @@ module grm_xsch_credit
         endcase
       end
 
-      eep_count_d[w] = eep_count_q[w] + eep_cnt_t'(close_vc[w]) -
+      eep_count_d[w] = eep_count_q[w] + eep_cnt_t'(owner_closed[w]) + eep_cnt_t'(dropping) -
                        eep_cnt_t'(paying && !paid_second);
 
       second_owed_d[w] = second_owed_q[w];

@@ -99,8 +99,10 @@ module grm_xsch_chk
   // counts only when one input VC held a use of its output VC in its own
   // cycle and the cycle before, or when it meets an owed second word. An
   // abort counts on each branch of the current connection that is up and
-  // has not sent its tail. A close and an abort in one cycle close a branch
-  // once.
+  // has not sent its tail. A close of the owner's word and an abort in one
+  // cycle close the owner's branch once, and a close that meets an owed
+  // second word closes that word's packet besides, so an output VC can have
+  // two uses closed in a cycle.
   localparam int unsigned IN_VCS = NUM_PORTS * NUM_VCS;
 
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                conn_valid_q;
@@ -112,7 +114,8 @@ module grm_xsch_chk
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                second_open;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                second_open_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                second_closed;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                use_closed;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]                owner_closed;
+  int unsigned                                      use_closed[NUM_PORTS][NUM_VCS];
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                eep_sent;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]                err_eep_unbacked;
   int unsigned                                      closed_uses_q[NUM_PORTS][NUM_VCS];
@@ -172,19 +175,16 @@ module grm_xsch_chk
 
   // Closes and aborts that end a use
   always_comb begin
-    use_closed    = '0;
+    owner_closed  = '0;
     second_closed = '0;
     for (int j = 0; j < NUM_PORTS; j++) begin
       sink_close_t close;
       close = tmo_xsch_close[j];
       if (close.valid && port_up[j]) begin
-        if (close.second) begin
-          use_closed[j][close.out_vc]    = second_open[j][close.out_vc];
-          second_closed[j][close.out_vc] = second_open[j][close.out_vc];
-        end else begin
-          use_closed[j][close.out_vc] = second_open[j][close.out_vc] ||
-                                        (holders[j][close.out_vc] &
-                                         holders_q[j][close.out_vc]) != '0;
+        second_closed[j][close.out_vc] = second_open[j][close.out_vc];
+        if (!close.second) begin
+          owner_closed[j][close.out_vc] = (holders[j][close.out_vc] &
+                                           holders_q[j][close.out_vc]) != '0;
         end
       end
     end
@@ -194,15 +194,16 @@ module grm_xsch_chk
       if (tmo_xsch_abort[i].valid && cur.valid) begin
         for (int j = 0; j < NUM_PORTS; j++) begin
           if (cur.branches[j] && port_up[j] && !tail_sent[i][tmo_xsch_abort[i].vc][j]) begin
-            use_closed[j][cur.out_vc[j]] = 1'b1;
+            owner_closed[j][cur.out_vc[j]] = 1'b1;
           end
         end
       end
     end
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
+        use_closed[j][w]       = int'(owner_closed[j][w]) + int'(second_closed[j][w]);
         err_eep_unbacked[j][w] = sent_eeps_q[j][w] + int'(eep_sent[j][w]) >
-                                 closed_uses_q[j][w] + int'(use_closed[j][w]);
+                                 closed_uses_q[j][w] + use_closed[j][w];
       end
     end
   end
@@ -237,7 +238,7 @@ module grm_xsch_chk
             sent_eeps_q[j][w]   <= 0;
             second_open_q[j][w] <= 1'b0;
           end else begin
-            closed_uses_q[j][w] <= closed_uses_q[j][w] + int'(use_closed[j][w]);
+            closed_uses_q[j][w] <= closed_uses_q[j][w] + use_closed[j][w];
             sent_eeps_q[j][w]   <= sent_eeps_q[j][w] + int'(eep_sent[j][w]);
             second_open_q[j][w] <= second_open[j][w] && !second_closed[j][w];
           end
@@ -251,7 +252,7 @@ module grm_xsch_chk
       a_eep_per_closed_use :
       assert property (@(posedge clk) disable iff (!rst_n) !err_eep_unbacked[j][w])
       else $error("grm_xsch: output VC (%0d,%0d) sent EEP %0d with %0d uses closed", j, w,
-                  sent_eeps_q[j][w] + 1, closed_uses_q[j][w] + int'(use_closed[j][w]));
+                  sent_eeps_q[j][w] + 1, closed_uses_q[j][w] + use_closed[j][w]);
     end
   end
 
