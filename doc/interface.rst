@@ -1582,6 +1582,14 @@ every order.
        on some branches
      - Only the branches that have not sent the tail are closed, each with
        one EEP
+   * - Sink-stall expiry of an owed second word and a source-stall or flush
+       abort of the output VC's new owner in one cycle
+     - Both packets are closed, and the output VC owes two EEPs
+   * - Sink-stall expiry of a packet that holds its output VC while it waits
+       behind the current packet of its input VC, up to the cycle in which
+       it becomes current
+     - That branch alone is closed, once, with one EEP, and the packet goes
+       on with its other branches
    * - Event setting an RW1C bit (``ERROR``, ``IRQ_STATUS``, ``BABBLE``) and
        a write clearing it in one cycle
      - The bit stays set

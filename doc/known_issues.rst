@@ -43,17 +43,6 @@ The gaps that remain are listed in the following table.
        later grant of each VC so hit. The cancelled words are granted again
        from the committed state, so nothing is lost, but each such event
        costs the port up to three slots.
-   * - Close at a sink limit of one
-     - Reading the matcher and the allocator suggests that with a
-       ``TIMEOUT_SINK`` of one cycle, a close of a next connection's head
-       can land in the cycle the allocator promotes that connection. It
-       would clear the owner register that only the next connection held
-       and owe an EEP ahead of its head. A limit of two or more lands after
-       the promotion. No test produces this.
-   * - Second-word close meeting an abort
-     - Reading the matcher suggests that a close of an owed second word and
-       an abort of the output VC's owner in one cycle owe one EEP for the
-       two packets that end. No test produces this.
    * - In-band engine rate
      - The engine receives a command packet with at most two credits
        outstanding and sends one reply word every two cycles, so a 64-word
