@@ -165,17 +165,18 @@ module grm_xsch
     );
   end
 
-  // Closes owe EEPs, one for each packet that they end on an output VC: a
-  // sink close of the owner's word or an abort ends the owner's packet, and a
-  // sink close that drops an owed second word ends that word's packet. Both
-  // can meet in one cycle, so an output VC can owe two EEPs more in a cycle.
-  // An abort reaches every branch of the input VC's packet that is still up. The abort term of each output
-  // VC is reduced as a tree, because it gathers over every input port. In
-  // the cycle of its VC's done the connection still names the packet that
-  // has just ended, whose branches are all released, so an abort then owes
-  // nothing. A flush aborts its VCs in turn and can land there. Likewise a
-  // branch whose tail was committed in the cycle before is still named by
-  // the connection, and an abort owes nothing on it.
+  // Closes owe one EEP for each packet that they end on an output VC. A sink
+  // close of the owner's word or an abort ends the owner's packet, and a sink
+  // close that drops an owed second word ends that word's packet. Both can
+  // meet in one cycle, so an output VC can owe two EEPs more in a cycle. An
+  // abort reaches every branch of the input VC's packet that is still up.
+  // The abort term of each output VC is reduced as a tree, because it
+  // gathers over every input port. In the cycle of its VC's done the
+  // connection still names the packet that has just ended, whose branches
+  // are all released, so an abort then owes nothing. A flush aborts its VCs
+  // in turn and can land there. Likewise a branch whose tail was committed
+  // in the cycle before is still named by the connection, and an abort owes
+  // nothing on it.
   //
   // A sink close of an owed second word ends only the packet of that word,
   // which has released the output VC already, so it leaves the owner alone.
