@@ -317,6 +317,8 @@ module tb_xsch;
   int          count_void_second;
   int          count_run_drops;
   int          slots_used         [NUM_PORTS];
+  int          eep_slots          [NUM_PORTS][NUM_VCS];
+  int          second_slots       [NUM_PORTS][NUM_VCS];
 
   // First and last events per port since the marks were cleared
   longint      first_read         [NUM_PORTS];
@@ -601,6 +603,7 @@ module tb_xsch;
           paid_seen[port][out_vc] = 1'b1;
           take_credit(port, out_vc, 1, "second word");
           count_seconds++;
+          second_slots[port][out_vc]++;
         end
         SLOT_EEP: begin
           if (eep_owed[port][out_vc] == 0) begin
@@ -613,6 +616,7 @@ module tb_xsch;
           stream_open[port][out_vc] = 1'b0;
           take_credit(port, out_vc, 1, "EEP");
           count_eeps++;
+          eep_slots[port][out_vc]++;
         end
         default: fail($sformatf("grant of port %0d with idle kind", port));
       endcase
@@ -893,8 +897,10 @@ module tb_xsch;
 
       // A close of an owed second word discards it, and the close's EEP ends
       // its packet. The output VC's owner keeps it, and its words follow the
-      // EEP. A close of the owner's word never meets an owed second word. A
-      // close owes its EEP whether or not the VC has an owner.
+      // EEP. An abort of that owner in the same cycle ends another packet,
+      // which owes an EEP of its own below. A close of the owner's word never
+      // meets an owed second word. A close owes its EEP whether or not the VC
+      // has an owner.
       if (tmo_xsch_close[port].second) begin
         if (second_owed[port][out_vc] == 0) begin
           fail($sformatf("close of an owed second word on output VC (%0d,%0d), none owed", port,
@@ -2042,6 +2048,203 @@ module tb_xsch;
   endtask
 
   // --------------------------------------------------------------------------
+  // Second-word close meeting an abort of the new owner
+  // --------------------------------------------------------------------------
+  // Credits of (5,2) are held, and the deleted tail of a packet of (3,1)
+  // takes the last one, so (5,2) owes its second word
+  task automatic owe_second_on_five(input string what);
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    int packet;
+    int fill_words;
+    out_vc     = '0;
+    out_vc[5]  = VC_W'(2);
+    hold[5][2] = 1'b1;
+    repeat (4) step();
+    fill_words = credits[5][2] - 1;
+    if (fill_words > 0) begin
+      void'(new_packet(3, 1, fill_words, NUM_PORTS'(1 << 5), out_vc, '0, -1));
+    end
+    packet = new_packet(3, 1, 2, NUM_PORTS'(1 << 5), out_vc, NUM_PORTS'(1 << 5), 1);
+    for (int n = 0; !(packets[packet].finished && second_owed[5][2] > 0); n++) begin
+      if (n > 300) fail($sformatf("%s: no second word owed on (5,2)", what));
+      step();
+    end
+    repeat (6) step();
+    if (second_owed[5][2] != 1 || credits[5][2] != 0) begin
+      fail($sformatf("%s: (5,2) owes %0d second words with %0d credits", what,
+                     second_owed[5][2], credits[5][2]));
+    end
+  endtask
+
+  // A one-word multicast to (5,2) and (6,2) becomes the new owner of (5,2).
+  // Port 6 takes the word and port 5 waits behind the owed word, so the
+  // source timer of its input VC runs, as it must for an abort to be sent.
+  task automatic own_five(input string what, input int in_port, input int in_vc,
+                          output int packet);
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    out_vc    = '0;
+    out_vc[5] = VC_W'(2);
+    out_vc[6] = VC_W'(2);
+    packet = new_packet(in_port, in_vc, 1, NUM_PORTS'((1 << 5) | (1 << 6)), out_vc, '0, -1);
+    for (int n = 0; !(owner[5][2] == vc_id(in_port, in_vc) &&
+                      words[packets[packet].first].delivered[6] &&
+                      xsch_tmo_src_run[in_port][in_vc]); n++) begin
+      if (n > 300) begin
+        fail($sformatf("%s: (%0d,%0d) never owned (5,2) with its source run", what, in_port,
+                       in_vc));
+      end
+      step();
+    end
+    repeat (2) step();
+    if (words[packets[packet].first].delivered[5]) fail($sformatf("%s: (5,2) sent a word", what));
+  endtask
+
+  // The close of the owed word lands offset cycles before the abort of the
+  // new owner, so -1, 0 and 1 are a close after, with and before the abort.
+  // The abort ends the owner's packet and the close that word's packet, each
+  // with an EEP, and neither end voids the other, because the close is of
+  // the owed word and the abort of the owner. The second word is never sent.
+  task automatic directed_second_close_abort(input int offset);
+    int     packet;
+    int     eeps_before;
+    int     seconds_before;
+    int     voids_before;
+    string  what;
+    what = offset < 0 ? "second close a cycle after an abort" :
+           offset > 0 ? "second close a cycle before an abort" : "second close with an abort";
+    set_defaults(what);
+    set_caps();
+    owe_second_on_five(what);
+    own_five(what, 4, 1, packet);
+    if (!xsch_tmo_sink_run[5][2] || !xsch_tmo_sink_second[5][2]) begin
+      fail($sformatf("%s: sink run of (5,2) not flagged for the second word", what));
+    end
+
+    eeps_before    = eep_slots[5][2];
+    seconds_before = second_slots[5][2];
+    voids_before   = count_void_owner + count_void_second;
+    if (offset >= 0) inject_close[5] = '{valid: 1'b1, second: 1'b1, out_vc: VC_W'(2)};
+    if (offset <= 0) inject_abort[4] = '{valid: 1'b1, vc: VC_W'(1)};
+    step();
+    if (offset > 0) inject_abort[4] = '{valid: 1'b1, vc: VC_W'(1)};
+    if (offset < 0) inject_close[5] = '{valid: 1'b1, second: 1'b1, out_vc: VC_W'(2)};
+    if (offset != 0) step();
+    repeat (6) step();
+
+    if (count_void_owner + count_void_second != voids_before) begin
+      fail($sformatf("%s: a close was void", what));
+    end
+    if (!packets[packet].aborted || eep_owed[5][2] != 2 || second_owed[5][2] != 0 ||
+        eep_owed[6][2] != 0) begin
+      fail($sformatf("%s: model owes %0d EEPs and %0d second words on (5,2), %0d EEPs on (6,2)",
+                     what, eep_owed[5][2], second_owed[5][2], eep_owed[6][2]));
+    end
+    if (eep_slots[5][2] != eeps_before) fail($sformatf("%s: EEP sent without a credit", what));
+
+    hold[5][2] = 1'b0;
+    for (int n = 0; eep_slots[5][2] - eeps_before < 2; n++) begin
+      if (n > 300) begin
+        fail($sformatf("%s: (5,2) sent %0d EEPs in 300 cycles, expected 2", what,
+                       eep_slots[5][2] - eeps_before));
+      end
+      step();
+    end
+    drain();
+    if (eep_slots[5][2] - eeps_before != 2 || second_slots[5][2] != seconds_before) begin
+      fail($sformatf("%s: (5,2) sent %0d EEPs and %0d second words, expected 2 and none", what,
+                     eep_slots[5][2] - eeps_before, second_slots[5][2] - seconds_before));
+    end
+    $display("tb_xsch: %s owed and sent two EEPs on (5,2)", what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Owed EEPs up to the hold-off
+  // --------------------------------------------------------------------------
+  // With the credits of (5,2) held and its second word owed, four new owners
+  // are aborted in turn and a fifth is aborted with the close of the owed
+  // word, so (5,2) owes six EEPs, one for each packet that ended on it. From
+  // five owed the output VC takes no new owner, so a packet of (7,1) that
+  // waits for it is connected only once the EEPs are paid down to four, and
+  // its head follows the last of them. Every EEP must be sent once the
+  // credits return, so a count that wrapped would show.
+  task automatic directed_eep_hold_off();
+    logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
+    int     in_ports[5] = '{4, 4, 8, 8, 9};
+    int     in_vcs[5]   = '{1, 3, 1, 3, 1};
+    int     packet;
+    int     waiter;
+    int     eeps_before;
+    int     seconds_before;
+    int     expected;
+    int     paid_at_connect;
+    bit     connected;
+    string  what;
+    what = "EEP hold-off";
+    set_defaults(what);
+    set_caps();
+    eeps_before    = eep_slots[5][2];
+    seconds_before = second_slots[5][2];
+    owe_second_on_five(what);
+
+    for (int k = 0; k < 5; k++) begin
+      own_five(what, in_ports[k], in_vcs[k], packet);
+      if (xsch_conn_eep_full[5][2]) begin
+        fail($sformatf("%s: (5,2) held off with %0d EEPs owed", what, eep_owed[5][2]));
+      end
+      inject_abort[in_ports[k]] = '{valid: 1'b1, vc: VC_W'(in_vcs[k])};
+      if (k == 4) inject_close[5] = '{valid: 1'b1, second: 1'b1, out_vc: VC_W'(2)};
+      step();
+      repeat (6) step();
+      expected = k < 4 ? k + 1 : 6;
+      if (!packets[packet].aborted || eep_owed[5][2] != expected ||
+          second_owed[5][2] != (k < 4 ? 1 : 0)) begin
+        fail($sformatf("%s: after owner %0d the model owes %0d EEPs and %0d second words",
+                       what, k + 1, eep_owed[5][2], second_owed[5][2]));
+      end
+    end
+    if (!xsch_conn_eep_full[5][2]) begin
+      fail($sformatf("%s: (5,2) not held off with %0d EEPs owed", what, eep_owed[5][2]));
+    end
+
+    // A packet that waits for (5,2) while it owes six
+    out_vc    = '0;
+    out_vc[5] = VC_W'(2);
+    waiter = new_packet(7, 1, 3, NUM_PORTS'(1 << 5), out_vc, '0, -1);
+    repeat (60) step();
+    if (packets[waiter].granted || owner[5][2] >= 0) begin
+      fail($sformatf("%s: (5,2) took a new owner with %0d EEPs owed", what, eep_owed[5][2]));
+    end
+    if (eep_slots[5][2] != eeps_before) fail($sformatf("%s: EEP sent without a credit", what));
+
+    hold[5][2]      = 1'b0;
+    connected       = 1'b0;
+    paid_at_connect = 0;
+    for (int n = 0; !packets[waiter].finished; n++) begin
+      if (n > 600) begin
+        fail($sformatf("%s: the waiting packet never passed, %0d EEPs sent on (5,2)", what,
+                       eep_slots[5][2] - eeps_before));
+      end
+      if (packets[waiter].granted && !connected) begin
+        connected       = 1'b1;
+        paid_at_connect = eep_slots[5][2] - eeps_before;
+        if (eep_owed[5][2] > 4) begin
+          fail($sformatf("%s: (5,2) took a new owner with %0d EEPs owed", what,
+                         eep_owed[5][2]));
+        end
+      end
+      step();
+    end
+    drain();
+    if (eep_slots[5][2] - eeps_before != 6 || second_slots[5][2] != seconds_before ||
+        packets[waiter].discard) begin
+      fail($sformatf("%s: (5,2) sent %0d EEPs and %0d second words for six closed packets", what,
+                     eep_slots[5][2] - eeps_before, second_slots[5][2] - seconds_before));
+    end
+    $display("tb_xsch: %s: six EEPs owed on (5,2) and sent, new owner taken after %0d of them",
+             what, paid_at_connect);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Abort in the cycle after a branch's tail
   // --------------------------------------------------------------------------
   // Input VC (3,1) multicasts a three-word packet to output VCs (5,2), (6,2)
@@ -2254,6 +2457,8 @@ module tb_xsch;
         tail_seen[port][vc]     = 1'b0;
         paid_seen[port][vc]     = 1'b0;
         sink_run_prev[port][vc] = 1'b0;
+        eep_slots[port][vc]     = 0;
+        second_slots[port][vc]  = 0;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) veto_left[port][bank] = 0;
     end
@@ -2333,6 +2538,8 @@ module tb_xsch;
     for (int gap = 0; gap <= 1; gap++) directed_close_after_abort(gap);
     directed_second_after_end(1'b0);
     directed_second_after_end(1'b1);
+    for (int offset = -1; offset <= 1; offset++) directed_second_close_abort(offset);
+    directed_eep_hold_off();
 
     measure_throughput(4000, used);
     if (used < 95.0) fail("throughput below 95 % of slots");
