@@ -220,7 +220,12 @@ The unit testbenches are listed in the following table.
        timer's run is checked against the buffered words, and a multicast
        with one branch a credit short must keep it running across the late
        branch's grant. A sink close landing in the cycle after an abort of
-       its branch must owe nothing and one in the same cycle one EEP. A close of an owed second word in the
+       its branch must owe nothing and one in the same cycle one EEP. A close
+       of an owed second word one cycle before, with or after an abort of
+       the output VC's new owner must owe two EEPs and never send the word,
+       and an output VC that owes six EEPs so, after four owners aborted in
+       turn, must take no new owner until they are paid down to four and
+       must then send all six. A close of an owed second word in the
        cycle after its payment, or after its port went down for one cycle,
        must owe and drop nothing, an abort in the cycle after one branch of
        a multicast committed its tail must owe an EEP only on the branches

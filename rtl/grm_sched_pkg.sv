@@ -12,9 +12,11 @@ package grm_sched_pkg;
   localparam int unsigned CREDIT_W = 10;
   typedef logic [CREDIT_W-1:0] credit_t;
 
-  // Owed EEPs per output VC: one per close, of the owner and of any new
-  // owners closed before the first has gone. New owners are held off from
-  // EEP_FULL on, which leaves room for two closes more.
+  // Owed EEPs per output VC: one for each packet closed on it, the owner,
+  // any new owners closed before the first EEP has gone and a dropped
+  // second word. New owners are held off from EEP_FULL on, and the uses
+  // left at the last take (owner, shared next packet and second word) bring
+  // the count to seven at most.
   localparam int unsigned EEP_CNT_W = 3;
   typedef logic [EEP_CNT_W-1:0] eep_cnt_t;
   localparam eep_cnt_t EEP_FULL = eep_cnt_t'((1 << EEP_CNT_W) - 3);
