@@ -112,6 +112,7 @@ module tb_conn;
 
   int          exp_cut    [P][V];
   int          obs_cut    [P][V];
+  int          obs_spill  [P][V];
   int          exp_route  [P];
   int          obs_route  [P];
 
@@ -166,6 +167,10 @@ module tb_conn;
   logic [P-1:0] active_start[P][V];
   logic [P-1:0] out_stall;
   int           void_closes;
+  int           next_closes;
+
+  // Ends that the matcher saw in the cycle before the last
+  logic [P-1:0][V-1:0] ovc_end_last;
 
   // Sink-stall close of an owed second word to be sent in the next cycle
   int          second_close_q;
@@ -327,8 +332,22 @@ module tb_conn;
     end
   endfunction
 
+  // Branch q of the granted next packet ends before the packet is current.
+  // The cut is counted once for the packet, and a packet left with no
+  // branch is spilled once it is current.
+  function automatic void cut_next(int p, int v, int q);
+
+    next_branches[p][v][q] = 1'b0;
+    give_back(q, inv[q][vn_of[p][v]]);
+    if (!next_cut[p][v]) exp_cut[p][v]++;
+    next_cut[p][v] = 1'b1;
+  endfunction
+
   // Owner-word close of output VC <q,w>, void when its use ended in the
-  // matcher's last cycle
+  // matcher's last cycle. The close ends the one use of the output VC that
+  // is open. That is the current packet's while its branch was open at the
+  // start of the cycle, else the granted next packet's, which the matcher
+  // may time from the cycle the current tail is in flight.
   function automatic void owner_close(int q, int w);
     close[q].valid  = 1'b1;
     close[q].second = 1'b0;
@@ -340,9 +359,32 @@ module tb_conn;
     end_next[q][w] = 1'b1;
     for (int p = 0; p < np; p++) begin
       for (int v = 0; v < nv; v++) begin
+        if (inv[q][vn_of[p][v]] != w) continue;
         if (cur_id[p][v] != -1 && !done_sent[p][v] && !expect_spill[p][v] &&
-            cur_active[p][v][q] && inv[q][vn_of[p][v]] == w) begin
+            cur_active[p][v][q]) begin
           cut_branch(p, v, q);
+        end
+        if (next_id[p][v] != -1 && next_branches[p][v][q] && !active_start[p][v][q]) begin
+          cut_next(p, v, q);
+          next_closes++;
+        end
+      end
+    end
+  endfunction
+
+  // Owner registers against the model's holders
+  function automatic void check_owners();
+    for (int q = 0; q < np; q++) begin
+      for (int w = 0; w < nv; w++) begin
+        bit held;
+        held = holder[q][w] != -1;
+        if (u_dut.owner_q[q][w].valid != held ||
+            (held && (int'(u_dut.owner_q[q][w].port) != holder[q][w] / V ||
+                      u_dut.owner_q[q][w].shared != (uses[q][w] > 1)))) begin
+          fail($sformatf("owner of output VC %0d.%0d: valid %0d port %0d shared %0d, %s %0d (%0d uses)",
+                         q, w, u_dut.owner_q[q][w].valid, u_dut.owner_q[q][w].port,
+                         u_dut.owner_q[q][w].shared, "expected input VC", holder[q][w],
+                         uses[q][w]));
         end
       end
     end
@@ -355,6 +397,7 @@ module tb_conn;
     for (int p = 0; p < np; p++) begin
       if (events[p].err_route) obs_route[p]++;
       for (int v = 0; v < nv; v++) if (cut[p][v]) obs_cut[p][v]++;
+      for (int v = 0; v < nv; v++) if (spill[p][v]) obs_spill[p][v]++;
       for (int v = 0; v < nv; v++) observe_vc(p, v);
     end
   endtask
@@ -493,6 +536,7 @@ module tb_conn;
     start      = $urandom % V;
 
     // Ends of the matcher's last cycle
+    ovc_end_last = ovc_end;
     for (int q = 0; q < np; q++) begin
       for (int w = 0; w < nv; w++) begin
         ovc_end[q][w]  = end_next[q][w] || !port_edge[q];
@@ -596,6 +640,24 @@ module tb_conn;
       end
     end
 
+    // Sink-stall close of a granted next packet's branch that its current
+    // packet does not hold. The matcher drops the run formed in the cycle of
+    // an end, so no close lands in the cycle after one.
+    if ($urandom % 40 == 0) begin
+      int q;
+      q = $urandom % P;
+      if (!out_used[q] && port_up[q]) begin
+        for (int p = 0; p < P && !close[q].valid; p++) begin
+          for (int v = 0; v < V && !close[q].valid; v++) begin
+            if (next_id[p][v] != -1 && next_branches[p][v][q] && !active_start[p][v][q] &&
+                !ovc_end_last[q][inv[q][vn_of[p][v]]]) begin
+              owner_close(q, inv[q][vn_of[p][v]]);
+            end
+          end
+        end
+      end
+    end
+
     // Sink-stall close raised before an end of its output VC and landing in
     // the cycle after it
     if ($urandom % 20 == 0) begin
@@ -642,12 +704,7 @@ module tb_conn;
       for (int p = 0; p < np; p++) begin
         for (int v = 0; v < nv; v++) begin
           if (cur_id[p][v] != -1 && !done_sent[p][v] && cur_active[p][v][q]) cut_branch(p, v, q);
-          if (next_id[p][v] != -1 && next_branches[p][v][q]) begin
-            next_branches[p][v][q] = 1'b0;
-            give_back(q, inv[q][vn_of[p][v]]);
-            if (!next_cut[p][v]) exp_cut[p][v]++;
-            next_cut[p][v] = 1'b1;
-          end
+          if (next_id[p][v] != -1 && next_branches[p][v][q]) cut_next(p, v, q);
         end
       end
     end
@@ -860,6 +917,7 @@ module tb_conn;
     cycle++;
     drive_spilling();
     observe();
+    check_owners();
     watch_holds = check_handover && watch_p >= 0 && cur_id[watch_p][watch_v] != -1 &&
                   cur_active[watch_p][watch_v] != '0;
     drive_flush();
@@ -1533,6 +1591,172 @@ module tb_conn;
     end
   endtask
 
+  // Sink-stall close of <qc,wc> while the next packet of <pa,va> holds it,
+  // landing while that packet waits or in the cycle of its promotion, alone,
+  // with an abort of <pa,va> or with port qd down for a cycle. A packet of
+  // port pb waits for <qc,wc> meanwhile.
+  typedef enum {ALONE, WITH_ABORT, WITH_PORT_DOWN} close_with_e;
+
+  // +next_close=NAME runs that case alone among these
+  string next_close_only;
+
+  task automatic case_next_close(string what, logic [P-1:0] cur_ports, logic [P-1:0] next_ports,
+                                 bit at_promotion, close_with_e with_event);
+    int           n;
+    int           pa, va, pb, vb;
+    int           qc, qd, wc;
+    int           id_first;
+    int           id_next;
+    int           id_wait;
+    int           cuts_a, spills_a, cuts_b, spills_b;
+    int           exp_cuts;
+    int           exp_spills;
+    bit           cur_holds;
+    bit           keeps;
+    bit           landed;
+    logic [P-1:0] cur_lose;
+    logic [P-1:0] cur_left;
+    logic [P-1:0] next_left;
+    route_mode_e  cur_mode;
+    route_mode_e  next_mode;
+    if (next_close_only != "" && next_close_only != what) return;
+    n  = 6;
+    pa = 2;
+    pb = 8;
+    qc = 7;
+    qd = 5;
+    va = vc_of(pa, n);
+    vb = vc_of(pb, n);
+    wc = inv[qc][n];
+    what = {"next close, ", what};
+    cur_mode  = $onehot(cur_ports) ? MODE_SINGLE : MODE_MCAST;
+    next_mode = $onehot(next_ports) ? MODE_SINGLE : MODE_MCAST;
+
+    // Outcome by the close rule. The close is the current packet's while it
+    // holds <qc,wc>, else it cuts that branch from the next packet. Every
+    // packet that loses a branch is reported once, and one left with no
+    // branch is spilled. In the done cycle the first packet loses nothing.
+    cur_holds = !at_promotion && cur_ports[qc];
+    cur_lose  = '0;
+    next_left = next_ports;
+    if (!at_promotion) begin
+      if (cur_holds) cur_lose[qc] = 1'b1;
+      if (with_event == WITH_ABORT) cur_lose = cur_ports;
+      if (with_event == WITH_PORT_DOWN) cur_lose[qd] = cur_ports[qd];
+    end
+    cur_left = cur_ports & ~cur_lose;
+    if (!cur_holds) next_left[qc] = 1'b0;
+    if (with_event == WITH_PORT_DOWN) next_left[qd] = 1'b0;
+    keeps      = cur_left[qc] || next_left[qc];
+    exp_cuts   = int'(cur_lose != '0) + int'(next_left != next_ports);
+    exp_spills = int'(cur_lose != '0 && cur_left == '0) + int'(next_left == '0);
+
+    cuts_a   = exp_cut[pa][va];
+    spills_a = obs_spill[pa][va];
+    cuts_b   = exp_cut[pb][vb];
+    spills_b = obs_spill[pb][vb];
+
+    // Open packet and its next packet
+    hold[pa][va] = 1'b1;
+    id_first = next_pkt_id;
+    waitq[pa][va].push_back(make_pkt(cur_mode, cur_ports, 4));
+    wait_connected(pa, va, 20, what);
+    repeat (3) step();
+    id_next = next_pkt_id;
+    waitq[pa][va].push_back(make_pkt(next_mode, next_ports, 3));
+    repeat (10) step();
+    if (cur_id[pa][va] != id_first || next_id[pa][va] != id_next) begin
+      fail($sformatf("%s: packets %0d and %0d not connected and prepared", what, id_first,
+                     id_next));
+    end
+    id_wait = next_pkt_id;
+    add(pb, n, MODE_SINGLE, P'(1) << qc, 2);
+    repeat (10) step();
+    if (pkt_done.exists(id_wait)) begin
+      fail($sformatf("%s: %0d.%0d took output VC %0d.%0d from the next packet", what, pb, vb, qc,
+                     wc));
+    end
+
+    // The close, in the done cycle or while the first packet is held
+    if (at_promotion) begin
+      landed       = 1'b0;
+      hold[pa][va] = 1'b0;
+      for (int i = 0; i < 40 && !landed; i++) begin
+        step();
+        landed = done_sent[pa][va] && cur_id[pa][va] == id_first;
+      end
+      hold[pa][va] = 1'b1;
+      if (!landed) fail($sformatf("%s: tail of packet %0d not sent", what, id_first));
+    end
+    if (close[qc].valid || ovc_end[qc][wc]) begin
+      fail($sformatf("%s: output VC %0d.%0d busy in the cycle of the close", what, qc, wc));
+    end
+    owner_close(qc, wc);
+    if (with_event == WITH_ABORT) directed_abort(pa, va);
+    if (with_event == WITH_PORT_DOWN) set_port(qd, 1'b0);
+    step();
+    if (with_event == WITH_PORT_DOWN) set_port(qd, 1'b1);
+
+    // Connections and owner in the cycle after the close
+    if (holder[qc][wc] != (keeps ? pa * V + va : -1)) begin
+      fail($sformatf("%s: model holds output VC %0d.%0d by %0d", what, qc, wc, holder[qc][wc]));
+    end
+    if (u_dut.owner_q[qc][wc].valid != keeps) begin
+      fail($sformatf("%s: owner register of %0d.%0d valid %0d, expected %0d", what, qc, wc,
+                     u_dut.owner_q[qc][wc].valid, keeps));
+    end
+    if (at_promotion) begin
+      if (cur_id[pa][va] != id_next || !conn[pa][va].valid ||
+          conn[pa][va].branches != next_left || conn_next[pa][va].valid) begin
+        fail($sformatf("%s: promoted connection %0d on %b with next %0d, expected packet %0d on %b",
+                       what, conn[pa][va].valid, conn[pa][va].branches, conn_next[pa][va].valid,
+                       id_next, next_left));
+      end
+    end else begin
+      if (!conn_next[pa][va].valid || conn_next[pa][va].branches != next_left) begin
+        fail($sformatf("%s: next connection %0d on %b, expected %b", what,
+                       conn_next[pa][va].valid, conn_next[pa][va].branches, next_left));
+      end
+      if (cur_left != '0 && (!conn[pa][va].valid || conn[pa][va].branches != cur_left)) begin
+        fail($sformatf("%s: connection %0d on %b, expected %b", what, conn[pa][va].valid,
+                       conn[pa][va].branches, cur_left));
+      end
+    end
+
+    // Port pb takes the output VC once nothing of <pa,va> holds it
+    repeat (30) step();
+    if (pkt_done.exists(id_wait) == keeps) begin
+      fail($sformatf("%s: packet %0d of %0d.%0d %s output VC %0d.%0d", what, id_wait, pb, vb,
+                     keeps ? "took" : "did not take", qc, wc));
+    end
+
+    // The next packet is taken up on the branches left
+    hold[pa][va] = 1'b0;
+    if (!at_promotion) begin
+      for (int i = 0; i < 60 && cur_id[pa][va] != id_next; i++) step();
+      if (cur_id[pa][va] != id_next || conn[pa][va].branches != next_left) begin
+        fail($sformatf("%s: packet %0d taken up on %b, expected %b", what, id_next,
+                       conn[pa][va].branches, next_left));
+      end
+    end
+    run_until_idle(1000, what);
+
+    if (exp_cut[pa][va] - cuts_a != exp_cuts || obs_cut[pa][va] - cuts_a != exp_cuts) begin
+      fail($sformatf("%s: %0d.%0d reported %0d lost branches, model %0d, expected %0d", what, pa,
+                     va, obs_cut[pa][va] - cuts_a, exp_cut[pa][va] - cuts_a, exp_cuts));
+    end
+    if (obs_spill[pa][va] - spills_a != exp_spills) begin
+      fail($sformatf("%s: %0d.%0d spilled %0d times, expected %0d", what, pa, va,
+                     obs_spill[pa][va] - spills_a, exp_spills));
+    end
+    if (exp_cut[pb][vb] != cuts_b || obs_cut[pb][vb] != cuts_b ||
+        obs_spill[pb][vb] != spills_b) begin
+      fail($sformatf("%s: the waiting packet of %0d.%0d lost a branch", what, pb, vb));
+    end
+    $display("%s: next packet %0d left on %b, %0d lost-branch reports, %0d spills", what,
+             id_next, next_left, exp_cuts, exp_spills);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1544,6 +1768,7 @@ module tb_conn;
     np = P;
     if (!$value$plusargs("trace_p=%d", trace_p)) trace_p = -1;
     if (!$value$plusargs("trace_v=%d", trace_v)) trace_v = -1;
+    if (!$value$plusargs("next_close=%s", next_close_only)) next_close_only = "";
     nv = V;
 
     for (int p = 0; p < np; p++) begin
@@ -1559,6 +1784,7 @@ module tb_conn;
         gar_ptr[p][v] = 0;
         exp_cut[p][v] = 0;
         obs_cut[p][v] = 0;
+        obs_spill[p][v] = 0;
         expect_spill[p][v] = 1'b0;
         done_sent[p][v] = 1'b0;
         spill_run[p][v] = 0;
@@ -1598,7 +1824,9 @@ module tb_conn;
     second_close_w = 0;
     second_closes  = 0;
     void_closes    = 0;
+    next_closes    = 0;
     out_stall      = '0;
+    ovc_end_last   = '0;
     cycle          = 0;
     errors         = 0;
 
@@ -1638,6 +1866,17 @@ module tb_conn;
     case_void_close(0);
     case_void_close(1);
     case_void_close(2);
+    case_next_close("promotion, single",    10'b0000010000, 10'b0010000000, 1'b1, ALONE);
+    case_next_close("promotion, multicast", 10'b0000010000, 10'b0010100000, 1'b1, ALONE);
+    case_next_close("waiting, single",      10'b0000010000, 10'b0010000000, 1'b0, ALONE);
+    case_next_close("waiting, multicast",   10'b0000010000, 10'b0010100000, 1'b0, ALONE);
+    case_next_close("shared, multicast",    10'b0010010000, 10'b0010000000, 1'b0, ALONE);
+    case_next_close("shared, single",       10'b0010000000, 10'b0010100000, 1'b0, ALONE);
+    case_next_close("abort, waiting",       10'b0000010000, 10'b0010100000, 1'b0, WITH_ABORT);
+    case_next_close("abort, promotion",     10'b0000010000, 10'b0010100000, 1'b1, WITH_ABORT);
+    case_next_close("abort, shared",        10'b0010010000, 10'b0010000000, 1'b0, WITH_ABORT);
+    case_next_close("port down, waiting",   10'b0000010000, 10'b0010100000, 1'b0, WITH_PORT_DOWN);
+    case_next_close("port down, promotion", 10'b0000010000, 10'b0010100000, 1'b1, WITH_PORT_DOWN);
     case_random(3000);
 
     // Event counts drain one per port and cycle
@@ -1657,8 +1896,8 @@ module tb_conn;
 
     $display("connected %0d, spilled %0d, flushed %0d, commits %0d, hand-overs %0d (%0d at the lookup result), cycles %0d",
              connected, spilled, flushed, commits, handovers, fast_handovers, cycle);
-    $display("closes of an owed second word %0d, void closes of an owner's word %0d",
-             second_closes, void_closes);
+    $display("closes of an owed second word %0d, void closes of an owner's word %0d, closes of a next packet's branch %0d",
+             second_closes, void_closes, next_closes);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
