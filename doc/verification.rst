@@ -202,7 +202,14 @@ The unit testbenches are listed in the following table.
        the owner in place. A close of an owner's word in the cycle after the
        matcher saw that use end (an abort while the VC's next packet shares
        the output VCs, a multicast tail released on one branch, a port down
-       for one cycle), directed and at random, must be void.
+       for one cycle), directed and at random, must be void. A close of an
+       output VC that the VC's granted next packet holds, landing while that
+       packet waits or in the cycle of its promotion, alone or with an abort
+       or a port loss, unicast and multicast, must cut that branch from the
+       next packet, report the loss once and spill a packet left with no
+       branch once it is current. When the current packet holds the same
+       output VC the close is its own and the next packet keeps it. The
+       owner registers are compared with the model in every cycle.
    * - ``unit_xsch``
      - The matcher alone, on seeds 1 to 5, against behavioural models of the
        buffer windows, the allocator, the codec credits and the stall
