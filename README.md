@@ -59,11 +59,11 @@ smallest packet are measured with open-loop sources, whose method is given in
 the interface specification (section Performance). The one-VC rates use a
 closed-loop source that sends whenever it holds a credit, counted at the
 output over 2,400 cycles from the 900th cycle of each size. The figures
-were measured on the RTL before this release, which voids a sink-stall close
-that lands after its branch has ended and tests the `BABBLE` flags of a
-message's arrival cycle. The throughput, isolation, smallest-packet and rate
-runs program no timeout and no broadcast channel, so these changes do not
-act in them. `make latency` and `make release` were not run again.
+were measured on the RTL before the last two releases, which changed only
+the handling of timer closes and aborts and of the `BABBLE` flags. The
+throughput, isolation, smallest-packet and rate runs program no timeout and
+no broadcast channel, so these changes do not act in them. `make latency`
+and `make release` were not run again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
