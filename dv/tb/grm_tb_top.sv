@@ -261,6 +261,7 @@ module grm_tb_top;
   `include "test_fall.svh"
   `include "test_owed.svh"
   `include "test_closed.svh"
+  `include "test_second_abort.svh"
 
   initial begin
     string test_name;
@@ -295,6 +296,7 @@ module grm_tb_top;
     if (!handled) run_fall_test(test_name, handled);
     if (!handled) run_owed_test(test_name, handled);
     if (!handled) run_closed_test(test_name, handled);
+    if (!handled) run_second_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();
