@@ -495,6 +495,16 @@ The top-level tests are listed in the following table.
        packet to a port without credit. <8,w> must carry exactly one EEP and
        then the packet of <5,w> whole, with the transmit counters and the
        model's own counts at two packets and one EEP.
+   * - ``second_close_abort``
+     - A 9- to 15-byte packet of <1,w> to path address 8 leaves the first
+       word of its tail with the last credit of <8,w> and owes the second.
+       A 47-byte multicast of <2,w> to ports 4 and 8 follows and stops
+       after its head, so a source limit of 40 aborts it near the sink
+       expiry of the owed word. Sink limits of 46 to 56 on VCs 6, 1 and 3
+       include the limit at which both land in one cycle, which the pins
+       must place at least five limits inside the sweep. <8,w> must carry
+       the first word, an EEP and an EEP alone, with its transmit counters
+       and the spill counters equal to the model's.
    * - ``release``
      - The release figure of source and sink stalls on unicast and
        multicast, against the bound of the timeout plus 16 cycles
