@@ -50,6 +50,7 @@ typedef struct {
   int out_vc[GRM_PORTS];
   unsigned del;
   unsigned optional;
+  unsigned long fell[GRM_PORTS];
   int complete;
   int done;
   int delivered_port;
@@ -701,8 +702,11 @@ static int bare_candidate(const expect_t *e, int port, int vc) {
   return model_spill_bare_ok(e->in_port, e->in_vc, port, want_len, want_marker);
 }
 
+/* A fall of the port closes the branches it cuts without an EEP, so an EEP
+ * alone after that fall ends none of them */
 static int claim_fits(const claim_t *c, const expect_t *e) {
   if (e->stamp >= c->stamp) return 0;
+  if (e->fell[c->port] && e->fell[c->port] < c->stamp) return 0;
   if (c->limited[e->in_port][e->in_vc] && e->seq >= c->limit[e->in_port][e->in_vc]) return 0;
   return bare_candidate(e, c->port, c->vc);
 }
@@ -1540,8 +1544,10 @@ void model_flush_output(int port) {
  * connected. Those branches become optional, and a group entry with the port
  * among its candidates becomes optional on every port. */
 void model_loosen_output(int port) {
+  unsigned long now;
   int p, v, i;
   if (!port_ok(port)) return;
+  now = ++stamp_now;
   for (p = 0; p < GRM_PORTS; p++)
     for (v = 0; v < GRM_VCS; v++) {
       expect_list_t *list = &lists[p][v];
@@ -1549,6 +1555,7 @@ void model_loosen_output(int port) {
         expect_t *e = list->item[i];
         if (e->done || !(e->cand & (1u << port))) continue;
         e->optional |= e->kind == KIND_GROUP ? e->cand : 1u << port;
+        e->fell[port] = now;
         if (!owed_ports(e)) counts[GRM_COUNT_FLUSHED]++;
       }
     }
@@ -1687,8 +1694,49 @@ int model_count(int which) {
   return (int)counts[which];
 }
 
+/* At the end, the first claim of an output VC that is still open can only
+ * be left with several candidates that never arrived, which a fall of the
+ * port made optional. It is given to one that must arrive if there is one,
+ * and otherwise to the oldest, until no claim has a candidate. */
+static void claims_finish(void) {
+  int again = 1;
+  while (again) {
+    int at;
+    again = 0;
+    claims_settle();
+    for (at = 0; at < num_claims && !again; at++) {
+      expect_t **got, *pick = NULL;
+      int i, j, n, first = 1;
+      for (i = 0; i < at; i++)
+        if (claims[i].port == claims[at].port && claims[i].vc == claims[at].vc) first = 0;
+      if (!first) continue;
+      n = claim_candidates(at, 1, NULL);
+      if (n == 0) continue;
+      got = (expect_t **)malloc((size_t)n * sizeof(expect_t *));
+      if (!got) {
+        fprintf(stderr, "grm_model: out of memory\n");
+        exit(1);
+      }
+      claim_candidates(at, 1, got);
+      for (j = 0; j < n; j++) {
+        int must = must_arrive(got[j], claims[at].port);
+        int pick_must = pick && must_arrive(pick, claims[at].port);
+        if (!pick || (must && !pick_must) || (must == pick_must && got[j]->stamp < pick->stamp))
+          pick = got[j];
+      }
+      free(got);
+      printf("MODEL EEP alone on <%d,%d> given at the end to packet %u from <%d,%d>\n",
+             claims[at].port, claims[at].vc, pick->seq, pick->in_port, pick->in_vc);
+      claim_cut(pick, claims[at].port);
+      claim_drop(at);
+      again = 1;
+    }
+  }
+}
+
 int model_unmatched_report(int limit) {
   int p, v, i, q, n, none;
+  claims_finish();
   none = tokens_finish();
   n = 0;
   for (p = 0; p < GRM_PORTS; p++)
