@@ -509,6 +509,16 @@ The top-level tests are listed in the following table.
        must place at least five limits inside the sweep. <8,w> must carry
        the first word, an EEP and an EEP alone, with its transmit counters
        and the spill counters equal to the model's.
+   * - ``close_order_sweep``
+     - Thirty-six short phases, each with back-to-back packets on one input
+       VC and packets of a second input on the same VC, unicast to one of
+       two sinks or multicast to both, with and without deletion so that
+       second words are owed. Source and sink limits are drawn from 1 to 4,
+       8, 16 and 40 cycles, sink codecs hold credit back for random windows,
+       sources stop in mid-packet, and every third phase drops a sink's
+       link or disables it near a stream tail. Each phase must drain with
+       every packet ended once on every branch, every VC holding its
+       receive quota and the counters as in the model. Seeds 1, 2 and 3.
    * - ``release``
      - The release figure of source and sink stalls on unicast and
        multicast, against the bound of the timeout plus 16 cycles
