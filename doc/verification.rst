@@ -61,10 +61,8 @@ on that output VC is a candidate. A claim is given to a packet once the
 deliveries after it leave one choice, either because a later packet of the
 same input arrives or because as many candidates are left as claims. A
 packet that arrives after a claim rules out the later packets of its input
-for that claim, because they would have been closed ahead of it. A fall
-of the port closes the branches it cuts without an EEP, so a packet whose
-branch a fall closed is no candidate for a claim made after that fall. A
-claim left without a candidate is an error. A claim still open at the end
+for that claim, because they would have been closed ahead of it. A claim
+left without a candidate is an error. A claim still open at the end
 of a test is given to one of its candidates, none of which arrived: one
 that had to arrive if there is one, and otherwise the oldest, whose branch
 a fall made optional.

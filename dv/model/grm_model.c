@@ -50,7 +50,6 @@ typedef struct {
   int out_vc[GRM_PORTS];
   unsigned del;
   unsigned optional;
-  unsigned long fell[GRM_PORTS];
   int complete;
   int done;
   int delivered_port;
@@ -702,11 +701,8 @@ static int bare_candidate(const expect_t *e, int port, int vc) {
   return model_spill_bare_ok(e->in_port, e->in_vc, port, want_len, want_marker);
 }
 
-/* A fall of the port closes the branches it cuts without an EEP, so an EEP
- * alone after that fall ends none of them */
 static int claim_fits(const claim_t *c, const expect_t *e) {
   if (e->stamp >= c->stamp) return 0;
-  if (e->fell[c->port] && e->fell[c->port] < c->stamp) return 0;
   if (c->limited[e->in_port][e->in_vc] && e->seq >= c->limit[e->in_port][e->in_vc]) return 0;
   return bare_candidate(e, c->port, c->vc);
 }
@@ -1544,10 +1540,8 @@ void model_flush_output(int port) {
  * connected. Those branches become optional, and a group entry with the port
  * among its candidates becomes optional on every port. */
 void model_loosen_output(int port) {
-  unsigned long now;
   int p, v, i;
   if (!port_ok(port)) return;
-  now = ++stamp_now;
   for (p = 0; p < GRM_PORTS; p++)
     for (v = 0; v < GRM_VCS; v++) {
       expect_list_t *list = &lists[p][v];
@@ -1555,7 +1549,6 @@ void model_loosen_output(int port) {
         expect_t *e = list->item[i];
         if (e->done || !(e->cand & (1u << port))) continue;
         e->optional |= e->kind == KIND_GROUP ? e->cand : 1u << port;
-        e->fell[port] = now;
         if (!owed_ports(e)) counts[GRM_COUNT_FLUSHED]++;
       }
     }
