@@ -207,24 +207,23 @@ table. The figures that were measured are given in the README.
        runs, once after 2 h 37 min and twice, after 31 and 15 min, beside
        other builds.
        No full run has reached the timing after buffering. The allocator
-       and the matcher, with 576,275 and 573,866 cells, take about an hour
-       each to map (README).
+       and the matcher, with 607,631 and 574,434 cells, took 2 h 22 min and
+       1 h 28 min to map, and 3 h 4 min and 1 h 19 min to buffer, on a
+       loaded machine (README).
    * - Matcher request stage
      - The requests and the first iteration of ``grm_xsch``, early
        requests of pending VCs included, take 34 Yosys generic levels (the
        unit flattened, ``synth -noabc``), against about 35 for one cycle at
        96 MHz. The second iteration takes 32, the read launch 30 and the
        commit 34. Timed alone, the matcher of this release meets setup
-       after buffering with 1.431 ns at the slow corner (README).
+       after buffering with 1.523 ns at the slow corner (README).
    * - Allocator
      - The longest path of ``grm_conn`` is 34 to 36 Yosys generic levels.
-       Timed alone, the allocator of the release before met setup after
-       buffering with 0.802 ns at the slow corner. That of this release was
-       mapped (as in the README), but its buffering had not finished after
-       more than four hours on a machine short of memory, so it has no
-       figure after buffering. The unit's
-       size comes from its terms of 80 input VCs by 80 output VCs, not from
-       its flops: the release and cut tests of each branch against the
+       Timed alone, the allocator of this release meets setup after
+       buffering with 0.858 ns at the slow corner, the smallest margin of
+       the timed units. The unit's size comes from its terms of 80 input VCs
+       by 80 output VCs, not from its flops: the release and cut tests of
+       each branch, of the current and of the next connection, against the
        release and close sets of every output port, the solo test of the
        queued hand-over, and the request gather. These have not been
        reduced.

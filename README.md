@@ -155,22 +155,18 @@ descriptor queue. The transmit port of this release, timed alone by
 the slow corner and 3.817 ns at the fast corner, and holds with 0.190 ns and
 0.025 ns.
 
-The units changed in this release were timed alone by
-`make synth SYN_TOP=unit`, with the slack after buffering given in ns in the
-following table.
+The matcher and the allocator, changed in this release, and the broadcast
+unit were timed alone by `make synth SYN_TOP=unit`, with the slack after
+buffering given in ns in the following table.
 
 | Unit | Cells as synthesized | Cells after buffering | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Buffering run time |
 |---|---|---|---|---|---|---|---|
-| `grm_xsch` | 573,866 | 308,364 | 1.431 | 3.172 | 0.190 | 0.025 | 59 min |
+| `grm_xsch` | 574,434 | 308,680 | 1.523 | 3.165 | 0.190 | 0.025 | 1 h 19 min |
+| `grm_conn` | 607,631 | 328,116 | 0.858 | 4.602 | 0.190 | 0.025 | 3 h 4 min |
 | `grm_bcst` | 18,336 | 19,074 | 2.936 | 3.520 | 0.190 | 0.025 | 2 min |
 
-The allocator (`grm_conn`) of this release, which voids the same closes
-as the matcher, was mapped but its buffering had not finished after more
-than four hours on a machine short of memory, so it has no figure after
-buffering (see the known-issues list). Timed alone on the RTL before this
-release, it met setup with 0.802 ns at the slow corner and 4.607 ns at the
-fast corner after buffering. The timer unit, unchanged, met setup with
-2.432 ns and 5.240 ns.
+Both large runs shared eight cores with testbench builds. The timer unit,
+unchanged, met setup with 2.432 ns and 5.240 ns.
 
 `grm_cfg` has no figure after buffering, because its buffering was stopped
 unfinished in two runs, the longer after 78 minutes (see the known-issues
