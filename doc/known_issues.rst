@@ -84,6 +84,14 @@ The weaknesses below are known in the checking itself.
        were written but are not in the suite, because they do not yet reach
        every intended ordering, and the flush sweep disagrees with the model
        on the spill count of the flushed VC, which has not been traced.
+   * - Close at a promotion at the top level
+     - A sink-stall close that lands while a packet waits as its input VC's
+       next connection, or in the cycle it becomes current, is tested in
+       the allocator testbench, where it fails on the allocator before the
+       cut of a closed next branch. The top-level test
+       ``sink_close_promotion`` passes on that allocator as well, because
+       its phases land the close after the promotion, so the ports alone do
+       not yet show this case.
    * - Register model order
      - The model executes in-band commands in the order they are sent, so
        commands that are sent together must not read what another writes.

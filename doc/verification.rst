@@ -507,6 +507,18 @@ The top-level tests are listed in the following table.
        must place at least five limits inside the sweep. <8,w> must carry
        the first word, an EEP and an EEP alone, with its transmit counters
        and the spill counters equal to the model's.
+   * - ``sink_close_promotion``
+     - A 42-byte packet of <1,w> to port 1 holds <1,w> as the next
+       connection behind a 512-byte packet to port 2, and a packet of <2,w>
+       to port 1 queues behind it. <1,w> has no credit left, and a sink
+       limit of 1, 2 or 3 cycles expires about when the connection becomes
+       current. Phases over VCs 1, 3 and 6, with the long tail free or held
+       for its last credits and credits back early or late, and with a
+       multicast next packet on VC 2, follow a first phase on <5,5>. Each
+       packet must end once on <1,w>, and the counters must match the model.
+       The phases do not yet land the close in the promotion cycle itself,
+       so the test also passes on the allocator before the cut of a closed
+       next branch (see the known-issues list).
    * - ``close_order_sweep``
      - Thirty-six short phases, each with back-to-back packets on one input
        VC and packets of a second input on the same VC, unicast to one of

@@ -263,6 +263,7 @@ module grm_tb_top;
   `include "test_closed.svh"
   `include "test_second_abort.svh"
   `include "test_close_order.svh"
+  `include "test_close_promote.svh"
 
   initial begin
     string test_name;
@@ -299,6 +300,7 @@ module grm_tb_top;
     if (!handled) run_closed_test(test_name, handled);
     if (!handled) run_second_test(test_name, handled);
     if (!handled) run_close_order_test(test_name, handled);
+    if (!handled) run_close_promote_test(test_name, handled);
     if (!handled) $fatal(1, "unknown test '%s'", test_name);
 
     wait_quiet();
