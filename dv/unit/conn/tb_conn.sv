@@ -1470,6 +1470,25 @@ module tb_conn;
     for (int q = 0; q < np; q++) if (cur_active[p][v][q]) cut_branch(p, v, q);
   endfunction
 
+  // Open packet of four words held on its input VC, and a next packet of
+  // three words prepared behind it
+  task automatic open_with_next(int pa, int va, route_mode_e cur_mode, logic [P-1:0] cur_ports,
+                                route_mode_e next_mode, logic [P-1:0] next_ports, string what,
+                                output int id_first, output int id_next);
+    hold[pa][va] = 1'b1;
+    id_first = next_pkt_id;
+    waitq[pa][va].push_back(make_pkt(cur_mode, cur_ports, 4));
+    wait_connected(pa, va, 20, what);
+    repeat (3) step();
+    id_next = next_pkt_id;
+    waitq[pa][va].push_back(make_pkt(next_mode, next_ports, 3));
+    repeat (10) step();
+    if (cur_id[pa][va] != id_first || next_id[pa][va] != id_next) begin
+      fail($sformatf("%s: packets %0d and %0d not connected and prepared", what, id_first,
+                     id_next));
+    end
+  endtask
+
   // The multicast of <pa,va> holds output VCs on ports qa and qb, and its
   // next packet has been handed both. The matcher sees the use of <qa,wa>
   // end by an abort, by the tail on qa while qb stalls, or by port qa going
@@ -1505,18 +1524,7 @@ module tb_conn;
     voids = void_closes;
 
     // Open multicast and its next packet on the same output VCs
-    hold[pa][va] = 1'b1;
-    id_first = next_pkt_id;
-    waitq[pa][va].push_back(make_pkt(MODE_MCAST, ports, 4));
-    wait_connected(pa, va, 20, what);
-    repeat (3) step();
-    id_next = next_pkt_id;
-    waitq[pa][va].push_back(make_pkt(MODE_MCAST, ports, 3));
-    repeat (10) step();
-    if (cur_id[pa][va] != id_first || next_id[pa][va] != id_next) begin
-      fail($sformatf("%s: packets %0d and %0d not connected and prepared", what, id_first,
-                     id_next));
-    end
+    open_with_next(pa, va, MODE_MCAST, ports, MODE_MCAST, ports, what, id_first, id_next);
     // A unicast request that waits through a port loss is spilled, so the
     // packet of port pb arrives after it in that case
     if (kind != 2) add(pb, n, MODE_SINGLE, P'(1) << qa, 2);
@@ -1657,18 +1665,7 @@ module tb_conn;
     spills_b = obs_spill[pb][vb];
 
     // Open packet and its next packet
-    hold[pa][va] = 1'b1;
-    id_first = next_pkt_id;
-    waitq[pa][va].push_back(make_pkt(cur_mode, cur_ports, 4));
-    wait_connected(pa, va, 20, what);
-    repeat (3) step();
-    id_next = next_pkt_id;
-    waitq[pa][va].push_back(make_pkt(next_mode, next_ports, 3));
-    repeat (10) step();
-    if (cur_id[pa][va] != id_first || next_id[pa][va] != id_next) begin
-      fail($sformatf("%s: packets %0d and %0d not connected and prepared", what, id_first,
-                     id_next));
-    end
+    open_with_next(pa, va, cur_mode, cur_ports, next_mode, next_ports, what, id_first, id_next);
     id_wait = next_pkt_id;
     add(pb, n, MODE_SINGLE, P'(1) << qc, 2);
     repeat (10) step();

@@ -1986,7 +1986,6 @@ module tb_xsch;
   task automatic directed_second_after_end(input bit port_loss);
     logic [NUM_PORTS-1:0][VC_W-1:0] out_vc;
     int     packet;
-    int     fill_words;
     int     eeps_before;
     int     voids_before;
     int     drops_before;
@@ -2001,22 +2000,7 @@ module tb_xsch;
     drops_before = count_second_drop;
 
     if (port_loss) begin
-      // Leave exactly one credit for the deleted tail
-      hold[5][2] = 1'b1;
-      repeat (4) step();
-      fill_words = credits[5][2] - 1;
-      if (fill_words > 0) begin
-        void'(new_packet(3, 1, fill_words, NUM_PORTS'(1 << 5), out_vc, '0, -1));
-      end
-      packet = new_packet(3, 1, 2, NUM_PORTS'(1 << 5), out_vc, NUM_PORTS'(1 << 5), 1);
-      for (int n = 0; !(packets[packet].finished && second_owed[5][2] > 0); n++) begin
-        if (n > 300) fail($sformatf("%s: no second word owed", what));
-        step();
-      end
-      repeat (6) step();
-      if (second_owed[5][2] == 0 || credits[5][2] != 0) begin
-        fail($sformatf("%s: second word paid without a credit", what));
-      end
+      owe_second_on_five(what);
       inject_down[5] = 1'b1;
       step();
       inject_close[5] = '{valid: 1'b1, second: 1'b1, out_vc: VC_W'(2)};
