@@ -163,13 +163,18 @@ clean:
 # once after its own buffering. SYN_TOP can name one unit instead, and
 # synth_timing times the netlists already in SYN_WORK without synthesis.
 # SYN_SIZES can give reduced sizes, such as those of PNR_SIZES.
+#
+# The flow's Makefile writes some of its files as side effects of other
+# steps and has no rules for them, so it must run serially. Every call gives
+# it -j1, which takes it off the job server of a parallel make here.
+FLOW_MAKE  = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile
 SYN_TOP   ?= grm_top
 SYN_WORK  ?= $(TMPDIR)/grm_syn
 SYN_JOBS  ?= 2
 SYN_SPLIT := grm_conn grm_xsch grm_cfg grm_tmo grm_hdr grm_stat grm_bcst grm_xbar
 SYN_PARTS := $(if $(filter grm_top,$(SYN_TOP)),$(SYN_SPLIT) grm_top,$(SYN_TOP))
 SYN_SIZES ?=
-SYN_FLOW   = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile WORK_HOME=$(SYN_WORK) \
+SYN_FLOW   = $(FLOW_MAKE) -C $(SYN_WORK) WORK_HOME=$(SYN_WORK) \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) \
              $(if $(SYN_SIZES),VERILOG_DEFINES="-DGRM_SRAM_MACROS $(SYN_SIZES)")
 SYN_NETLIST = $(SYN_WORK)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
@@ -215,7 +220,7 @@ pnr:
 
 $(PNR_UNITS:%=pnr_%): pnr_%:
 	mkdir -p $(PNR_WORK)
-	$(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_WORK) \
+	$(FLOW_MAKE) -C $(PNR_WORK) WORK_HOME=$(PNR_WORK) \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* NUM_CORES=$(PNR_JOBS) \
 	  $(if $(filter $*,$(PNR_REDUCED)),VERILOG_DEFINES="-DGRM_SRAM_MACROS $(PNR_SIZES)") finish
 	scripts/pnr_report.sh $(PNR_WORK) $*
